@@ -1,0 +1,54 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT := $(CURDIR)
+BUILD ?= $(ROOT)/build
+PYTHON ?= python3
+VERILATOR ?= verilator
+VFLAGS := -Wall --assert --timing --x-assign unique --x-initial unique -Wno-fatal
+VLINT := $(VERILATOR) --lint-only -Wall $(ROOT)/rtl/lint.vlt
+export TMPDIR ?= /tmp
+
+# unit fragments add to these lists
+LINT_BUILDS :=
+TEST_TARGETS :=
+ELAB_TOPS :=
+FORMAL_TARGETS :=
+
+include $(ROOT)/dv/common.mk
+include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/unit.mk))
+
+.PHONY: all lint test elab model-test formal mutants coverage synth pnr model clean
+
+all: lint test elab
+
+# each build entry is file_list:top[:parameter overrides separated by commas]
+lint:
+	@set -e; for b in $(LINT_BUILDS); do \
+	  f=$${b%%:*}; rest=$${b#*:}; top=$${rest%%:*}; params=""; \
+	  if [ "$$rest" != "$$top" ]; then params=$${rest#*:}; fi; \
+	  gflags=""; sflags=""; \
+	  for p in $${params//,/ }; do gflags="$$gflags -G$$p"; sflags="$$sflags -G $$p"; done; \
+	  echo "lint $$top $$params"; \
+	  $(VLINT) -f $(ROOT)/$$f --top-module $$top $$gflags; \
+	  slang -q -f $(ROOT)/$$f --top $$top $$sflags; \
+	done
+
+test: model-test $(TEST_TARGETS)
+
+model-test:
+	cd $(ROOT)/dv/model && $(PYTHON) -m rfmodel.selftest
+
+elab:
+	@set -e; for t in $(ELAB_TOPS); do \
+	  f=$${t%%:*}; top=$${t#*:}; \
+	  $(ROOT)/scripts/elab.sh $(ROOT)/$$f $$top $(BUILD)/elab; \
+	done
+
+formal: $(FORMAL_TARGETS)
+
+mutants:
+	$(PYTHON) $(ROOT)/scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,19 @@
+#!/usr/bin/env bash
+# elaborate one top with yosys and fail on latches, loops, undriven or multiply driven nets
+set -euo pipefail
+flist=$1
+top=$2
+out=$3
+mkdir -p "$out"
+files=$(grep -v '^\s*$' "$flist" | sed "s|^|$(pwd)/|" | tr '\n' ' ')
+log="$out/$top.log"
+yosys -q -l "$log" -p "
+  read_slang -D SYNTHESIS $files --top $top;
+  hierarchy -check -top $top;
+  proc;
+  flatten;
+  opt_clean;
+  check -assert;
+  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr;
+" >/dev/null
+echo "elab $top: clean"
