@@ -6,7 +6,7 @@ BUILD ?= $(ROOT)/build
 PYTHON ?= python3
 VERILATOR ?= verilator
 VFLAGS := -Wall --assert --timing --x-assign unique --x-initial unique -Wno-fatal
-VLINT := $(VERILATOR) --lint-only -Wall $(ROOT)/rtl/lint.vlt
+VLINT := $(VERILATOR) --lint-only --quiet -Wall $(ROOT)/rtl/lint.vlt
 export TMPDIR ?= /tmp
 
 # unit fragments add to these lists

@@ -4,11 +4,11 @@ set -euo pipefail
 flist=$1
 top=$2
 out=$3
+shift 3
 mkdir -p "$out"
-files=$(grep -v '^\s*$' "$flist" | sed "s|^|$(pwd)/|" | tr '\n' ' ')
 log="$out/$top.log"
 yosys -q -l "$log" -p "
-  read_slang -D SYNTHESIS $files --top $top;
+  read_slang -D SYNTHESIS -f $flist --top $top $*;
   hierarchy -check -top $top;
   proc;
   flatten;
