@@ -14,13 +14,17 @@ LINT_BUILDS :=
 TEST_TARGETS :=
 ELAB_TOPS :=
 FORMAL_TARGETS :=
+MUTANT_UNITS :=
+.DEFAULT_GOAL := all
 
 include $(ROOT)/dv/common.mk
 include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/unit.mk))
 
-.PHONY: all lint test elab model-test formal mutants coverage synth pnr model clean
-
 all: lint test elab
+
+ci: lint test elab docs
+
+.PHONY: all ci docs lint test elab model-test formal mutants coverage synth pnr model clean
 
 # each build entry is file_list:top[:parameter overrides separated by commas]
 lint:
@@ -48,7 +52,12 @@ elab:
 formal: $(FORMAL_TARGETS)
 
 mutants:
-	$(PYTHON) $(ROOT)/scripts/mutants.py run
+	$(PYTHON) $(ROOT)/scripts/mutants.py run --jobs 4
+
+docs:
+	@set -e; for f in $(ROOT)/doc/*.rst; do \
+	  $(PYTHON) -c 'import sys, docutils.core; docutils.core.publish_doctree(open(sys.argv[1]).read(), settings_overrides={"halt_level": 2, "report_level": 2})' $$f; \
+	done; echo "docs: every page parses"
 
 clean:
 	rm -rf $(BUILD)

@@ -40,6 +40,7 @@ package rf_pkg;
   localparam int unsigned RF_TAPE_W = 144;
   localparam int unsigned RF_KECCAK_W = 1600;
   localparam int unsigned RF_FPU_LATENCY = 17;
+  localparam int unsigned RF_TW_LATENCY = 2;
   localparam int unsigned RF_SAMPZ_MAX_ROUNDS = 64;
 
   typedef logic [63:0] rf_f64_t;
@@ -212,6 +213,7 @@ package rf_pkg;
   localparam int unsigned RF_CW_INV_2SIGMA2_MAX = 8;
   localparam int unsigned RF_CW_INV_LN2 = 10;
   localparam int unsigned RF_CW_LN2 = 12;
+  localparam int unsigned RF_CW_INV_Q = 14;
   localparam int unsigned RF_CW_EXP_COEF = 16;
   localparam int unsigned RF_CW_EXP_COEFS = 13;
   localparam int unsigned RF_CW_CDT = 48;
@@ -237,6 +239,7 @@ package rf_pkg;
     rf_f64_t inv_2sigma2_max;
     rf_f64_t inv_ln2;
     rf_f64_t ln2;
+    rf_f64_t inv_q;
     rf_f64_t inv_sigma;
     rf_f64_t sigma_min;
     logic [31:0] bound;
@@ -253,14 +256,14 @@ package rf_pkg;
     RF_FPU_SPLIT = 4'd2,
     RF_FPU_CMUL = 4'd3,
     RF_FPU_CMULJ = 4'd4,
-    RF_FPU_ADD = 4'd5,
-    RF_FPU_SUB = 4'd6,
-    RF_FPU_SCALE = 4'd7,
+    RF_FPU_ADDSUB = 4'd5,
+    RF_FPU_SCALE = 4'd6,
+    RF_FPU_SCALEJ = 4'd7,
     RF_FPU_HALF = 4'd8,
     RF_FPU_TB0 = 4'd9,
     RF_FPU_NORM2 = 4'd10,
-    RF_FPU_LEAF_SPLIT = 4'd11,
-    RF_FPU_LEAF_MERGE = 4'd12,
+    RF_FPU_LSPLIT = 4'd11,
+    RF_FPU_LMERGE = 4'd12,
     RF_FPU_PASS = 4'd13
   } rf_fpu_op_e;
 
@@ -362,6 +365,7 @@ package rf_pkg;
   // few-value access for the leaf engine
   typedef struct packed {
     logic write;
+    rf_src_e src;
     logic [RF_WADDR_W-1:0] addr;
     rf_cplx_t data;
   } rf_leaf_mem_req_t;
@@ -519,6 +523,25 @@ package rf_pkg;
     RF_REG_IN_USE = 3'd3,
     RF_REG_ZEROIZING = 3'd4
   } rf_region_state_e;
+
+  typedef enum logic [1:0] {
+    RF_OWN_NONE = 2'd0,
+    RF_OWN_F = 2'd1,
+    RF_OWN_V = 2'd2,
+    RF_OWN_WIPE = 2'd3
+  } rf_region_owner_e;
+
+  // F context job and result (rf_seq to rf_keyx and rf_sign)
+  typedef struct packed {
+    rf_desc_t desc;
+    logic [2:0] region;
+    logic [3:0] logn;
+  } rf_f_job_t;
+
+  typedef struct packed {
+    rf_status_e status;
+    logic [15:0] restarts;
+  } rf_f_done_t;
 
   // region row layout for a key of logn (rows of four binary64 words)
   function automatic int unsigned rf_key_basis_rows(int unsigned logn);

@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+"""draw and run one-line rtl faults (deliberate test bugs, applied to copies only)"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# fixed operator list, tried in a seeded order for each drawn line
+OPERATORS = [
+    ("eq_to_ne", r" == ", " != "),
+    ("ne_to_eq", r" != ", " == "),
+    ("and_to_or", r" && ", " || "),
+    ("or_to_and", r" \|\| ", " && "),
+    ("add_to_sub", r" \+ ", " - "),
+    ("sub_to_add", r" - ", " + "),
+    ("lt_to_le", r" < ", " <= "),
+    ("gt_to_ge", r" > ", " >= "),
+    ("bitand_to_bitor", r" & ", " | "),
+    ("bitor_to_bitand", r" \| ", " & "),
+    ("xor_to_or", r" \^ ", " | "),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"\(!", "("),
+    ("shl_to_shr", r" << ", " >> "),
+    ("shr_to_shl", r" >> ", " << "),
+]
+
+CONTROL = re.compile(
+    r"\b(if|case|state|valid|ready|busy|done|grant|start|last|full|empty|count|ptr|abort|owner)\b"
+)
+SKIP = re.compile(r"^\s*(//|`|assert|a_\w+\s*:|assume|cover|localparam|parameter|typedef|import|module|endmodule|input|output|logic|genvar|function|endfunction|return)")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def in_assert_block(lines, index):
+    for back in range(index, max(-1, index - 400), -1):
+        text = lines[back]
+        if "`ifndef SYNTHESIS" in text:
+            return True
+        if "`endif" in text and back != index:
+            return False
+    return False
+
+
+def candidates(unit, kind):
+    folder = os.path.join(ROOT, "rtl", unit)
+    found = []
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join("rtl", unit, name)
+        lines = open(os.path.join(ROOT, path)).read().split("\n")
+        for index, text in enumerate(lines):
+            if SKIP.match(text) or in_assert_block(lines, index):
+                continue
+            code = text.split("//")[0]
+            if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                continue
+            is_control = bool(CONTROL.search(code))
+            if (kind == "control") == is_control:
+                found.append(f"{path}:{index + 1}")
+    return found
+
+
+def shuf(items, count, seed):
+    source = subprocess.run(
+        ["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}", "-nosalt", "-pbkdf2"],
+        input=b"\0" * 65536, capture_output=True, check=True).stdout
+    source_path = os.path.join(ROOT, "build", "mutants", "random.bin")
+    os.makedirs(os.path.dirname(source_path), exist_ok=True)
+    with open(source_path, "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source_path}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.split("\n") if line]
+
+
+def pick_operator(code, seed_text):
+    order = sorted(OPERATORS, key=lambda op: sum(map(ord, seed_text + op[0])) % 97)
+    for name, pattern, replacement in order:
+        if re.search(pattern, code):
+            return name, pattern, replacement
+    return None
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for kind, count in (("control", args.control), ("datapath", args.datapath)):
+        pool = [item for item in candidates(args.unit, kind) if tuple(item.split(":")) not in taken]
+        for item in shuf(pool, count, f"{args.unit}-{kind}-{args.seed}"):
+            path, line = item.split(":")
+            text = open(os.path.join(ROOT, path)).read().split("\n")[int(line) - 1]
+            code, _, comment = text.partition("//")
+            chosen = pick_operator(code, item)
+            if chosen is None:
+                continue
+            _, pattern, replacement = chosen
+            mutated = re.sub(pattern, replacement, code, count=1) + (("//" + comment) if comment else "")
+            rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "kind": kind, "file": path,
+                         "line": line, "old": text.strip(), "new": mutated.strip(),
+                         "test": args.test, "waiver": ""})
+            next_id += 1
+    write_table(rows)
+
+
+def run_one(row, work):
+    source = os.path.join(ROOT, row["file"])
+    lines = open(source).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    copy = os.path.join(work, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    target = os.path.join(copy, row["file"])
+    mutated = open(target).read().split("\n")
+    indent = mutated[index][:len(mutated[index]) - len(mutated[index].lstrip())]
+    mutated[index] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(mutated))
+    build = os.path.join(copy, "build")
+    try:
+        result = subprocess.run(["make", "-C", copy, row["test"], f"BUILD={build}"],
+                                capture_output=True, text=True, timeout=900)
+    except subprocess.TimeoutExpired:
+        return "wall-clock timeout"
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, row["id"] + ".log"), "w") as handle:
+        handle.write(log)
+    if result.returncode == 0:
+        return "survived"
+    if "BUILD FAILED" in log:
+        return "no build"
+    return "killed"
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    work = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
+    failed = False
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, work), rows))
+    for row, outcome in zip(rows, outcomes):
+        waived = bool(row["waiver"].strip())
+        print(f"{row['id']} {row['unit']:8} {row['kind']:8} {row['test']:24} {outcome}"
+              + (f" (waived: {row['waiver']})" if waived and outcome == "survived" else ""))
+        if outcome in ("line gone", "no build", "wall-clock timeout") or (outcome == "survived" and not waived):
+            failed = True
+    waivers = sum(1 for row in read_table() if row["waiver"].strip())
+    if waivers > 2:
+        print("more than two waivers")
+        failed = True
+    print("MUTANTS FAILED" if failed else "MUTANTS PASSED")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw", help="append rows for one unit")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--control", type=int, default=1)
+    draw_parser.add_argument("--datapath", type=int, default=1)
+    draw_parser.add_argument("--seed", default="1")
+    run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
