@@ -1,0 +1,426 @@
+Architecture
+============
+
+Richford-PQC signs, verifies and expands Falcon keys at every degree from 4 to
+1,024 on one 333 MHz clock with one active-low asynchronous reset. Jobs come
+from four descriptor rings and run in three contexts. A signing or
+key-expansion job, a verification and a zeroization can be in flight at the
+same time. Every floating-point operation is binary64 with one rounding to
+nearest even, in the order of doc/falcon_math.rst, and every parameter-set
+constant and table is loaded by firmware into the constant store. Registers,
+descriptors and memory images are specified in doc/interface.rst.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+        AXI4-Lite slave                                    TRNG stream
+              |                                                 |
+       +------v------+   jobs, aborts    +--------------+       |
+       |  rf_hostq   |------------------>|    rf_seq    |<------+
+       | registers,  |<------------------| contexts     |
+       | rings, irq  |   completions     | F    V    Z  |
+       +------+------+                   +--+----+----+-+
+              | window                      |    |    |
+       +------v------+          +-----------+    |    +--------------+
+       |  rf_const   |          |                |                   |
+       +-------------+    +-----v------+   +-----v------+     +------v-----+
+     scalars and twiddles |  rf_sign   |   |   verify   |     |  rf_keyx   |
+     to every datapath    |  rf_tree   |   |   flow     |     |  key       |
+                          +--+---+---+-+   +--+----+----+     |  regions,  |
+                             |   |   |        |    |          |  wipers    |
+        +--------------------+   |   +--------+-+  |          +------+-----+
+        |                        |          |   |  |                 |
+   +----v-----+  +--------+  +---v-----+  +-v---v+ +v----------+      |
+   |  rf_fft  |--| rf_fpu |  | rf_sampz|  |rf_ntt| | rf_keccak |      |
+   | passes,  |  | pipes, |  | lanes,  |  |2 bfly| | 3 sponges |      |
+   | work mem |  | div/sq |  | tape buf|  | norm | |           |      |
+   +----------+  +--------+  +---------+  +------+ +-----------+      |
+        ^                                                            |
+        +-------------------- key region reads ----------------------+
+
+                                +--------+
+      every DMA client -------->| rf_dma |======> AXI4 master, 128-bit
+                                +--------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 58 28
+
+   * - Unit
+     - Role
+     - Storage
+   * - ``rf_hostq``
+     - AXI4-Lite register file, four 64-entry descriptor rings, head descriptor
+       fetch, strict or weighted dispatch, completion ring writer, interrupt,
+       pending-abort mask per queue, cycle counts.
+     - Head buffer per queue, completion FIFO.
+   * - ``rf_dma``
+     - AXI4 master with 128-bit data and up to 8 read and 8 write bursts
+       outstanding. Realigns byte-aligned message reads, reports slave errors
+       per request and times out stalled channels.
+     - Outstanding-burst tables, read buffer per client.
+   * - ``rf_seq``
+     - Dispatch to the contexts, descriptor validation, key region table and
+       ownership, abort and zeroize ordering, the ``VERIFY`` flow, grants of
+       ``rf_ntt`` and the DMA ports, completion assembly.
+     - Region table.
+   * - ``rf_const``
+     - Constant store behind the register window, with one row of scalars
+       per logn and twiddle read lanes for ``rf_fft`` and ``rf_ntt``.
+     - FFT and NTT twiddle RAMs, scalar registers.
+   * - ``rf_keyx``
+     - ``LOAD_KEY``: key checks, FFT of the basis, Gram matrix, LDL tree with
+       leaf normalization, NTT of the public key, saved deterministic prefix.
+       Holds the key regions with one wipe sequencer each.
+     - Key regions.
+   * - ``rf_sign``
+     - ``SIGN`` and ``SIGN_DET``: salt and seed, hash-to-point, target,
+       ffSampling, s = (t - z)B, norm check with restart, verify-after-sign,
+       release.
+     - None.
+   * - ``rf_tree``
+     - ffSampling walker with an explicit stack, plus a register-based leaf
+       engine for the nodes of logn 2.
+     - Stack, leaf registers.
+   * - ``rf_sampz``
+     - ``SAMPLER_LANES`` SamplerZ trial pipelines, each with its own binary64
+       adder and multiplier, a constant-time table base sampler and 64-bit
+       fixed-point BerExp.
+     - Tape record buffer.
+   * - ``rf_fft``
+     - Pass engine for FFT, inverse FFT, split, merge and element-wise vector
+       commands over the work memory.
+     - Work memory.
+   * - ``rf_fpu``
+     - ``FP_PIPES`` complex binary64 pipes and one iterative divider and square
+       root, with integer conversions.
+     - None.
+   * - ``rf_ntt``
+     - NTT and inverse NTT with two butterflies per cycle for q up to 14 bits,
+       pointwise operations, batch inversion, the verify check and the
+       squared-norm accumulator.
+     - NTT memory.
+   * - ``rf_keccak``
+     - SHAKE256 with one Keccak-f[1600] round per cycle, shared round robin by
+       the sponges. Hash-to-point with rejection, tape records, state save and
+       restore.
+     - Three 1,600-bit states.
+
+The top level ``rf_falcon`` instantiates the units and one reset synchronizer.
+Shared types, the configuration struct, FIFOs, skid buffers, arbiters and RAM
+wrappers are in ``rtl/common``.
+
+Contexts
+--------
+
+Each context holds one job at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Context
+     - Opcodes
+     - Resources
+   * - F
+     - ``LOAD_KEY``, ``SIGN``, ``SIGN_DET``
+     - ``rf_keyx`` or ``rf_sign``, ``rf_tree``, ``rf_sampz``, ``rf_fft``,
+       ``rf_fpu``, sponges 0 and 2, the F partition of the NTT memory, one key
+       region or two.
+   * - V
+     - ``VERIFY``
+     - Verify flow in ``rf_seq``, sponge 1, the V partition of the NTT memory.
+   * - Z
+     - ``ZEROIZE``
+     - Wipe sequencers of the regions of the named key.
+
+A context that finishes a job hands its completion to ``rf_hostq`` and takes
+the next one. The F and V contexts share ``rf_ntt``, ``rf_keccak`` and
+``rf_dma``. ``rf_ntt`` is granted per NTT stage or pointwise pass with the V
+job first, so a ``VERIFY`` waits at most one stage (256 cycles at logn 10) for
+the F job. Every F job clears the work memory, its NTT partition, the tape
+buffer and its sponges before the context takes the next job.
+
+Key regions
+-----------
+
+A key slot is two regions. Each region is an independent group of one-port
+SRAM with 256-bit rows and its own port multiplexer. Wipes and accesses of
+different regions therefore do not wait for each other. A key of logn below
+``MAX_LOGN`` fills one region, and a key of logn ``MAX_LOGN`` fills both
+regions of its slot, the first region holding the lower rows.
+
+``rf_seq`` keeps a state per region: ``EMPTY``, ``EXPANDING``, ``VALID`` (with
+the key's logn), ``IN_USE`` by the F job, or ``ZEROIZING``. Only the region's
+owner reaches its port. A wipe writes zeros to every row, one row per cycle,
+and is started by the owner. A ``ZEROIZE`` of a region that the F job uses
+cuts the F job off, takes ownership and aborts the F job, which then skips its
+own wipe of that region. A failed or aborted ``LOAD_KEY`` wipes the region and
+leaves it ``EMPTY``.
+
+A key of logn L is laid out in rows of four binary64 words from row 0 of its
+region (rows of the second region follow those of the first for a
+``MAX_LOGN`` key). The functions are those of ``rf_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Item
+     - First row
+     - Rows
+     - logn 10
+   * - Basis b00, b01, b10, b11 (FFT form)
+     - 0
+     - 2^L
+     - 0 to 1,023
+   * - Normalized LDL tree
+     - 2^L
+     - (L + 1) 2^L / 4
+     - 1,024 to 3,839
+   * - NTT(h), 16 coefficients per row
+     - ``rf_key_pk_row``
+     - n / 16, at least 1
+     - 3,840 to 3,903
+   * - Saved prefix sponge state
+     - ``rf_key_prefix_row``
+     - 7
+     - 3,904 to 3,910
+
+LOAD_KEY checks the key before it marks the region ``VALID``. The checks, in
+doc/falcon_math.rst, ensure that SamplerZ always receives a standard deviation
+inside [sigma_min, sigma_max], which bounds the length of every later
+``SIGN``.
+
+Memories
+--------
+
+Sizes follow from the configuration struct through the ``rf_pkg`` functions.
+Every RAM sits behind ``rf_ram_sp`` or ``rf_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 22 22
+
+   * - Memory
+     - Organization
+     - ``MAX_LOGN`` 10
+     - ``MAX_LOGN`` 9
+   * - Work memory
+     - 8 x 2^MAX_LOGN binary64 words in four one-port banks. A bank row holds
+       ``FP_PIPES`` complex values.
+     - 8,192 words (64 KB). Banks of 512 rows x 256 bits at two pipes, 1,024
+       rows x 128 bits at one.
+     - 4,096 words (32 KB). Banks of 256 x 256 or 512 x 128.
+   * - Key regions
+     - ``2 x KEY_SLOTS`` regions of 2^(MAX_LOGN+1) rows x 256 bits.
+     - 2,048 rows (64 KB) per region, 256 KB in the default build.
+     - 1,024 rows (32 KB) per region.
+   * - NTT memory
+     - One partition per context (F, V) of 4 x 2^MAX_LOGN coefficients.
+     - 4,096 coefficients per partition.
+     - 2,048 coefficients per partition.
+   * - Sponges
+     - Three Keccak states: 0 for the F target and tape, 1 for V, 2 for the F
+       seed.
+     - 3 x 1,600 bits.
+     - 3 x 1,600 bits.
+   * - Tape buffer
+     - 4 x ``SAMPLER_LANES`` records of 144 bits.
+     - 8 records at two lanes.
+     - 8 records at two lanes.
+   * - Walker stack
+     - ``MAX_LOGN + 1`` frames.
+     - 11 frames.
+     - 10 frames.
+   * - FFT twiddles
+     - gm[0..1023], 1,024 complex binary64 values, banked for ``FP_PIPES``
+       reads per cycle.
+     - 128 Kbit.
+     - 128 Kbit.
+   * - NTT twiddles
+     - Forward and inverse tables of 2^MAX_LOGN 16-bit values.
+     - 2 x 16 Kbit.
+     - 2 x 8 Kbit.
+
+The work memory holds eight polynomials of the largest degree in FFT form. The
+bank mapping lets ``FP_PIPES`` butterflies read two and write two complex values
+per cycle each without a conflict. Other units reach it only through pass
+commands, which also load an integer coefficient stream, store a rounded
+stream, give the leaf engine access to a few values, and clear it. Pass
+operands can also come from a key region or from ``rf_const``.
+
+Datapaths
+---------
+
+``rf_fpu`` has ``FP_PIPES`` complex pipes. A pipe takes one operation per cycle
+through four fixed stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Stage
+     - Hardware
+     - Cycles
+   * - Pre-add
+     - Two or four binary64 adders
+     - 4
+   * - Multiply
+     - Four binary64 multipliers
+     - 5
+   * - Combine
+     - Two binary64 adders
+     - 4
+   * - Post-add
+     - Four binary64 adders
+     - 4
+   * - Total
+     -
+     - 17
+
+A stage that an opcode does not use passes its operands through without
+rounding, so every opcode takes 17 cycles and results leave in issue order.
+The opcodes cover the FFT and inverse FFT butterflies, split, merge, complex
+multiply with or without conjugate, add and subtract, scaling, halving, the tb0
+chain, the squared norm and the two leaf formulas. A pipe has two issue ports,
+the pass engine and the leaf engine, and the leaf engine wins. The divider and
+square root are iterative and take at most 32 cycles per operation.
+
+``rf_tree`` walks the tree iteratively with a stack of logn + 1 frames. Above
+logn 2 it issues split, merge and tb0 passes to ``rf_fft``. A node of logn 2 is
+handled whole by the leaf engine in registers, with the inline formulas of the
+tree variant. While the samplers work, the walker issues every pass whose
+inputs are ready. In this way the tb0 and merge work of one subtree overlaps the
+sampling of the next.
+
+``rf_sampz`` serves pairs of SamplerZ calls that share one leaf value. A lane
+starts a trial at most every 13 cycles, because the BerExp Horner loop
+interleaves trials, and issues speculative trials of its call back to back.
+Each trial has a fixed latency of at most 80 cycles that does not depend on any
+data. The base sampler compares the 72-bit record value with all 18 table
+entries at once.
+
+``rf_keccak`` gives a sponge that runs alone one round every cycle and shares
+the round between active sponges otherwise. Its squeeze modes are raw bytes,
+hash-to-point coefficients and tape records, and a state can be saved to and
+restored from a key region.
+
+``rf_ntt`` computes with two butterflies per cycle and a modular multiplier of
+at most three stages. ``LOAD_KEY`` inverts f by Montgomery's batch trick with a
+single exponentiation, which keeps each of its grants of ``rf_ntt`` short.
+
+``rf_dma`` does not back-pressure the R channel. A read burst is issued only
+when the client's buffer can take all of it, and every AXI channel has a skid
+buffer.
+
+Determinism and the tape
+------------------------
+
+A signature depends only on the key, the message and the tape. The operation
+order, the tape record format, the pair rule and the salt and seed derivation
+are defined in doc/falcon_math.rst, and the following rules follow from them.
+
+* Every floating-point operation is binary64, rounded once to nearest even,
+  with exact subnormals and no fused multiply-add.
+* The general split and merge formulas run above logn 2, and the inline
+  formulas of the tree variant run at logn 2.
+* Round k of a pair uses tape records 2k and 2k + 1, and a pair that ends in
+  round m consumes 2(m + 1) records. Records read ahead by speculative lanes
+  are kept in order for the next pair of the same job.
+* The tape buffer, read-ahead records, leaf registers and walker stack are
+  flushed at the start and end of every job, on abort and on reset.
+* A norm restart keeps the target and continues the tape.
+
+A ``SIGN_DET`` signature is therefore the same for every lane count, pipe
+count, key slot, queue and run.
+
+Cycle budgets
+-------------
+
+The figures are budgets from the architecture, not measurements. They are
+cycles at two pipes and two lanes with the key resident, counted as in
+doc/interface.rst. Measured results are reported by the performance tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Item
+     - logn 9
+     - logn 10
+     - Basis
+   * - SIGN front: fetch, message, hash-to-point, FFT, target
+     - 5,000
+     - 9,000
+     - FFT butterflies over two pipes plus stage overhead
+   * - ffSampling, leaf nodes
+     - 77,000
+     - 154,000
+     - 128 or 256 nodes at 600 cycles (FP chain 170, four pairs at 105)
+   * - ffSampling, upper passes
+     - 20,000
+     - 45,000
+     - About 25 cycles of overhead per pass
+   * - SIGN back: (t - z)B, two inverse FFTs, rounding, norm,
+       verify-after-sign, write
+     - 10,000
+     - 20,000
+     -
+   * - SIGN total (target)
+     - 112,000 (150,000)
+     - 228,000 (320,000)
+     - Mean over 1,000 messages
+   * - VERIFY (target)
+     - 5,500 (9,000)
+     - 11,000 (18,000)
+     - Three NTT passes, one stage of waiting, sponge at half rate
+   * - LOAD_KEY (target)
+     -
+     - 440,000 (600,000)
+     - 5,120 divisions and 1,024 square roots at 32, 1,023 LDL nodes at six
+       passes, key checks
+
+A sampler pair must average 105 cycles or less at two lanes. A trial is
+accepted with a probability of about 0.58, so a call takes 1.74 trials on
+average and a pair, which waits for its slower call, 2.25 rounds. With
+speculative issue a pair costs about 7 + L + 1.25 II cycles, with the trial
+latency L at most 80 and the trial interval II at most 13. A butterfly pass
+uses all four work-memory ports every cycle, and the budget does not count on
+overlapping it with other passes.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 14 44
+
+   * - Field of ``rf_cfg_t``
+     - Values
+     - Default
+     - Effect
+   * - ``sampler_lanes``
+     - 1, 2, 4
+     - 2
+     - SamplerZ trial pipelines and tape buffer depth.
+   * - ``fp_pipes``
+     - 1, 2
+     - 2
+     - Complex FP pipes and work-memory row width.
+   * - ``key_slots``
+     - 1 to 4
+     - 2
+     - Key slots, each of two regions.
+   * - ``max_logn``
+     - 9, 10
+     - 10
+     - Largest degree, and the size of every memory that scales with it.
+
+Deterministic signatures are identical for every legal value of each
+parameter.

@@ -1,0 +1,1155 @@
+Interface
+=========
+
+Richford-PQC (top module ``rf_falcon``) is a Falcon signature engine driven
+through descriptor rings in system memory. Firmware writes 64-byte descriptors
+into one of four rings and advances the ring's tail register. The engine
+fetches each descriptor over an AXI4 master, runs the job, writes the
+output buffer, and appends a 16-byte entry to a completion ring. Parameter-set
+constants and twiddle tables are written by firmware into a constant store
+behind the register port before any job is dispatched.
+
+All figures in this document refer to the default build (two sampler lanes, two
+FP pipes, two key slots, ``MAX_LOGN`` 10) unless a build parameter is named.
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` (333 MHz). ``rst_n`` is asserted
+asynchronously and released synchronously inside the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low asynchronous reset.
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - AXI4-Lite write address handshake.
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - Write byte address. Bits 1:0 are ignored.
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - AXI4-Lite write data handshake.
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data.
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Ignored. A write updates the whole 32-bit register or word.
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - Write response handshake.
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - ``OKAY`` (0) or ``SLVERR`` (2).
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - AXI4-Lite read address handshake.
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - Read byte address. Bits 1:0 are ignored.
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - Read data handshake.
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data (zero with ``SLVERR``).
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - ``OKAY`` (0) or ``SLVERR`` (2).
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - AXI4 read address handshake.
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - Read ID.
+   * - ``m_axi_araddr``
+     - out
+     - 64
+     - Read byte address, always 16-byte aligned.
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15.
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - Constant 4 (16 bytes).
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - Constant 1 (INCR).
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - Constant ``0011``.
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - Constant ``000``.
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake. ``m_axi_rready`` is held high outside reset.
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - Read response ID.
+   * - ``m_axi_rdata``
+     - in
+     - 128
+     - Read data.
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Read response.
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst.
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - AXI4 write address handshake.
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - Write ID.
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - Write byte address, always 16-byte aligned.
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15.
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Constant 4 (16 bytes).
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Constant 1 (INCR).
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - Constant ``0011``.
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - Constant ``000``.
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - Write data handshake.
+   * - ``m_axi_wdata``
+     - out
+     - 128
+     - Write data.
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+     - Always all ones.
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst.
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - Write response handshake.
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - Write response ID.
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Write response.
+   * - ``trng_valid``, ``trng_ready``
+     - in, out
+     - 1
+     - Random word handshake.
+   * - ``trng_data``
+     - in
+     - 64
+     - Random word, byte 0 in bits 7:0.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set.
+
+AXI4 master
+~~~~~~~~~~~
+
+Bursts are INCR with 16-byte beats, at most 16 beats long, and never cross a
+4 KB boundary. At most 8 read bursts and 8 write bursts are outstanding. The
+engine may use any ID and relies only on the AXI ordering rules for responses
+of one ID. A read burst is issued only when the requesting unit can take all
+its beats, so ``m_axi_rready`` stays high outside reset. Each write beat has
+all strobes set, and an output buffer is written in whole 16-byte blocks.
+Reads of a buffer that does not start or end on a 16-byte boundary fetch the
+whole 16-byte blocks that contain it and discard the bytes outside it.
+
+A response of ``SLVERR`` or ``DECERR`` is a slave error. It ends the job that
+owns the transfer with ``DMA_ERROR`` (see `Errors`_). A missing handshake is a
+bus fault, described under `Bus timeout`_.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+The slave takes one read and one write at a time. Its ready signals may stay low
+for several cycles, but no access is lost. Accesses below ``0x8000``
+reach the register file and accesses from ``0x8000`` to ``0xFFFF`` reach the
+constant store (see `Constant store`_).
+
+Register map
+------------
+
+Offsets are byte addresses on the AXI4-Lite port. Fields not listed are
+reserved. They read as zero, and writes to them are ignored. A write to a
+read-only register or field completes with ``OKAY`` and changes nothing. A read
+of the write-only ``ABORT`` register returns zero with ``OKAY``. A read or a
+write of an offset below ``0x8000`` that is not in the map completes with
+``SLVERR``, returns zero data and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 10 16 36
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Summary
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x52460100``
+     - Block identifier and version.
+   * - ``0x0004``
+     - ``BUILD``
+     - RO
+     - build
+     - Build parameters.
+   * - ``0x0008``
+     - ``CTRL``
+     - RW
+     - ``0x0``
+     - Dispatch enable and arbitration mode.
+   * - ``0x000C``
+     - ``STATUS``
+     - RO, W1C
+     - ``0x0``
+     - Engine state and sticky error flags.
+   * - ``0x0010``
+     - ``CONST_VALID``
+     - RW1S
+     - ``0x0``
+     - Constant store loaded.
+   * - ``0x0014``
+     - ``RESTART_LIMIT``
+     - RW
+     - ``0xFFFF``
+     - Norm restarts allowed per SIGN.
+   * - ``0x0018``
+     - ``DMA_TIMEOUT``
+     - RW
+     - ``0x00010000``
+     - Bus timeout in cycles, 0 disables.
+   * - ``0x001C``
+     - ``ABORT``
+     - WO
+     - n/a
+     - Abort one descriptor.
+   * - ``0x0020``
+     - ``IRQ_STATUS``
+     - W1C
+     - ``0x0``
+     - Interrupt causes.
+   * - ``0x0024``
+     - ``IRQ_ENABLE``
+     - RW
+     - ``0x0``
+     - Interrupt enables.
+   * - ``0x0028``
+     - ``WEIGHTS``
+     - RW
+     - ``0x01010101``
+     - Queue weights for weighted dispatch.
+   * - ``0x002C``
+     - ``FAULT``
+     - RO
+     - ``0x0``
+     - Bus fault record.
+   * - ``0x0030``
+     - ``FAULT_ADDR_LO``
+     - RO
+     - ``0x0``
+     - Bus fault address, bits 31:0.
+   * - ``0x0034``
+     - ``FAULT_ADDR_HI``
+     - RO
+     - ``0x0``
+     - Bus fault address, bits 63:32.
+   * - ``0x0100 + 0x20*q``
+     - ``Qq_BASE_LO``
+     - RW
+     - ``0x0``
+     - Descriptor ring base of queue q, bits 31:0.
+   * - ``0x0104 + 0x20*q``
+     - ``Qq_BASE_HI``
+     - RW
+     - ``0x0``
+     - Descriptor ring base of queue q, bits 63:32.
+   * - ``0x0108 + 0x20*q``
+     - ``Qq_HEAD``
+     - RO
+     - ``0x0``
+     - Oldest descriptor of queue q not yet completed.
+   * - ``0x010C + 0x20*q``
+     - ``Qq_TAIL``
+     - RW
+     - ``0x0``
+     - Doorbell, next free entry of queue q.
+   * - ``0x0110 + 0x20*q``
+     - ``Qq_ENABLE``
+     - RW
+     - ``0x0``
+     - Queue q fetch enable.
+   * - ``0x0200``
+     - ``CPL_BASE_LO``
+     - RW
+     - ``0x0``
+     - Completion ring base, bits 31:0.
+   * - ``0x0204``
+     - ``CPL_BASE_HI``
+     - RW
+     - ``0x0``
+     - Completion ring base, bits 63:32.
+   * - ``0x0208``
+     - ``CPL_HEAD``
+     - RW
+     - ``0x0``
+     - Completion entries consumed by firmware.
+   * - ``0x020C``
+     - ``CPL_TAIL``
+     - RO
+     - ``0x0``
+     - Next completion entry the engine writes.
+   * - ``0x8000`` to ``0xFFFF``
+     - constant window
+     - RW
+     - not reset
+     - Constant store, one 32-bit word every 4 bytes.
+
+The queue index q runs from 0 to 3. Offsets ``0x14`` to ``0x1C`` inside each
+queue block are not mapped.
+
+Register fields
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 24 10 38
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Description
+   * - ``BUILD``
+     - 7:0
+     - ``LANES``
+     - RO
+     - SamplerZ lanes (1, 2 or 4).
+   * -
+     - 15:8
+     - ``PIPES``
+     - RO
+     - FP pipes (1 or 2).
+   * -
+     - 23:16
+     - ``SLOTS``
+     - RO
+     - Key slots (1 to 4).
+   * -
+     - 31:24
+     - ``MAX_LOGN``
+     - RO
+     - Largest logn (9 or 10). The default build reads ``0x0A020202``.
+   * - ``CTRL``
+     - 0
+     - ``DISPATCH``
+     - RW
+     - Jobs are handed to contexts only while set.
+   * -
+     - 1
+     - ``WEIGHTED``
+     - RW
+     - 0 selects strict priority, 1 weighted round robin.
+   * - ``STATUS``
+     - 0
+     - ``IDLE``
+     - RO
+     - No job in any context, no descriptor fetch or completion write
+       outstanding, completion FIFO empty.
+   * -
+     - 1
+     - ``WIPE_DONE``
+     - RO
+     - Set when the wipe after reset has finished. Cleared by an accepted
+       constant-window write and set again when the wipe of every key region
+       that the write starts has finished.
+   * -
+     - 2
+     - ``FAULT``
+     - RO
+     - Bus fault recorded. Sticky until reset.
+   * -
+     - 3
+     - ``CPL_ERROR``
+     - RO
+     - A completion write received a slave error. Sticky until reset.
+   * -
+     - 4
+     - ``ABORT_DROPPED``
+     - W1C
+     - An abort fell outside its queue's window and was dropped.
+   * - ``CONST_VALID``
+     - 0
+     - ``VALID``
+     - RW1S
+     - Writing 1 sets it and writing 0 has no effect. Cleared by reset and by
+       every accepted constant-window write.
+   * - ``RESTART_LIMIT``
+     - 15:0
+     - ``LIMIT``
+     - RW
+     - A SIGN or SIGN_DET whose count of norm restarts reaches this value ends
+       with ``LIMIT``. 0 behaves as 1.
+   * - ``DMA_TIMEOUT``
+     - 31:0
+     - ``CYCLES``
+     - RW
+     - Bus timeout in cycles. 0 disables the timeout.
+   * - ``ABORT``
+     - 5:0
+     - ``INDEX``
+     - WO
+     - Ring index of the descriptor to abort.
+   * -
+     - 9:8
+     - ``QUEUE``
+     - WO
+     - Queue of the descriptor to abort.
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 0
+     - ``CPL``
+     - W1C, RW
+     - A completion entry was written.
+   * -
+     - 1
+     - ``FAULT``
+     - W1C, RW
+     - A bus fault was recorded.
+   * -
+     - 2
+     - ``CPL_ERROR``
+     - W1C, RW
+     - A completion write failed.
+   * -
+     - 3
+     - ``ABORT_DROPPED``
+     - W1C, RW
+     - An abort was dropped.
+   * - ``WEIGHTS``
+     - 8q+7:8q
+     - ``WEIGHT_q``
+     - RW
+     - Weight of queue q. 0 behaves as 1.
+   * - ``FAULT``
+     - 0
+     - ``VALID``
+     - RO
+     - A fault is recorded. Sticky until reset.
+   * -
+     - 6:4
+     - ``CHANNEL``
+     - RO
+     - Channel that timed out: 0 AR, 1 R, 2 AW, 3 W, 4 B.
+   * -
+     - 9:8
+     - ``QUEUE``
+     - RO
+     - Queue of the descriptor that owns the transfer.
+   * -
+     - 21:16
+     - ``INDEX``
+     - RO
+     - Ring index of that descriptor.
+   * - ``FAULT_ADDR_LO``, ``FAULT_ADDR_HI``
+     - 31:0
+     - ``ADDR``
+     - RO
+     - Start address of the burst that timed out.
+   * - ``Qq_BASE_LO``
+     - 31:6
+     - ``ADDR``
+     - RW
+     - Ring base, 64-byte aligned. Bits 5:0 read as zero.
+   * - ``Qq_BASE_HI``
+     - 31:0
+     - ``ADDR``
+     - RW
+     - Ring base, bits 63:32.
+   * - ``Qq_HEAD``
+     - 5:0
+     - ``INDEX``
+     - RO
+     - Index of the oldest descriptor whose completion entry has not been
+       written.
+   * - ``Qq_TAIL``
+     - 5:0
+     - ``INDEX``
+     - RW
+     - Index of the next free ring entry.
+   * - ``Qq_ENABLE``
+     - 0
+     - ``ENABLE``
+     - RW
+     - Descriptors of the queue are fetched only while set.
+   * - ``CPL_BASE_LO``
+     - 31:4
+     - ``ADDR``
+     - RW
+     - Completion ring base, 16-byte aligned. Bits 3:0 read as zero.
+   * - ``CPL_BASE_HI``
+     - 31:0
+     - ``ADDR``
+     - RW
+     - Completion ring base, bits 63:32.
+   * - ``CPL_HEAD``
+     - 7:0
+     - ``INDEX``
+     - RW
+     - Index of the next entry firmware will read.
+   * - ``CPL_TAIL``
+     - 7:0
+     - ``INDEX``
+     - RO
+     - Index of the next entry the engine writes.
+
+``IRQ_STATUS`` bits are set by their events whatever ``IRQ_ENABLE`` holds.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Clearing
+``IRQ_STATUS.FAULT`` or ``IRQ_STATUS.CPL_ERROR`` lowers the interrupt but
+leaves the sticky ``STATUS`` and ``FAULT`` bits set.
+
+A write to a base register takes effect at the next descriptor fetch of that
+queue, or at the next completion entry that the writer starts. Firmware sets the
+bases before it enables a queue or dispatch.
+
+Descriptor rings
+----------------
+
+Each queue has a ring of 64 entries of 64 bytes at its base address. Entry i is
+at ``BASE + 64*i``. A ring is empty when ``HEAD == TAIL`` and holds at most 63
+outstanding descriptors. Firmware writes a descriptor into entry ``TAIL`` and
+then writes ``TAIL + 1`` (mod 64) to the tail register. It may post several
+descriptors with one tail write. A descriptor must not be changed from the tail
+write that posts it until its completion entry has been written. Moving ``TAIL``
+backwards, or past ``HEAD + 63``, leaves the ring contents undefined.
+
+The engine keeps one fetched descriptor per queue in a head buffer. While the
+queue is enabled and an entry past the one in flight is posted, the next
+descriptor is fetched as a single 4-beat read. ``HEAD`` advances by one when the
+completion entry of the descriptor at ``HEAD`` has been written. Because a queue
+has at most one job in flight, its completions are written in ring order. Clearing
+``ENABLE`` stops further fetches of the queue. A descriptor already in the head
+buffer stays there and is dispatched normally.
+
+Dispatch
+~~~~~~~~
+
+The opcode selects the context. ``LOAD_KEY``, ``SIGN`` and ``SIGN_DET`` run in
+context F, ``VERIFY`` in context V and ``ZEROIZE`` in context Z. A descriptor
+with any other opcode goes to context F, where it completes ``INVALID``. Each
+context runs one job at a time. A head descriptor is dispatched when
+``CTRL.DISPATCH`` and ``CONST_VALID`` are set, ``STATUS.WIPE_DONE`` is set, no
+bus fault is recorded, the queue has no job in flight, and its context is free.
+A head that waits for a busy context blocks only its queue.
+
+When several queues wait for the same free context, strict priority picks the
+lowest queue index. Weighted round robin keeps a turn per context. The queue
+holding the turn may take up to ``WEIGHT_q`` consecutive dispatches in that
+context before the turn passes to the next waiting queue in index order. The
+order of jobs between queues is free in both modes.
+
+Completion ring
+---------------
+
+The completion ring has 256 entries of 16 bytes at ``CPL_BASE``. Entry i is at
+``CPL_BASE + 16*i``. It is full when ``CPL_TAIL + 1 == CPL_HEAD`` (mod 256), so
+at most 255 entries are unread. The engine writes one entry per descriptor,
+advances ``CPL_TAIL`` and the queue's ``HEAD`` when the write response returns
+``OKAY``, and then sets ``IRQ_STATUS.CPL``. Firmware reads entries from
+``CPL_HEAD`` and writes the new ``CPL_HEAD`` when it is done with them.
+
+Entries from all contexts pass through one FIFO in the order their jobs
+finish. While the ring is full the writer waits, the FIFO fills, and a context
+whose completion cannot enter the FIFO stays occupied. No entry is lost or
+dropped.
+
+Descriptors
+-----------
+
+A descriptor is 64 bytes, little-endian. Fields that an opcode does not use,
+and the reserved bytes, are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 16 64
+
+   * - Bytes
+     - Size
+     - Field
+     - Use
+   * - 0
+     - 1
+     - ``opcode``
+     - Operation, see below.
+   * - 1
+     - 1
+     - ``logn``
+     - Degree n = 2^logn, 2 to ``MAX_LOGN``. Used by ``LOAD_KEY`` and
+       ``VERIFY``. ``SIGN`` and ``SIGN_DET`` take logn from the key.
+   * - 2
+     - 1
+     - ``slot``
+     - Key slot, 0 to ``SLOTS - 1``.
+   * - 3
+     - 1
+     - ``half``
+     - Half of the slot, 0 or 1. A ``MAX_LOGN`` key always has half 0.
+   * - 4 to 7
+     - 4
+     - ``tag``
+     - Copied to the completion entry.
+   * - 8 to 15
+     - 8
+     - ``msg_addr``
+     - Message address, any alignment.
+   * - 16 to 23
+     - 8
+     - ``key_addr``
+     - Key source or public key address, 16-byte aligned.
+   * - 24 to 31
+     - 8
+     - ``sig_addr``
+     - Signature address, 16-byte aligned.
+   * - 32 to 35
+     - 4
+     - reserved
+     -
+   * - 36 to 39
+     - 4
+     - ``msg_len``
+     - Message length in bytes, 0 to 2^32 - 1.
+   * - 40 to 63
+     - 24
+     - reserved
+     -
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 10 30 38
+
+   * - Code
+     - Opcode
+     - Context
+     - Fields used
+     - Operation
+   * - ``0x01``
+     - ``LOAD_KEY``
+     - F
+     - ``logn``, ``slot``, ``half``, ``key_addr``
+     - Read the key source, check it, and expand it into the key region.
+   * - ``0x02``
+     - ``SIGN``
+     - F
+     - ``slot``, ``half``, ``msg_addr``, ``msg_len``, ``sig_addr``
+     - Salted signature with the salt and tape seed from the TRNG.
+   * - ``0x03``
+     - ``SIGN_DET``
+     - F
+     - ``slot``, ``half``, ``msg_addr``, ``msg_len``, ``sig_addr``
+     - Deterministic signature.
+   * - ``0x04``
+     - ``VERIFY``
+     - V
+     - ``logn``, ``key_addr``, ``sig_addr``, ``msg_addr``, ``msg_len``
+     - Verify a signature against a public key in memory.
+   * - ``0x05``
+     - ``ZEROIZE``
+     - Z
+     - ``slot``, ``half``
+     - Wipe every region of the key in the named slot and half.
+
+All opcodes also use ``tag``. Code ``0x00`` and codes above ``0x05`` are
+invalid.
+
+Key slots
+~~~~~~~~~
+
+A slot holds two regions (half 0 and half 1). A key of logn below
+``MAX_LOGN`` occupies the region of its half. A key of logn ``MAX_LOGN``
+occupies both regions of its slot and is named by half 0. ``LOAD_KEY`` first
+wipes every region it overwrites, including both regions of a ``MAX_LOGN`` key
+that shares the slot. Loading a smaller key into either half of a slot that
+holds a ``MAX_LOGN`` key therefore removes that key. ``ZEROIZE`` wipes every
+region of the key it names, both regions for a ``MAX_LOGN`` key, and completes
+``OK`` also when the region is already empty. The key checks and the contents of a
+region are given in doc/architecture.rst and doc/falcon_math.rst.
+
+Completion entries
+------------------
+
+A completion entry is 16 bytes, little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bytes
+     - Field
+     - Content
+   * - 0 (bits 3:0)
+     - ``status``
+     - Status code, see below. Bits 7:4 are zero.
+   * - 1
+     - ``queue_id``
+     - Queue of the descriptor, 0 to 3.
+   * - 2
+     - ``index``
+     - Ring index of the descriptor, 0 to 63.
+   * - 3
+     - reserved
+     - Zero.
+   * - 4 to 5
+     - ``restarts``
+     - Norm restarts of a ``SIGN`` or ``SIGN_DET``, otherwise zero.
+   * - 6 to 7
+     - reserved
+     - Zero.
+   * - 8 to 11
+     - ``cycles``
+     - Cycle count of the job (see `Cycle count`_), saturating at 2^32 - 1.
+   * - 12 to 15
+     - ``tag``
+     - ``tag`` of the descriptor, or zero if the descriptor fetch failed.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 78
+
+   * - Code
+     - Status
+     - Causes
+   * - 0
+     - ``OK``
+     - The job finished and all writes of its output returned ``OKAY``.
+   * - 1
+     - ``VERIFY_FAIL``
+     - ``VERIFY``: a public key coefficient is q or more, an s2 coefficient
+       lies outside [-(q-1)/2, (q-1)/2], or the squared norm of (s1, s2) is above
+       the bound of the descriptor's logn. ``SIGN``, ``SIGN_DET``: the
+       verify-after-sign of the new signature failed, and nothing is released.
+   * - 2
+     - ``DMA_ERROR``
+     - A read or write of the job received ``SLVERR`` or ``DECERR``, including
+       the fetch of the descriptor itself.
+   * - 3
+     - ``ABORTED``
+     - The descriptor was aborted before dispatch, or the job was aborted in
+       flight and stopped at a safe point, or an F job was stopped because a
+       ``ZEROIZE`` took its key region.
+   * - 4
+     - ``INVALID``
+     - The descriptor cannot run: unknown opcode, logn outside 2 to
+       ``MAX_LOGN`` (``LOAD_KEY``, ``VERIFY``), slot of ``SLOTS`` or more, half
+       above 1, half 1 with a ``MAX_LOGN`` key (a ``LOAD_KEY`` at ``MAX_LOGN``,
+       or a ``SIGN``, ``SIGN_DET`` or ``ZEROIZE`` naming half 1 of a slot that
+       holds a ``MAX_LOGN`` key), ``key_addr`` or ``sig_addr`` not 16-byte
+       aligned, or a ``SIGN`` or ``SIGN_DET`` on a region that is not valid.
+       Such a descriptor completes without any memory access. A ``LOAD_KEY``
+       whose key fails its checks also returns ``INVALID`` and leaves the region
+       empty and wiped.
+   * - 5
+     - ``LIMIT``
+     - A ``SIGN`` or ``SIGN_DET`` reached ``RESTART_LIMIT`` norm restarts, or
+       one sampler pair ran 64 rounds without both calls accepting. Nothing is
+       released.
+
+A region is not valid while it is empty, being expanded, being wiped, or after
+a constant-window write has marked it for wiping. A ``SIGN`` or ``SIGN_DET``
+releases its signature only after the norm check and the verify-after-sign have
+passed. After any status other than ``OK`` the signature buffer holds undefined
+data, except that an ``INVALID`` descriptor makes no memory access at all. A job
+never reports ``OK`` before every write response of its output has returned
+``OKAY``.
+
+Memory images
+-------------
+
+Coefficients are 16-bit little-endian. Coefficient i of a polynomial is at byte
+offset 2i from the start of that polynomial.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 16 50
+
+   * - Image
+     - Address
+     - Length
+     - Layout
+   * - Key source
+     - ``key_addr`` (``LOAD_KEY``)
+     - 8n bytes
+     - f, g, F, G, each n signed coefficients, at offsets 0, 2n, 4n and 6n.
+   * - Public key
+     - ``key_addr`` (``VERIFY``)
+     - 2n bytes
+     - h, n unsigned coefficients.
+   * - Signature
+     - ``sig_addr``
+     - 40 + 2n bytes
+     - 40-byte salt, then n signed coefficients of s2 from offset 40.
+   * - Message
+     - ``msg_addr``
+     - ``msg_len`` bytes
+     - Bytes in order, any alignment.
+
+``SIGN`` and ``SIGN_DET`` write the signature in whole 16-byte blocks and fill
+the bytes after the image with zeros up to the next multiple of 16. The
+signature buffer must therefore hold 40 + 2n bytes rounded up to a multiple of
+16 (1,072 bytes at logn 9, 2,096 at logn 10). ``VERIFY`` reads 40 + 2n bytes.
+
+Salt, seed and the TRNG
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``SIGN`` takes 13 words from the TRNG stream at its start. The first 5 words
+are the 40-byte salt and the next 8 words are the 64-byte tape seed. Byte k of
+this 104-byte string is bits 8(k mod 8)+7 : 8(k mod 8) of word k/8.
+``trng_ready`` is high only while a ``SIGN`` still needs words, and no other
+opcode reads the TRNG. The engine does not time the TRNG, and a ``SIGN`` waits
+as long as ``trng_valid`` stays low.
+
+A ``SIGN_DET`` uses the fixed salt of deterministic Falcon: byte 0 is the
+version 0, byte 1 is logn, bytes 2 to 11 are the ASCII string ``FALCON_DET``
+and bytes 12 to 39 are zero. Its tape seed is the first 64 bytes of SHAKE256
+over the logn byte, the 8n-byte key source image as loaded by ``LOAD_KEY``, and
+the message.
+
+``SIGN_DET`` reads the message from memory once. Each block of the
+message is absorbed into the target hash (sponge 0, which has absorbed the
+salt) and into the seed hash (sponge 2, restored from the prefix saved at
+``LOAD_KEY``) as it arrives. One target therefore always comes with one tape,
+even if the message buffer changes while the job runs. ``SIGN`` also reads its
+message once.
+
+The hash-to-point rule, the tape record format, the sampler and the
+floating-point order are defined in doc/falcon_math.rst.
+
+Constant store
+--------------
+
+The constant store is written and read through the window at ``0x8000`` to
+``0xFFFF``. Byte address ``0x8000 + 4*w`` holds word w. Binary64 values take
+two words with the low word first. Integers are right-aligned in their word.
+Firmware loads the whole image, sets ``CONST_VALID``, and only then enables
+dispatch. The engine holds no default values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - Word
+     - Item
+     - Format
+   * - 0
+     - ``Q``
+     - Modulus q, bits 13:0.
+   * - 1
+     - ``QINV``
+     - -1/q mod 2^16, bits 15:0 (12,287 for q = 12,289).
+   * - 2
+     - ``R2``
+     - 2^32 mod q, bits 13:0 (10,952).
+   * - 3
+     - ``BARRETT``
+     - floor(2^32 / q), 32 bits (349,496).
+   * - 4
+     - ``HASH_KQ``
+     - k*q with k = floor(65536 / q), bits 15:0 (61,445 for q = 12,289).
+   * - 6, 7
+     - ``SIGMA_MAX``
+     - binary64.
+   * - 8, 9
+     - ``INV_2SIGMA2_MAX``
+     - 1 / (2 sigma_max^2), binary64.
+   * - 10, 11
+     - ``INV_LN2``
+     - 1 / ln 2, binary64.
+   * - 12, 13
+     - ``LN2``
+     - ln 2, binary64.
+   * - 14, 15
+     - ``INV_Q``
+     - 1 / q, binary64.
+   * - 16 + 2u, 17 + 2u
+     - ``EXP_COEF[u]``
+     - Coefficient u of the exp polynomial, u = 0 to 12, 64-bit unsigned.
+   * - 48 + 3i to 50 + 3i
+     - ``CDT[i]``
+     - Base-sampler cumulative table entry i, i = 0 to 17, 72-bit unsigned,
+       bits 31:0, 63:32 and 71:64 in that order.
+   * - 128 + 16(logn - 2) + 0, 1
+     - ``INV_SIGMA``
+     - 1 / sigma for leaf normalization at logn, binary64.
+   * - 128 + 16(logn - 2) + 2, 3
+     - ``SIGMA_MIN``
+     - sigma_min at logn, binary64.
+   * - 128 + 16(logn - 2) + 4
+     - ``BOUND``
+     - Squared signature bound at logn, 32 bits.
+   * - 128 + 16(logn - 2) + 5
+     - ``NINV``
+     - 1/n mod q at logn, bits 13:0.
+   * - 512 + i
+     - ``NTT_TW[i]``
+     - Forward NTT twiddle i, i = 0 to 2^MAX_LOGN - 1, bits 15:0.
+   * - 1536 + i
+     - ``NTT_ITW[i]``
+     - Inverse NTT twiddle i, i = 0 to 2^MAX_LOGN - 1, bits 15:0.
+   * - 4096 + 4k to 4099 + 4k
+     - ``FFT_TW[k]``
+     - Twiddle gm[k], k = 0 to 1023, as re then im, each binary64 low word
+       first.
+
+There is one row per logn from 2 to ``MAX_LOGN``. A job uses the row of its
+own logn, taken from the key region for ``SIGN`` and ``SIGN_DET`` and from the
+descriptor otherwise. The contents of the NTT twiddle tables and of gm are
+defined in doc/falcon_math.rst. Words outside the
+table accept writes, which are discarded, and read as zero.
+
+Window accesses are accepted only while ``CTRL.DISPATCH`` is clear and no
+context holds a job. Otherwise a read or write completes with ``SLVERR`` and
+changes nothing. After a bus fault every window access completes with
+``SLVERR`` until reset.
+
+Every accepted write into the window, whatever word it hits, clears
+``CONST_VALID`` and marks every key region for wiping. Keys that were valid are
+lost, and a later ``SIGN`` or ``SIGN_DET`` on them returns ``INVALID``.
+Dispatch resumes only after the wipe has finished (``STATUS.WIPE_DONE``) and
+firmware has set ``CONST_VALID`` again, and keys must then be loaded again.
+This keeps a key from being used with constants other than those it was
+expanded with.
+
+Abort
+-----
+
+A write to ``ABORT`` names a queue and a ring index. The index is inside the
+queue's window when ``(INDEX - HEAD) mod 64 < (TAIL - HEAD) mod 64``. An abort
+inside the window sets the index's bit in the queue's pending-abort mask. An
+abort outside it is dropped and sets ``STATUS.ABORT_DROPPED`` and
+``IRQ_STATUS.ABORT_DROPPED``. A bit clears when the completion entry of its
+index is written. A second abort of an index whose bit is set has no further
+effect.
+
+The effect of a pending bit depends on how far the descriptor has got.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Descriptor state when the bit is set
+     - Outcome
+   * - Posted, not yet fetched, being fetched, or in the head buffer
+     - The descriptor is fetched and completes ``ABORTED`` without running.
+       A fetch that fails completes ``DMA_ERROR`` instead.
+   * - Dispatched, job in flight
+     - The job stops at its next safe point, drains its outstanding transfers
+       and operations, clears the work memory, its NTT partition and its
+       sponges, wipes a key region it was expanding, and completes
+       ``ABORTED``. A job that finishes before it reaches a safe point
+       completes with its normal status.
+   * - Completion entry formed but not yet written
+     - The entry is written unchanged.
+   * - Any state, opcode ``ZEROIZE``
+     - The abort is ignored, also before dispatch. The ``ZEROIZE`` runs as if
+       no abort had been written, and the bit is cleared when its entry is
+       written.
+
+Errors
+------
+
+A slave error on a job's transfer ends that job with ``DMA_ERROR``. The job
+first waits for all responses it is owed. A slave error on a descriptor fetch
+completes that descriptor with ``DMA_ERROR`` and a zero tag, without dispatch.
+A slave error on a completion write sets ``STATUS.CPL_ERROR`` and
+``IRQ_STATUS.CPL_ERROR`` and stops the completion writer. The failed entry
+does not count as written. ``CPL_TAIL`` and the queue's ``HEAD`` stay where
+they were. Later completions wait in the FIFO, the contexts stall once it is
+full, and only a reset restarts the ring.
+
+Bus timeout
+~~~~~~~~~~~
+
+The timeout counts cycles without progress on the master. A fault is raised
+when ``m_axi_arvalid``, ``m_axi_awvalid`` or ``m_axi_wvalid`` has been high for
+``DMA_TIMEOUT`` cycles without a handshake, when read bursts are outstanding and
+no R beat has arrived for ``DMA_TIMEOUT`` cycles, or when write bursts await
+their response and no B response has arrived for ``DMA_TIMEOUT`` cycles. The
+fault is recorded within 8 cycles after the count expires.
+
+Because an AXI transfer cannot be abandoned, a fault is terminal until reset.
+The engine records the channel, the queue and index of the descriptor that owns
+the transfer (the entry's queue and index for a completion write) and the
+burst address in ``FAULT`` and ``FAULT_ADDR``, sets ``STATUS.FAULT`` and
+``IRQ_STATUS.FAULT``, and stops dispatch. The master issues no new address and
+keeps ``m_axi_rready`` and ``m_axi_bready`` high. Jobs in flight do not
+complete, and no further completion entry is written. The engine wipes the work
+memory, the NTT memory, the sponges and the tape buffer without using the
+master, and then waits for reset. Register reads keep working.
+
+Cycle count
+-----------
+
+The ``cycles`` field counts from the cycle in which the AR handshake of the
+descriptor read takes place to the cycle in which the AW handshake of the
+completion write takes place, less the cycles in which the fetched descriptor
+waited in its head buffer. A waiting cycle is one in which the descriptor was
+complete in the head buffer and could not be dispatched because the queue's
+previous job had not completed, its context was busy, another queue won the
+context, ``CTRL.DISPATCH`` or ``CONST_VALID`` was clear, or a wipe was pending.
+On an idle engine with dispatch enabled there are no waiting cycles, and the
+count equals the interval at the ports. Time spent in the completion FIFO and
+behind a full completion ring is counted.
+
+Reset
+-----
+
+``rst_n`` resets the whole engine. Registers return to their reset values,
+the ring pointers of all queues and of the completion ring return to zero,
+pending aborts, the fault record and the sticky flags are cleared,
+``CONST_VALID`` is cleared, and every key region becomes empty. Contents of the
+constant store are not reset but are unusable until firmware sets
+``CONST_VALID``. After reset the engine wipes every key region, the work memory
+and the NTT memory, and sets ``STATUS.WIPE_DONE`` when the wipe has finished.
+No job is dispatched before that.
+
+While ``rst_n`` is low no port accepts or starts a transfer.
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,
+``s_axil_rvalid``, all ``m_axi_*valid`` signals, ``m_axi_rready``,
+``m_axi_bready``, ``trng_ready`` and ``irq`` are low. An AXI4-Lite access
+presented in the first cycle after ``rst_n`` rises is accepted once the engine
+has left reset and completes normally, and a read returns the reset value.
+
+``rst_n`` must be asserted together with the reset of the AXI interconnect port
+that the master connects to, because the engine cannot finish a burst that was
+cut by an engine reset. Before a planned reset firmware clears ``CTRL.DISPATCH``
+and waits for ``STATUS.IDLE``.
+
+Ordering between requests
+-------------------------
+
+These are the places where requests can meet on one address, key region or
+resource. Where the order is free, a test must accept any order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Outcome
+   * - Descriptors of one queue
+     - Completed in ring order. One job per queue is in flight.
+   * - Descriptors of different queues
+     - The order is free, also for completion entries.
+   * - ``LOAD_KEY`` and ``SIGN`` or ``SIGN_DET`` on one slot, from two queues
+     - The order between the queues is free. F jobs run one at a time and the
+       two do not overlap. A ``SIGN`` uses the key that is in the region when
+       it is dispatched (the old key, the new key, or ``INVALID`` if the region
+       is not valid then).
+   * - ``ZEROIZE`` of a region used by the running F job
+     - The ``ZEROIZE`` cuts the F job off the region and aborts it. The F job
+       completes ``ABORTED`` before the ``ZEROIZE`` completes ``OK``.
+   * - ``ZEROIZE`` of a region while a ``LOAD_KEY`` expands it
+     - As above. The region ends empty and wiped.
+   * - Abort and completion of the same job in one cycle
+     - A formed completion is never changed. The bit is cleared when the entry
+       is written.
+   * - Abort of an index outside the window
+     - Dropped and flagged in ``STATUS.ABORT_DROPPED``.
+   * - Abort of a ``ZEROIZE``
+     - Ignored. The ``ZEROIZE`` completes as if not aborted.
+   * - Tail write during a descriptor fetch
+     - The fetch in progress completes unchanged. The new tail makes later
+       entries eligible for fetch.
+   * - Constant-window access while a job runs or dispatch is enabled
+     - ``SLVERR``, nothing changes.
+   * - Two jobs whose output buffers overlap
+     - The order of their writes is free and the overlapping bytes are
+       undefined.
+   * - A job that reads a buffer another job writes (a ``VERIFY`` of a
+       signature that a ``SIGN`` in another queue is writing)
+     - The order is free. The reader may see old data, new data or a mix.
+       Firmware orders such jobs by putting them in one queue or by waiting
+       for the completion entry.
+   * - Full completion ring
+     - The writer stalls, then the FIFO and the contexts. No entry is lost.
+   * - Slave error on a job's transfer
+     - The job completes ``DMA_ERROR`` after its outstanding responses.
+   * - Bus timeout
+     - Sticky fault, dispatch stops, internal wipe, wait for reset.
+   * - ``VERIFY`` and an F job at the same time
+     - They run in parallel. The order of their completions is free.
