@@ -1,0 +1,343 @@
+`timescale 1ns / 1ps
+
+module tb_rf_const;
+
+  import rf_pkg::*;
+
+  localparam rf_cfg_t CFG = RF_CFG_DEFAULT;
+  localparam int unsigned PIPES = CFG.fp_pipes;
+  localparam int unsigned ADDR_W = $clog2(2 * RF_CW_FFT_TW);
+  localparam int unsigned WINDOW = 2 * RF_CW_FFT_TW;
+  localparam int unsigned LANE_CYCLES = 3000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic lock = 1'b0;
+  logic wr_valid = 1'b0;
+  logic wr_ready;
+  logic [ADDR_W-1:0] wr_addr = '0;
+  logic [31:0] wr_data = '0;
+  logic wr_err;
+  logic rd_valid = 1'b0;
+  logic rd_ready;
+  logic [ADDR_W-1:0] rd_addr = '0;
+  logic [31:0] rd_data;
+  logic rd_err;
+  logic set_valid = 1'b0;
+  logic const_valid;
+  logic wipe_regions;
+  logic [PIPES-1:0] tw_req_valid = '0;
+  logic [PIPES-1:0][10:0] tw_index = '0;
+  rf_cplx_t [PIPES-1:0] tw_data;
+  logic [1:0] ntt_tw_req_valid = '0;
+  logic [1:0] ntt_tw_inverse = '0;
+  logic [1:0][9:0] ntt_tw_index = '0;
+  logic [1:0][15:0] ntt_tw_data;
+  logic [3:0] logn_f = 4'd2;
+  logic [3:0] logn_v = 4'd2;
+  rf_scalars_t scalars_f;
+  rf_scalars_t scalars_v;
+  rf_exp_coefs_t exp_coefs;
+  rf_cdt_t cdt;
+
+  logic [31:0] image[WINDOW];
+  int unsigned errors = 0;
+  int unsigned wipes = 0;
+  int unsigned accepted = 0;
+
+  always #1.5 clk = ~clk;
+
+  rf_const #(
+    .CFG(CFG)
+  ) dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lock(lock),
+    .wr_valid(wr_valid),
+    .wr_ready(wr_ready),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .wr_err(wr_err),
+    .rd_valid(rd_valid),
+    .rd_ready(rd_ready),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data),
+    .rd_err(rd_err),
+    .set_valid(set_valid),
+    .const_valid(const_valid),
+    .wipe_regions(wipe_regions),
+    .tw_req_valid(tw_req_valid),
+    .tw_index(tw_index),
+    .tw_data(tw_data),
+    .ntt_tw_req_valid(ntt_tw_req_valid),
+    .ntt_tw_inverse(ntt_tw_inverse),
+    .ntt_tw_index(ntt_tw_index),
+    .ntt_tw_data(ntt_tw_data),
+    .logn_f(logn_f),
+    .logn_v(logn_v),
+    .scalars_f(scalars_f),
+    .scalars_v(scalars_v),
+    .exp_coefs(exp_coefs),
+    .cdt(cdt)
+  );
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR: %s", what);
+  endtask
+
+  always @(posedge clk) if (rst_n && wipe_regions) wipes++;
+
+  task automatic write_word(int unsigned addr, logic [31:0] data, output logic err);
+    @(negedge clk);
+    wr_addr = ADDR_W'(addr);
+    wr_data = data;
+    wr_valid = 1'b1;
+    do @(posedge clk); while (!wr_ready);
+    err = wr_err;
+    if (!err) accepted++;
+    @(negedge clk);
+    wr_valid = 1'b0;
+  endtask
+
+  task automatic read_word(int unsigned addr, output logic [31:0] data, output logic err);
+    @(negedge clk);
+    rd_addr = ADDR_W'(addr);
+    rd_valid = 1'b1;
+    do @(posedge clk); while (!rd_ready);
+    data = rd_data;
+    err = rd_err;
+    @(negedge clk);
+    rd_valid = 1'b0;
+  endtask
+
+  function automatic logic [31:0] expected_word(int unsigned addr);
+    return image[addr];
+  endfunction
+
+  function automatic logic [63:0] pair(int unsigned addr);
+    return {image[addr+1], image[addr]};
+  endfunction
+
+  task automatic check_view(rf_scalars_t got, int unsigned logn, string name);
+    int unsigned row;
+    rf_scalars_t want;
+    row = RF_CW_ROW + RF_CW_ROW_STRIDE * (logn - RF_MIN_LOGN);
+    want = '0;
+    want.q = image[RF_CW_Q][RF_Q_W-1:0];
+    want.qinv = image[RF_CW_QINV][15:0];
+    want.r2 = image[RF_CW_R2][RF_Q_W-1:0];
+    want.barrett = image[RF_CW_BARRETT];
+    want.hash_kq = image[RF_CW_HASH_KQ][15:0];
+    want.sigma_max = pair(RF_CW_SIGMA_MAX);
+    want.inv_2sigma2_max = pair(RF_CW_INV_2SIGMA2_MAX);
+    want.inv_ln2 = pair(RF_CW_INV_LN2);
+    want.ln2 = pair(RF_CW_LN2);
+    want.inv_sigma = pair(row + RF_CW_ROW_INV_SIGMA);
+    want.sigma_min = pair(row + RF_CW_ROW_SIGMA_MIN);
+    want.bound = image[row+RF_CW_ROW_BOUND];
+    want.ninv = image[row+RF_CW_ROW_NINV][RF_Q_W-1:0];
+    if (got !== want) fail($sformatf("%s view at logn %0d differs", name, logn));
+  endtask
+
+  // random lookups on every lane, compared two cycles later
+  task automatic run_lanes();
+    logic [PIPES-1:0] fft_sent[3];
+    logic [PIPES-1:0][10:0] fft_index[3];
+    logic [1:0] ntt_sent[3];
+    logic [1:0] ntt_inverse[3];
+    logic [1:0][9:0] ntt_index[3];
+    int unsigned lookups = 0;
+    for (int k = 0; k < 3; k++) begin
+      fft_sent[k] = '0;
+      ntt_sent[k] = '0;
+      fft_index[k] = '0;
+      ntt_index[k] = '0;
+      ntt_inverse[k] = '0;
+    end
+    for (int unsigned c = 0; c < LANE_CYCLES + 2; c++) begin
+      @(negedge clk);
+      for (int unsigned p = 0; p < PIPES; p++) begin
+        tw_req_valid[p] = (c < LANE_CYCLES) && ($urandom_range(4) != 0);
+        tw_index[p] = 11'($urandom_range(1023));
+      end
+      for (int unsigned l = 0; l < 2; l++) begin
+        ntt_tw_req_valid[l] = (c < LANE_CYCLES) && ($urandom_range(4) != 0);
+        ntt_tw_inverse[l] = 1'($urandom_range(1));
+        ntt_tw_index[l] = 10'($urandom_range(1023));
+      end
+      fft_sent[2] = fft_sent[1];
+      fft_index[2] = fft_index[1];
+      ntt_sent[2] = ntt_sent[1];
+      ntt_index[2] = ntt_index[1];
+      ntt_inverse[2] = ntt_inverse[1];
+      fft_sent[1] = fft_sent[0];
+      fft_index[1] = fft_index[0];
+      ntt_sent[1] = ntt_sent[0];
+      ntt_index[1] = ntt_index[0];
+      ntt_inverse[1] = ntt_inverse[0];
+      // requests made two cycles ago must show now
+      for (int unsigned p = 0; p < PIPES; p++) begin
+        if (fft_sent[2][p]) begin
+          int unsigned base;
+          base = RF_CW_FFT_TW + 4 * fft_index[2][p];
+          lookups++;
+          if (tw_data[p].re !== pair(base) || tw_data[p].im !== pair(base + 2)) begin
+            fail($sformatf("fft lane %0d entry %0d: got %h %h", p, fft_index[2][p], tw_data[p].re,
+                           tw_data[p].im));
+          end
+        end
+      end
+      for (int unsigned l = 0; l < 2; l++) begin
+        if (ntt_sent[2][l]) begin
+          int unsigned addr;
+          addr = (ntt_inverse[2][l] ? RF_CW_NTT_ITW : RF_CW_NTT_TW) + ntt_index[2][l];
+          lookups++;
+          if (ntt_tw_data[l] !== image[addr][15:0]) begin
+            fail($sformatf("ntt lane %0d entry %0d inverse %0d: got %0d expected %0d", l,
+                           ntt_index[2][l], ntt_inverse[2][l], ntt_tw_data[l], image[addr][15:0]));
+          end
+        end
+      end
+      fft_sent[0] = tw_req_valid;
+      fft_index[0] = tw_index;
+      ntt_sent[0] = ntt_tw_req_valid;
+      ntt_index[0] = ntt_tw_index;
+      ntt_inverse[0] = ntt_tw_inverse;
+    end
+    @(negedge clk);
+    tw_req_valid = '0;
+    ntt_tw_req_valid = '0;
+    $display("twiddle lanes: %0d lookups checked", lookups);
+  endtask
+
+  initial begin
+    int fd;
+    int unsigned addr;
+    logic [31:0] value;
+    logic [31:0] got;
+    logic err;
+    int unsigned written = 0;
+    string path;
+
+    for (int unsigned a = 0; a < WINDOW; a++) image[a] = '0;
+    void'($urandom(7));
+    if (!$value$plusargs("image=%s", path)) path = "image.txt";
+
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (const_valid) fail("constants valid after reset");
+
+    // image written through the window
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED rf_const: cannot open %s", path);
+    while ($fscanf(fd, "%h %h", addr, value) == 2) begin
+      image[addr] = value;
+      write_word(addr, value, err);
+      if (err) fail($sformatf("write of word %0d returned an error", addr));
+      written++;
+    end
+    $fclose(fd);
+    if (written < 6000) fail($sformatf("image holds only %0d words", written));
+    repeat (2) @(posedge clk);
+    if (wipes != accepted) fail($sformatf("%0d region wipes for %0d writes", wipes, accepted));
+
+    // constant-valid flag
+    @(negedge clk);
+    set_valid = 1'b1;
+    @(negedge clk);
+    set_valid = 1'b0;
+    if (!const_valid) fail("set_valid did not set the flag");
+    write_word(RF_CW_HASH_KQ, image[RF_CW_HASH_KQ], err);
+    @(negedge clk);
+    if (const_valid) fail("a window write left the flag set");
+    set_valid = 1'b1;
+    @(negedge clk);
+    set_valid = 1'b0;
+
+    // read back
+    for (int unsigned a = 0; a < WINDOW; a++) begin
+      if (a >= RF_CW_FFT_TW && $urandom_range(3) != 0) continue;
+      read_word(a, got, err);
+      if (err) fail($sformatf("read of word %0d returned an error", a));
+      if (got !== expected_word(a)) begin
+        fail($sformatf("word %0d reads %h, written %h", a, got, expected_word(a)));
+      end
+    end
+
+    // scalar views and tables
+    for (int unsigned f = RF_MIN_LOGN; f <= CFG.max_logn; f++) begin
+      @(negedge clk);
+      logn_f = 4'(f);
+      logn_v = 4'(CFG.max_logn + RF_MIN_LOGN - f);
+      @(negedge clk);
+      @(negedge clk);
+      check_view(scalars_f, f, "F");
+      check_view(scalars_v, CFG.max_logn + RF_MIN_LOGN - f, "V");
+    end
+    for (int unsigned k = 0; k < RF_CW_EXP_COEFS; k++) begin
+      if (exp_coefs[k] !== pair(RF_CW_EXP_COEF + 2 * k)) fail($sformatf("exp coefficient %0d", k));
+    end
+    for (int unsigned k = 0; k < RF_CW_CDT_ENTRIES; k++) begin
+      if (cdt[k] !== {image[RF_CW_CDT+3*k+2][7:0], image[RF_CW_CDT+3*k+1], image[RF_CW_CDT+3*k]}) begin
+        fail($sformatf("cdt entry %0d", k));
+      end
+    end
+
+    // lookups while a job holds the lock
+    @(negedge clk);
+    lock = 1'b1;
+    run_lanes();
+
+    // locked window refuses writes and reads and keeps its contents
+    begin
+      int unsigned wipes_before;
+      wipes_before = wipes;
+      write_word(RF_CW_Q, 32'h1234, err);
+      if (!err) fail("locked write accepted");
+      write_word(RF_CW_FFT_TW + 5, 32'hDEAD_BEEF, err);
+      if (!err) fail("locked table write accepted");
+      read_word(RF_CW_Q, got, err);
+      if (!err) fail("locked read accepted");
+      @(negedge clk);
+      if (!const_valid) fail("locked write cleared the flag");
+      if (wipes != wipes_before) fail("locked write wiped the regions");
+      lock = 1'b0;
+      read_word(RF_CW_Q, got, err);
+      if (err || got !== image[RF_CW_Q]) fail("q changed by a locked write");
+      read_word(RF_CW_FFT_TW + 5, got, err);
+      if (err || got !== image[RF_CW_FFT_TW+5]) fail("twiddle changed by a locked write");
+    end
+
+    // one table word rewritten, its neighbours kept
+    write_word(RF_CW_FFT_TW + 4 * 77 + 1, 32'hCAFE_F00D, err);
+    image[RF_CW_FFT_TW+4*77+1] = 32'hCAFE_F00D;
+    write_word(RF_CW_NTT_ITW + 300, 32'h0000_1111, err);
+    image[RF_CW_NTT_ITW+300] = 32'h0000_1111;
+    for (int unsigned a = RF_CW_FFT_TW + 4 * 77; a < RF_CW_FFT_TW + 4 * 78; a++) begin
+      read_word(a, got, err);
+      if (got !== image[a]) fail($sformatf("word %0d reads %h after a neighbour write", a, got));
+    end
+    read_word(RF_CW_NTT_TW + 300, got, err);
+    if (got !== image[RF_CW_NTT_TW+300]) fail("forward twiddle changed by an inverse write");
+    read_word(RF_CW_NTT_ITW + 300, got, err);
+    if (got !== image[RF_CW_NTT_ITW+300]) fail("inverse twiddle write lost");
+    if (const_valid) fail("flag still set after table writes");
+
+    @(negedge clk);
+    lock = 1'b1;
+    run_lanes();
+
+    if (errors != 0) $fatal(1, "TEST FAILED rf_const: %0d errors", errors);
+    $display("TEST PASSED rf_const: %0d words written and read back", written);
+    $finish;
+  end
+
+  initial begin
+    repeat (200000) @(posedge clk);
+    $fatal(1, "TEST FAILED rf_const: timeout");
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/common.f
+rtl/const/rf_const.sv

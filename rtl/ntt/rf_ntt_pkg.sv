@@ -1,0 +1,31 @@
+package rf_ntt_pkg;
+
+  typedef enum logic [2:0] {
+    LANE_CT,
+    LANE_GS,
+    LANE_MUL,
+    LANE_SUB,
+    LANE_VER,
+    LANE_NORM,
+    LANE_PASS
+  } lane_mode_e;
+
+  typedef enum logic [3:0] {
+    PASS_FWD,
+    PASS_INV,
+    PASS_SCALE,
+    PASS_MUL,
+    PASS_SUB,
+    PASS_VER,
+    PASS_NORM,
+    PASS_CHECK,
+    PASS_PREFIX,
+    PASS_POWER,
+    PASS_BACK
+  } pass_e;
+
+  // lane input to write-back, and memory read to lane input
+  localparam int unsigned LANE_LATENCY = 5;
+  localparam int unsigned READ_LATENCY = 3;
+
+endpackage
