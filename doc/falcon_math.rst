@@ -330,6 +330,29 @@ the signature do not depend on the number of lanes or pipes. Every buffer of
 read-ahead records is flushed at the start and end of every job, on abort and on
 reset.
 
+Number-theoretic transform
+--------------------------
+
+Integer work is done modulo ``q`` (12,289 for Falcon, any odd prime below
+``2^14`` with a primitive ``2n``-th root of unity) on rf_ntt. The constant store
+holds the forward table ``NTT_TW[k] = 7^rev10(k) mod q`` and the inverse table
+``NTT_ITW[k] = 7^(-rev10(k)) mod q`` for ``k = 0 .. 1023``, in plain form, with
+``rev10`` as for the twiddle factors.
+
+The forward transform is Cooley-Tukey with its output in bit-reversed order. A
+stage with ``2^s`` blocks uses ``NTT_TW[2^s + i]`` for block ``i``, so output
+``j`` is the value of the polynomial at ``psi^(2 rev(j) + 1)`` with
+``psi = 7^(1024/n) mod q``. The inverse transform is Gentleman-Sande with
+``NTT_ITW[n/(2t) + i]`` and a final multiplication by ``1/n mod q`` from the
+constant row of the logn. Products are reduced by Barrett reduction with
+``floor(2^32 / q)``.
+
+Verification computes ``s1 = c - s2 * h`` centered into ``(-q/2, q/2]``, adds
+``||s1||^2`` and ``||s2||^2`` and fails when the sum exceeds the squared bound of
+the logn or the accumulator saturates. A VERIFY also fails when a coefficient of
+``h`` is at least ``q`` or a coefficient of ``s2`` lies outside
+``[-(q-1)/2, (q-1)/2]``.
+
 Hash-to-point
 -------------
 
