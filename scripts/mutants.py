@@ -155,7 +155,7 @@ def run_one(row, work):
         handle.write(log)
     if result.returncode == 0:
         return "survived"
-    if "BUILD FAILED" in log:
+    if any(line.strip() == "BUILD FAILED" for line in log.splitlines()):
         return "no build"
     return "killed"
 
