@@ -1,0 +1,2 @@
+-f rtl/fft.f
+dv/unit/fft/rf_fft_p1.sv

@@ -1,0 +1,448 @@
+#!/usr/bin/env python3
+"""Vectors for the rf_fft unit testbench.
+
+Keeps a shadow of the work memory and key region, applies every pass with
+rfmodel.fpmath and writes a script for tb_fft.sv: preloads through the leaf
+port, pass commands, and the expected contents of every destination.
+"""
+
+import argparse
+import math
+import os
+import random
+import struct
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+
+from rfmodel import fpmath  # noqa: E402
+
+MAX_LOGN = 10
+WORK_ENTRIES = 4 << MAX_LOGN
+
+OPS = {
+    "FFT": 0, "IFFT": 1, "SPLIT": 2, "MERGE": 3, "ADD": 4, "SUB": 5, "CMUL": 6,
+    "CMULJ": 7, "SCALE": 8, "HALF": 9, "TB0": 10, "NORM2": 11, "LDL": 12,
+    "LEAF_NORM": 13, "LOAD_INT": 14, "STORE_RND": 15, "CLEAR": 18, "COPY": 19,
+}
+WORK, REGION, CONST = 0, 1, 2
+
+
+def bits(x):
+    return struct.unpack("<Q", struct.pack("<d", x))[0]
+
+
+class Script:
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.work = [(0.0, 0.0)] * WORK_ENTRIES
+        self.region = {}
+        self.lines = []
+        self.tag = 0
+        self.cmds = 0
+
+    # values
+    def value(self):
+        r = self.rng.random()
+        if r < 0.05:
+            return self.rng.choice([0.0, -0.0, 1.0, -1.0, 0.5])
+        return self.rng.gauss(0.0, 1.0) * 2.0 ** self.rng.randint(-12, 12)
+
+    def poly(self, entries):
+        return [(self.value(), self.value()) for _ in range(entries)]
+
+    # memory traffic through the leaf port
+    def load(self, base, entries):
+        for k, e in enumerate(entries):
+            self.work[base + k] = e
+            self.lines.append("W %d %016x %016x" % (base + k, bits(e[0]), bits(e[1])))
+
+    def check(self, base, count):
+        for k in range(count):
+            e = self.work[base + k]
+            self.lines.append("R %d %016x %016x" % (base + k, bits(e[0]), bits(e[1])))
+
+    def region_load(self, entry, entries):
+        assert entry % 2 == 0 and len(entries) % 2 == 0
+        for k, e in enumerate(entries):
+            self.region[entry + k] = e
+        for r in range(len(entries) // 2):
+            self.lines.append("G %d %s" % ((entry >> 1) + r, self.row_hex(entry + 2 * r)))
+
+    def region_check(self, entry, count):
+        for r in range(count // 2):
+            self.lines.append("Q %d %s" % ((entry >> 1) + r, self.row_hex(entry + 2 * r)))
+
+    def row_hex(self, entry):
+        lo = self.region.get(entry, (0.0, 0.0))
+        hi = self.region.get(entry + 1, (0.0, 0.0))
+        return "%016x%016x%016x%016x" % (bits(hi[0]), bits(hi[1]), bits(lo[0]), bits(lo[1]))
+
+    def wait(self):
+        self.lines.append("X")
+
+    def comment(self, text):
+        self.lines.append("# " + text)
+
+    # one pass command; the shadow is updated at once because the engine
+    # completes passes in order
+    def cmd(self, op, logn, a=0, b=0, c=0, d=0, y0=0, y1=0, scalar=0.0,
+            src=(WORK, WORK, WORK), dst=WORK):
+        self.tag = (self.tag + 1) & 0xFF
+        self.cmds += 1
+        self.lines.append("C %d %d %d %d %d %d %d %d %d %d %d %d %016x %d" % (
+            OPS[op], logn, src[0], src[1], src[2], dst, a, b, c, d, y0, y1, bits(scalar), self.tag))
+        self.apply(op, logn, a, b, c, d, y0, y1, scalar, src, dst)
+
+    def get(self, src, base, count):
+        if src == WORK:
+            return self.work[base:base + count]
+        if src == REGION:
+            return [self.region.get(base + k, (0.0, 0.0)) for k in range(count)]
+        gm = fpmath.twiddles()
+        return [gm[base + k] for k in range(count)]
+
+    def put(self, dst, base, values):
+        for k, v in enumerate(values):
+            if dst == WORK:
+                self.work[base + k] = v
+            else:
+                self.region[base + k] = v
+
+    def apply(self, op, logn, a, b, c, d, y0, y1, scalar, src, dst):
+        hn = 1 << (logn - 1) if logn >= 1 else 1
+        fm = fpmath
+        if op == "FFT":
+            self.put(WORK, a, fm.fft(self.get(WORK, a, hn), logn))
+        elif op == "IFFT":
+            self.put(WORK, a, fm.ifft(self.get(WORK, a, hn), logn))
+        elif op == "SPLIT":
+            f0, f1 = fm.split(self.get(WORK, a, hn), logn)
+            self.put(WORK, y0, f0)
+            self.put(WORK, y1, f1)
+        elif op == "MERGE":
+            self.put(WORK, y0, fm.merge(self.get(WORK, a, hn // 2), self.get(WORK, b, hn // 2), logn))
+        elif op in ("ADD", "SUB", "CMUL", "CMULJ", "NORM2"):
+            x = self.get(src[0], a, hn)
+            y = self.get(src[1], b, hn)
+            if op == "ADD":
+                out = fm.poly_add(x, y)
+            elif op == "SUB":
+                out = fm.poly_sub(x, y)
+            elif op == "CMUL":
+                out = fm.poly_cmul(x, y)
+            elif op == "CMULJ":
+                out = fm.poly_cmulj(x, y)
+            else:
+                out = fm.poly_add(fm.poly_norm2(x), fm.poly_norm2(y))
+            self.put(dst, y0, out)
+        elif op == "SCALE":
+            self.put(dst, y0, fm.poly_scale(self.get(src[0], a, hn), scalar))
+        elif op == "HALF":
+            self.put(dst, y0, [fm.chalf(e) for e in self.get(src[0], a, hn)])
+        elif op == "COPY":
+            self.put(dst, y0, self.get(src[0], a, hn))
+        elif op == "TB0":
+            t1 = self.get(src[0], a, hn)
+            z1 = self.get(src[1], b, hn)
+            l10 = self.get(src[2], c, hn)
+            t0 = self.get(WORK, d, hn)
+            self.put(dst, y0, fm.tb0(t0, t1, z1, l10))
+        elif op == "LDL":
+            l10, d11 = fm.ldl(self.get(src[0], a, hn), self.get(src[1], b, hn), self.get(src[2], c, hn))
+            self.put(WORK, y0, d11)
+            self.put(WORK, y1, l10)
+        elif op == "LEAF_NORM":
+            out = [(fm.mul(fm.sqrt(e[0]), scalar), fm.mul(fm.sqrt(e[1]), scalar))
+                   for e in self.get(WORK, a, hn)]
+            self.put(dst, y0, out)
+        elif op == "CLEAR":
+            self.put(WORK, a, [(0.0, 0.0)] * (1 << logn))
+        else:
+            raise ValueError(op)
+
+    def load_int(self, logn, y0):
+        n = 1 << logn
+        coefs = [self.rng.randint(-(1 << 31), (1 << 31) - 1) if self.rng.random() < 0.3
+                 else self.rng.randint(-3000, 3000) for _ in range(n)]
+        self.tag = (self.tag + 1) & 0xFF
+        self.cmds += 1
+        self.lines.append("C %d %d 0 0 0 0 0 0 0 0 %d 0 %016x %d" % (OPS["LOAD_INT"], logn, y0, 0, self.tag))
+        for k, v in enumerate(coefs):
+            self.lines.append("I %d %d" % (v & 0xFFFFFFFF, int(k == n - 1)))
+        self.put(WORK, y0, fpmath.from_coefs(coefs))
+
+    def store_rnd(self, logn, a):
+        hn = 1 << (logn - 1)
+        # values near integers and exact ties exercise the rounding
+        values = []
+        for _ in range(hn):
+            pair = []
+            for _ in range(2):
+                base = self.rng.randint(-100000, 100000)
+                frac = self.rng.choice([0.0, 0.5, 0.25, 0.75, self.rng.random()])
+                pair.append(base + frac)
+            values.append(tuple(pair))
+        self.load(a, values)
+        self.tag = (self.tag + 1) & 0xFF
+        self.cmds += 1
+        self.lines.append("C %d %d 0 0 0 0 %d 0 0 0 0 0 %016x %d" % (OPS["STORE_RND"], logn, a, 0, self.tag))
+        words = fpmath.to_coefs(values)
+        for k, w in enumerate(words):
+            v = fpmath.rint(w)
+            self.lines.append("O %d %d" % (v & 0xFFFFFFFF, int(k == len(words) - 1)))
+
+
+def aligned(rng, logn, avoid=()):
+    size = 1 << (logn - 1) if logn >= 1 else 1
+    while True:
+        base = rng.randrange(0, WORK_ENTRIES // size) * size
+        if all(base + size <= lo or base >= lo + ln for lo, ln in avoid):
+            return base
+
+
+def build(seed):
+    s = Script(seed)
+    rng = s.rng
+    # logn 10 only for the fft, inverse fft, split, merge and the leaf traffic test, to keep the run short
+    fft_logns = list(range(2, 11))
+    split_logns = list(range(2, 11))
+    point_logns = list(range(1, 10))
+
+    s.comment("fft and inverse fft")
+    for logn in fft_logns:
+        hn = 1 << (logn - 1)
+        a = aligned(rng, logn)
+        s.load(a, s.poly(hn))
+        s.cmd("FFT", logn, a=a)
+        s.wait()
+        if logn == 10:
+            # 1.6 cycles per butterfly row (leaf issues stall the pipes) and 40 per stage
+            s.lines.append("T %d %d" % (int(1.6 * (logn - 1) * hn / 2), 40 * (logn - 1)))
+        s.check(a, hn)
+        s.cmd("IFFT", logn, a=a)
+        s.wait()
+        s.check(a, hn)
+
+    s.comment("split and merge")
+    for logn in split_logns:
+        hn = 1 << (logn - 1)
+        a = aligned(rng, logn)
+        y0 = aligned(rng, logn - 1, [(a, hn)])
+        y1 = aligned(rng, logn - 1, [(a, hn), (y0, max(1, hn // 2))])
+        s.load(a, s.poly(hn))
+        s.cmd("SPLIT", logn, a=a, y0=y0, y1=y1)
+        s.wait()
+        s.check(y0, max(1, hn // 2))
+        s.check(y1, max(1, hn // 2))
+        out = aligned(rng, logn, [(y0, hn // 2), (y1, hn // 2)])
+        s.cmd("MERGE", logn, a=y0, b=y1, y0=out)
+        s.wait()
+        s.check(out, hn)
+
+    s.comment("pointwise")
+    for logn in point_logns:
+        hn = 1 << (logn - 1)
+        used = []
+        bases = []
+        for _ in range(5):
+            base = aligned(rng, logn, used)
+            used.append((base, hn))
+            bases.append(base)
+            s.load(base, s.poly(hn))
+        a, b, c, d, y = bases
+        for op in ("ADD", "SUB", "CMUL", "CMULJ", "NORM2"):
+            s.cmd(op, logn, a=a, b=b, y0=y)
+            s.wait()
+            s.check(y, hn)
+        s.cmd("SCALE", logn, a=a, y0=y, scalar=s.value())
+        s.wait()
+        s.check(y, hn)
+        s.cmd("HALF", logn, a=b, y0=y)
+        s.wait()
+        s.check(y, hn)
+        s.cmd("TB0", logn, a=a, b=b, c=c, d=d, y0=y)
+        s.wait()
+        s.check(y, hn)
+        s.cmd("COPY", logn, a=c, y0=y)
+        s.wait()
+        s.check(y, hn)
+        s.cmd("ADD", logn, a=a, b=b, y0=a)
+        s.wait()
+        s.check(a, hn)
+
+    s.comment("ldl and leaf normalization")
+    for logn in point_logns:
+        hn = 1 << (logn - 1)
+        used = []
+        bases = []
+        for _ in range(5):
+            base = aligned(rng, logn, used)
+            used.append((base, hn))
+            bases.append(base)
+        g00, g01, g11, d11, l10 = bases
+        s.load(g00, [(abs(s.value()) + 1.0, s.value()) for _ in range(hn)])
+        s.load(g01, s.poly(hn))
+        s.load(g11, s.poly(hn))
+        s.cmd("LDL", logn, a=g00, b=g01, c=g11, y0=d11, y1=l10)
+        s.wait()
+        s.check(d11, hn)
+        s.check(l10, hn)
+        s.load(g11, [(abs(s.value()), abs(s.value())) for _ in range(hn)])
+        s.cmd("LEAF_NORM", logn, a=g11, y0=d11, scalar=abs(s.value()))
+        s.wait()
+        s.check(d11, hn)
+
+    s.comment("coefficient streams")
+    for logn in (1, 2, 5, 9):
+        hn = 1 << (logn - 1)
+        y0 = aligned(rng, logn)
+        s.load_int(logn, y0)
+        s.wait()
+        s.check(y0, hn)
+        a = aligned(rng, logn, [(y0, hn)])
+        s.store_rnd(logn, a)
+        s.wait()
+
+    s.comment("key region and constant operands")
+    for logn in (2, 3, 6):
+        hn = 1 << (logn - 1)
+        a = aligned(rng, logn)
+        y = aligned(rng, logn, [(a, hn)])
+        rb = 2 * rng.randrange(0, 64) * hn
+        s.region_load(rb, s.poly(hn))
+        s.load(a, s.poly(hn))
+        s.cmd("CMUL", logn, a=a, b=rb, y0=y, src=(WORK, REGION, WORK))
+        s.wait()
+        s.check(y, hn)
+        s.cmd("TB0", logn, a=rb, b=a, c=y, d=a, y0=y, src=(REGION, WORK, WORK))
+        s.wait()
+        s.check(y, hn)
+        tw = rng.randrange(0, 1024 // hn) * hn
+        s.cmd("CMULJ", logn, a=a, b=tw, y0=y, src=(WORK, CONST, WORK))
+        s.wait()
+        s.check(y, hn)
+        out = 2 * rng.randrange(64, 128) * hn
+        s.cmd("COPY", logn, a=y, y0=out, dst=REGION)
+        s.wait()
+        s.region_check(out, hn)
+        s.cmd("SCALE", logn, a=rb, y0=out, scalar=s.value(), src=(REGION, WORK, WORK), dst=REGION)
+        s.wait()
+        s.region_check(out, hn)
+
+    s.comment("single-entry operand from an odd region entry")
+    a = aligned(rng, 1)
+    y = aligned(rng, 1, [(a, 1)])
+    rb = 2 * rng.randrange(300, 400)
+    s.region_load(rb, s.poly(2))
+    s.load(a, s.poly(1))
+    s.cmd("CMUL", 1, a=a, b=rb + 1, y0=y, src=(WORK, REGION, WORK))
+    s.wait()
+    s.check(y, 1)
+
+    s.comment("back to back passes, dependent and independent")
+    logn = 7
+    hn = 1 << (logn - 1)
+    p = aligned(rng, logn)
+    q = aligned(rng, logn, [(p, hn)])
+    r = aligned(rng, logn, [(p, hn), (q, hn)])
+    s.load(p, s.poly(hn))
+    s.load(q, s.poly(hn))
+    s.cmd("FFT", logn, a=p)
+    s.cmd("CMUL", logn, a=p, b=q, y0=r)
+    s.cmd("IFFT", logn, a=r)
+    s.cmd("ADD", logn, a=q, b=q, y0=q)
+    s.cmd("SPLIT", logn, a=p, y0=r, y1=r + hn // 2)
+    s.wait()
+    s.check(p, hn)
+    s.check(q, hn)
+    s.check(r, hn)
+
+    s.comment("leaf port traffic during a butterfly pass")
+    logn = 10
+    hn = 1 << (logn - 1)
+    p = aligned(rng, logn)
+    q = aligned(rng, logn, [(p, hn)])
+    s.load(p, s.poly(hn))
+    s.load(q, s.poly(hn))
+    s.cmd("FFT", logn, a=p)
+    regions = sorted(s.region)
+    for k in range(0, hn, max(1, hn // 64)):
+        e = (s.value(), s.value())
+        s.load(q + k, [e])
+        s.check(q + k, 1)
+        entry = regions[k % len(regions)]
+        e = s.region[entry]
+        s.lines.append("E %d %016x %016x" % (entry, bits(e[0]), bits(e[1])))
+    s.wait()
+    s.check(p, hn)
+    s.check(q, hn)
+
+    s.comment("flush in the middle of a pass, then the same pass again")
+    logn = 9
+    hn = 1 << (logn - 1)
+    p = aligned(rng, logn)
+    data = s.poly(hn)
+    s.load(p, data)
+    s.tag = (s.tag + 1) & 0xFF
+    s.lines.append("C %d %d 0 0 0 0 %d 0 0 0 0 0 %016x %d" % (OPS["FFT"], logn, p, 0, s.tag))
+    s.lines.append("F %d" % 300)
+    s.load(p, data)
+    s.cmd("FFT", logn, a=p)
+    s.wait()
+    s.check(p, hn)
+
+    s.comment("two flushes close together while divisions are in flight, then the pass again")
+    logn = 6
+    hn = 1 << (logn - 1)
+    used = []
+    bases = []
+    for _ in range(5):
+        base = aligned(rng, logn, used)
+        used.append((base, hn))
+        bases.append(base)
+    g00, g01, g11, d11, l10 = bases
+    s.load(g00, [(abs(s.value()) + 1.0, s.value()) for _ in range(hn)])
+    s.load(g01, s.poly(hn))
+    s.load(g11, s.poly(hn))
+    s.tag = (s.tag + 1) & 0xFF
+    s.lines.append("C %d %d 0 0 0 0 %d %d %d 0 %d %d %016x %d" % (
+        OPS["LDL"], logn, g00, g01, g11, d11, l10, 0, s.tag))
+    s.lines.append("F %d" % 120)
+    s.lines.append("F %d" % 3)
+    s.cmd("LDL", logn, a=g00, b=g01, c=g11, y0=d11, y1=l10)
+    s.wait()
+    s.check(d11, hn)
+    s.check(l10, hn)
+
+    s.comment("clear of a range and of the whole memory")
+    s.cmd("CLEAR", 0, a=5)
+    s.cmd("CLEAR", 4, a=48)
+    s.wait()
+    s.check(0, 80)
+    s.cmd("CLEAR", MAX_LOGN + 2, a=0)
+    s.lines.append("T %d %d" % (WORK_ENTRIES // 4, 4))
+    s.wait()
+    s.check(0, WORK_ENTRIES)
+
+    s.lines.append("END")
+    return s
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=4041)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    script = build(args.seed)
+    with open(os.path.join(args.out, "fft_script.txt"), "w") as f:
+        f.write("\n".join(script.lines) + "\n")
+    with open(os.path.join(args.out, "twiddles.hex"), "w") as f:
+        for re, im in fpmath.twiddles():
+            f.write("%016x%016x\n" % (bits(re), bits(im)))
+    print("fft vectors: %d commands, %d lines" % (script.cmds, len(script.lines)))
+
+
+if __name__ == "__main__":
+    main()
