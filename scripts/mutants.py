@@ -181,6 +181,39 @@ def run(args):
     return 1 if failed else 0
 
 
+def relocate(_args):
+    """follow rows whose line moved or was reformatted; the fault itself is unchanged"""
+    rows = read_table()
+    for row in rows:
+        lines = open(os.path.join(ROOT, row["file"])).read().split("\n")
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            continue
+        key = " ".join(row["old"].split())
+        hits = [i for i, text in enumerate(lines) if " ".join(text.split()) == key]
+        if len(hits) != 1:
+            print(f"{row['id']}: line gone")
+            continue
+        old_text = lines[hits[0]].strip()
+        new_text = None
+        for _, pattern, replacement in OPERATORS:
+            code, _, comment = row["old"].partition("//")
+            if re.sub(pattern, replacement, code, count=1) + (("//" + comment) if comment else "") == row["new"]:
+                fresh_code, _, fresh_comment = old_text.partition("//")
+                new_text = re.sub(pattern, replacement, fresh_code, count=1) + (
+                    ("//" + fresh_comment) if fresh_comment else "")
+                break
+        if new_text is None:
+            print(f"{row['id']}: operator not recognised")
+            continue
+        print(f"{row['id']}: line {row['line']} -> {hits[0] + 1}")
+        row["line"] = str(hits[0] + 1)
+        row["old"] = old_text
+        row["new"] = new_text.strip()
+    write_table(rows)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -191,12 +224,15 @@ def main():
     draw_parser.add_argument("--datapath", type=int, default=1)
     draw_parser.add_argument("--seed", default="1")
     run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
+    sub.add_parser("relocate", help="follow rows whose line moved")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("only", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "relocate":
+        return relocate(args)
     return run(args)
 
 

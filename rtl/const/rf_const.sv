@@ -280,9 +280,9 @@ module rf_const #(
 
   for (genvar w = 0; w < SHARED_WORDS; w++) begin : g_shared
     if (shared_mask(w) != '0) begin : g_kept
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) shared[w] <= '0;
-        else if (write_now && write_area == AREA_SHARED && write_word == 7'(w)) begin
+      // constant words keep their contents through reset, as the register map states
+      always_ff @(posedge clk) begin
+        if (write_now && write_area == AREA_SHARED && write_word == 7'(w)) begin
           shared[w] <= wr_data & shared_mask(w);
         end
       end
@@ -293,9 +293,8 @@ module rf_const #(
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar w = 0; w < ROW_WORDS; w++) begin : g_word
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) rows[r][w] <= '0;
-        else if (write_now && write_area == AREA_ROW && write_row == 4'(r) &&
+      always_ff @(posedge clk) begin
+        if (write_now && write_area == AREA_ROW && write_row == 4'(r) &&
                  write_word == 7'(w)) begin
           rows[r][w] <= wr_data & row_mask(w);
         end
