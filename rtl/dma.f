@@ -1,0 +1,5 @@
+-f rtl/common.f
+rtl/dma/rf_dma_split.sv
+rtl/dma/rf_dma_timer.sv
+rtl/dma/rf_dma_rd_buffer.sv
+rtl/dma/rf_dma.sv

@@ -1,0 +1,220 @@
+module rf_dma_rd_buffer #(
+  parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
+  parameter int unsigned DEPTH = 32,
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic clk,
+  input  logic rst_n,
+  input  logic cmd_valid,
+  output logic cmd_ready,
+  input  logic [3:0] cmd_offset,
+  input  logic [31:0] cmd_len,
+  input  logic reserve_valid,
+  input  logic [4:0] reserve_beats,
+  output logic [COUNT_W-1:0] free_beats,
+  input  logic raw_valid,
+  input  logic [rf_pkg::RF_AXI_DATA_W-1:0] raw_data,
+  input  logic raw_err,
+  output logic beat_valid,
+  input  logic beat_ready,
+  output rbeat_t beat
+);
+
+  localparam int unsigned DATA_W = rf_pkg::RF_AXI_DATA_W;
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  typedef struct packed {
+    logic [3:0] offset;
+    logic [31:0] len;
+  } cmd_entry_t;
+
+  typedef struct packed {
+    logic err;
+    logic [DATA_W-1:0] data;
+  } raw_entry_t;
+
+  // commands waiting for their data
+  cmd_entry_t cmd_in;
+  cmd_entry_t cmd_head;
+  logic cmd_head_valid;
+  logic cmd_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // the command queue is checked through its ready
+  logic [1:0] cmd_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cmd_in = '{offset: cmd_offset, len: cmd_len};
+
+  rf_fifo #(
+    .data_t(cmd_entry_t),
+    .DEPTH (2)
+  ) u_cmd_fifo (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(1'b0),
+    .in_valid(cmd_valid),
+    .in_ready(cmd_ready),
+    .in_data(cmd_in),
+    .out_valid(cmd_head_valid),
+    .out_ready(cmd_pop),
+    .out_data(cmd_head),
+    .count(cmd_count)
+  );
+
+  // raw beat store
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic [COUNT_W-1:0] stored;
+  logic [COUNT_W-1:0] reserved;
+  logic ram_read;
+  raw_entry_t ram_wdata;
+  raw_entry_t head;
+  logic head_valid;
+  logic head_pop;
+
+  assign ram_wdata = '{err: raw_err, data: raw_data};
+  assign ram_read = (stored != '0) && (!head_valid || head_pop);
+  assign free_beats = COUNT_W'(DEPTH) - reserved;
+
+  rf_ram_1r1w #(
+    .WIDTH($bits(raw_entry_t)),
+    .DEPTH(DEPTH)
+  ) u_store (
+    .clk(clk),
+    .write(raw_valid),
+    .waddr(wr_ptr),
+    .wdata(ram_wdata),
+    .read(ram_read),
+    .raddr(rd_ptr),
+    .rdata(head)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      stored <= '0;
+      reserved <= '0;
+      head_valid <= 1'b0;
+    end else begin
+      if (raw_valid) wr_ptr <= wr_ptr + 1'b1;
+      if (ram_read) rd_ptr <= rd_ptr + 1'b1;
+      stored <= stored + COUNT_W'(raw_valid) - COUNT_W'(ram_read);
+      reserved <= reserved + (reserve_valid ? COUNT_W'(reserve_beats) : '0) - COUNT_W'(head_pop);
+      if (ram_read) head_valid <= 1'b1;
+      else if (head_pop) head_valid <= 1'b0;
+    end
+  end
+
+  // realignment
+  logic busy;
+  logic [3:0] offset;
+  logic [31:0] remaining;
+  logic hold_valid;
+  logic [DATA_W-1:0] hold;
+  logic err_seen;
+  logic [4:0] head_room;
+  logic fits_hold;
+  logic is_last;
+  logic emit_empty;
+  logic emit_hold;
+  logic emit_pair;
+  logic load;
+  logic out_valid;
+  logic out_ready;
+  logic fire;
+  logic [2*DATA_W-1:0] window;
+  logic [DATA_W-1:0] shifted;
+  logic [4:0] out_bytes;
+  rbeat_t out_beat;
+
+  assign head_room = 5'(BEAT_BYTES) - {1'b0, offset};
+  assign fits_hold = remaining <= 32'(head_room);
+  assign is_last = remaining <= 32'(BEAT_BYTES);
+  assign emit_empty = busy && !hold_valid && (remaining == '0);
+  assign emit_hold = busy && hold_valid && fits_hold;
+  assign emit_pair = busy && hold_valid && !fits_hold && head_valid;
+  assign load = busy && !hold_valid && (remaining != '0) && head_valid;
+  assign out_valid = emit_empty || emit_hold || emit_pair;
+  assign fire = out_valid && out_ready;
+  assign head_pop = load || (emit_pair && fire);
+  assign cmd_pop = !busy && cmd_head_valid;
+
+  assign window = {head.data, hold};
+  assign shifted = DATA_W'(window >> {offset, 3'b000});
+  assign out_bytes = is_last ? remaining[4:0] : 5'(BEAT_BYTES);
+
+  // bytes past the end are zeroed so no stale data leaves the buffer
+  always_comb begin
+    out_beat = '0;
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      if (5'(i) < out_bytes) out_beat.data[8*i+:8] = shifted[8*i+:8];
+    end
+    out_beat.bytes = out_bytes;
+    out_beat.last = is_last;
+    out_beat.err = is_last && (err_seen || (emit_pair && head.err));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      offset <= '0;
+      remaining <= '0;
+      hold_valid <= 1'b0;
+      err_seen <= 1'b0;
+    end else if (!busy) begin
+      if (cmd_head_valid) begin
+        busy <= 1'b1;
+        offset <= cmd_head.offset;
+        remaining <= cmd_head.len;
+        hold_valid <= 1'b0;
+        err_seen <= 1'b0;
+      end
+    end else begin
+      if (load) begin
+        hold_valid <= 1'b1;
+        err_seen <= err_seen || head.err;
+      end
+      if (fire) begin
+        if (is_last) begin
+          busy <= 1'b0;
+          hold_valid <= 1'b0;
+        end else begin
+          remaining <= remaining - 32'(BEAT_BYTES);
+        end
+        if (emit_pair) err_seen <= err_seen || head.err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load || (emit_pair && fire)) hold <= head.data;
+  end
+
+  rf_skid #(
+    .data_t(rbeat_t)
+  ) u_out_skid (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(out_valid),
+    .in_ready(out_ready),
+    .in_data(out_beat),
+    .out_valid(beat_valid),
+    .out_ready(beat_ready),
+    .out_data(beat)
+  );
+
+`ifndef SYNTHESIS
+  a_reserved_bound: assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved) <= DEPTH);
+  a_stored_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    32'(stored) + 32'(head_valid) <= 32'(reserved));
+  a_no_overrun: assert property (@(posedge clk) disable iff (!rst_n)
+    raw_valid |-> 32'(stored) + 32'(head_valid) < 32'(reserved));
+  a_reserve_fits: assert property (@(posedge clk) disable iff (!rst_n)
+    reserve_valid |-> 32'(reserve_beats) <= 32'(free_beats));
+  a_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({emit_empty, emit_hold, emit_pair, load}));
+`endif
+
+endmodule
