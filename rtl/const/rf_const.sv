@@ -323,6 +323,7 @@ module rf_const #(
     s.inv_2sigma2_max = {shared[RF_CW_INV_2SIGMA2_MAX+1], shared[RF_CW_INV_2SIGMA2_MAX]};
     s.inv_ln2 = {shared[RF_CW_INV_LN2+1], shared[RF_CW_INV_LN2]};
     s.ln2 = {shared[RF_CW_LN2+1], shared[RF_CW_LN2]};
+    s.inv_q = {shared[RF_CW_INV_Q+1], shared[RF_CW_INV_Q]};
     if (logn >= 4'(RF_MIN_LOGN) && 32'(logn) <= CFG.max_logn) begin
       r = 32'(logn) - RF_MIN_LOGN;
       s.inv_sigma = {rows[r][RF_CW_ROW_INV_SIGMA+1], rows[r][RF_CW_ROW_INV_SIGMA]};

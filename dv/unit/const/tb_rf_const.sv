@@ -133,6 +133,7 @@ module tb_rf_const;
     want.inv_2sigma2_max = pair(RF_CW_INV_2SIGMA2_MAX);
     want.inv_ln2 = pair(RF_CW_INV_LN2);
     want.ln2 = pair(RF_CW_LN2);
+    want.inv_q = pair(RF_CW_INV_Q);
     want.inv_sigma = pair(row + RF_CW_ROW_INV_SIGMA);
     want.sigma_min = pair(row + RF_CW_ROW_SIGMA_MIN);
     want.bound = image[row+RF_CW_ROW_BOUND];
