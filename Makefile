@@ -5,7 +5,7 @@ ROOT := $(CURDIR)
 BUILD ?= $(ROOT)/build
 PYTHON ?= python3
 VERILATOR ?= verilator
-VFLAGS := -Wall --assert --timing --x-assign unique --x-initial unique -Wno-fatal
+VFLAGS := -Wall --assert --timing --x-assign unique --x-initial unique -Wno-fatal -Werror-USERERROR -Werror-USERFATAL
 VLINT := $(VERILATOR) --lint-only --quiet -Wall $(ROOT)/rtl/lint.vlt
 export TMPDIR ?= /tmp
 
