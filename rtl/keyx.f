@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/keyx/rf_keyx_pkg.sv
+rtl/keyx/rf_keyx.sv
