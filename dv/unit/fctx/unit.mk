@@ -1,0 +1,18 @@
+FCTX_VECTORS := $(BUILD)/fctx/vectors
+
+LINT_BUILDS += rtl/keyx.f:rf_keyx rtl/sign.f:rf_sign rtl/fctx.f:rf_fctx
+ELAB_TOPS += rtl/fctx.f:rf_fctx
+TEST_TARGETS += test-fctx
+
+.PHONY: test-fctx test-fctx-small fctx-vectors
+
+fctx-vectors:
+	mkdir -p $(FCTX_VECTORS)
+	$(PYTHON) $(ROOT)/dv/unit/fctx/gen_cases.py --out $(FCTX_VECTORS) --seed 7
+
+test-fctx: fctx-vectors
+	$(call rf_verilate,fctx,-f $(ROOT)/dv/unit/fctx/tb.f,tb_rf_fctx,,+vectors=$(FCTX_VECTORS))
+
+# the same jobs on the smallest build, outside the default suite to keep CI short
+test-fctx-small: fctx-vectors
+	$(call rf_verilate,fctx_small,-f $(ROOT)/dv/unit/fctx/tb.f,tb_rf_fctx,-GFP_PIPES=1 -GLANES=1 -GSLOTS=1 -GMAX_LOGN=9,+vectors=$(FCTX_VECTORS))

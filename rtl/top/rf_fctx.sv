@@ -1,0 +1,669 @@
+module rf_fctx #(
+  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+  parameter type job_t = rf_pkg::rf_f_job_t,
+  parameter type done_t = rf_pkg::rf_f_done_t,
+  parameter type dma_cmd_t = rf_pkg::rf_dma_cmd_t,
+  parameter type dma_rbeat_t = rf_pkg::rf_dma_rbeat_t,
+  parameter type dma_wbeat_t = rf_pkg::rf_dma_wbeat_t,
+  parameter type dma_wresp_t = rf_pkg::rf_dma_wresp_t,
+  parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
+  parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
+  parameter type rec_t = rf_pkg::rf_tape_rec_t,
+  parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
+  parameter type ntt_done_t = rf_pkg::rf_ntt_done_t,
+  parameter type region_req_t = rf_pkg::rf_region_req_t,
+  parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
+  localparam int unsigned P = CFG.fp_pipes
+) (
+  input  logic clk,
+  input  logic rst_n,
+
+  // job from rf_seq
+  input  logic job_valid,
+  output logic job_ready,
+  input  job_t job,
+  output logic busy,
+  input  logic job_abort,
+  output logic done_valid,
+  output done_t done,
+  input  logic [15:0] restart_limit,
+
+  // rf_const
+  output logic [3:0] const_logn,
+  input  rf_pkg::rf_scalars_t scalars,
+  input  rf_pkg::rf_exp_coefs_t exp_coefs,
+  input  rf_pkg::rf_cdt_t cdt,
+  output logic [P-1:0] tw_req_valid,
+  output logic [P-1:0][10:0] tw_index,
+  input  rf_pkg::rf_cplx_t [P-1:0] tw_data,
+
+  // TRNG
+  input  logic trng_valid,
+  output logic trng_ready,
+  input  logic [63:0] trng_data,
+
+  // DMA read and write clients
+  output logic rd_cmd_valid,
+  input  logic rd_cmd_ready,
+  output dma_cmd_t rd_cmd,
+  input  logic rd_beat_valid,
+  output logic rd_beat_ready,
+  input  dma_rbeat_t rd_beat,
+  output logic wr_cmd_valid,
+  input  logic wr_cmd_ready,
+  output dma_cmd_t wr_cmd,
+  output logic wr_beat_valid,
+  input  logic wr_beat_ready,
+  output dma_wbeat_t wr_beat,
+  input  logic wr_resp_valid,
+  input  dma_wresp_t wr_resp,
+
+  // sponge 0, target and tape
+  output logic t_flush,
+  output logic t_cmd_valid,
+  input  logic t_cmd_ready,
+  output spg_cmd_t t_cmd,
+  input  logic t_cmd_done,
+  output logic t_absorb_valid,
+  input  logic t_absorb_ready,
+  output byte_beat_t t_absorb,
+  input  logic t_coef_valid,
+  output logic t_coef_ready,
+  input  logic [15:0] t_coef,
+  input  logic tape_valid,
+  output logic tape_ready,
+  input  rec_t tape,
+
+  // sponge 2, key prefix and seed
+  output logic s_flush,
+  output logic s_cmd_valid,
+  input  logic s_cmd_ready,
+  output spg_cmd_t s_cmd,
+  input  logic s_cmd_done,
+  output logic s_absorb_valid,
+  input  logic s_absorb_ready,
+  output byte_beat_t s_absorb,
+  input  logic s_out_valid,
+  output logic s_out_ready,
+  input  byte_beat_t s_out,
+  input  logic s_state_valid,
+  input  logic [rf_pkg::RF_KECCAK_W-1:0] s_state_out,
+  input  logic [7:0] s_state_pos,
+  output logic [rf_pkg::RF_KECCAK_W-1:0] s_state_in,
+
+  // F partition of rf_ntt
+  output logic ntt_cmd_valid,
+  input  logic ntt_cmd_ready,
+  output ntt_cmd_t ntt_cmd,
+  input  logic ntt_done_valid,
+  input  ntt_done_t ntt_done,
+  output logic ntt_load_valid,
+  input  logic ntt_load_ready,
+  output logic [15:0] ntt_load,
+  input  logic ntt_store_valid,
+  output logic ntt_store_ready,
+  input  logic [15:0] ntt_store,
+
+  // key region port
+  output logic region_valid,
+  output region_req_t region_req,
+  input  logic region_rsp_valid,
+  input  region_rsp_t region_rsp
+);
+
+  import rf_pkg::*;
+
+  localparam logic [10:0] TW_INVSQRT2 = 11'd2;
+
+  typedef enum logic [1:0] {
+    JOB_IDLE,
+    JOB_CONST,
+    JOB_RUN
+  } job_state_e;
+
+  // job dispatch, with one read of gm[2] for the leaf engine
+  job_state_e job_state;
+  job_t job_q;
+  logic key_job;
+  logic keyx_start;
+  logic sign_start;
+  logic [RF_TW_LATENCY:0] tw_pipe;
+  rf_f64_t invsqrt2;
+  logic job_flush;
+  logic keyx_busy;
+  logic sign_busy;
+  logic keyx_done_valid;
+  logic sign_done_valid;
+  done_t keyx_done;
+  done_t sign_done;
+
+  assign job_ready = job_state == JOB_IDLE;
+  assign busy = job_state != JOB_IDLE;
+  assign const_logn = job_q.logn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_state <= JOB_IDLE;
+      job_q <= '0;
+      key_job <= 1'b0;
+      keyx_start <= 1'b0;
+      sign_start <= 1'b0;
+      tw_pipe <= '0;
+      invsqrt2 <= '0;
+      job_flush <= 1'b0;
+      done_valid <= 1'b0;
+      done <= '0;
+    end else begin
+      keyx_start <= 1'b0;
+      sign_start <= 1'b0;
+      job_flush <= 1'b0;
+      done_valid <= 1'b0;
+      tw_pipe <= {tw_pipe[RF_TW_LATENCY-1:0], 1'b0};
+      unique case (job_state)
+        JOB_IDLE: begin
+          if (job_valid) begin
+            job_q <= job;
+            key_job <= job.desc.opcode == RF_OP_LOAD_KEY;
+            tw_pipe <= {{RF_TW_LATENCY{1'b0}}, 1'b1};
+            job_flush <= 1'b1;
+            job_state <= JOB_CONST;
+          end
+        end
+        JOB_CONST: begin
+          if (tw_pipe[RF_TW_LATENCY]) begin
+            invsqrt2 <= tw_data[0].re;
+            keyx_start <= key_job;
+            sign_start <= !key_job;
+            job_state <= JOB_RUN;
+          end
+        end
+        default: begin
+          if (keyx_done_valid || sign_done_valid) begin
+            done_valid <= 1'b1;
+            done <= keyx_done_valid ? keyx_done : sign_done;
+            job_flush <= 1'b1;
+            job_state <= JOB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // rf_fft passes, one at a time, done returned to the issuer
+  logic fft_cmd_valid;
+  logic fft_cmd_ready;
+  rf_pass_cmd_t fft_cmd;
+  logic fft_done_valid;
+  rf_pass_done_t fft_done;
+  logic keyx_pass_valid;
+  rf_pass_cmd_t keyx_pass_cmd;
+  logic sign_pass_valid;
+  rf_pass_cmd_t sign_pass_cmd;
+  logic tree_pass_valid;
+  rf_pass_cmd_t tree_pass_cmd;
+  logic [2:0] pass_owner;
+  logic [2:0] pass_pick;
+
+  always_comb begin
+    pass_pick = '0;
+    if (tree_pass_valid) pass_pick = 3'b100;
+    else if (sign_pass_valid) pass_pick = 3'b010;
+    else if (keyx_pass_valid) pass_pick = 3'b001;
+    fft_cmd_valid = |pass_pick;
+    fft_cmd = pass_pick[2] ? tree_pass_cmd : pass_pick[1] ? sign_pass_cmd : keyx_pass_cmd;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_owner <= '0;
+    else if (fft_cmd_valid && fft_cmd_ready) pass_owner <= pass_pick;
+  end
+
+  // rf_fpu
+  logic [P-1:0] fpu_pass_valid;
+  logic [P-1:0] fpu_pass_ready;
+  rf_fpu_req_t fpu_pass_req[P];
+  logic [P-1:0] fpu_leaf_valid;
+  logic [P-1:0] fpu_leaf_ready;
+  rf_fpu_req_t fpu_leaf_req[P];
+  logic [P-1:0] fpu_rsp_valid;
+  logic [P-1:0] fpu_rsp_leaf;
+  rf_fpu_rsp_t fpu_rsp[P];
+  logic div_valid;
+  logic div_ready;
+  rf_fdiv_req_t div_req;
+  logic div_rsp_valid;
+  rf_fdiv_rsp_t div_rsp;
+
+  rf_fpu #(
+    .CFG(CFG)
+  ) u_fpu (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pass_valid(fpu_pass_valid),
+    .pass_ready(fpu_pass_ready),
+    .pass_req(fpu_pass_req),
+    .leaf_valid(fpu_leaf_valid),
+    .leaf_ready(fpu_leaf_ready),
+    .leaf_req(fpu_leaf_req),
+    .rsp_valid(fpu_rsp_valid),
+    .rsp_leaf(fpu_rsp_leaf),
+    .rsp(fpu_rsp),
+    .div_valid(div_valid),
+    .div_ready(div_ready),
+    .div_req(div_req),
+    .div_rsp_valid(div_rsp_valid),
+    .div_rsp(div_rsp)
+  );
+
+  // twiddle lanes, taken over for one read at the start of a job
+  logic [P-1:0] fft_tw_valid;
+  logic [10:0] fft_tw_index[P];
+  rf_cplx_t fft_tw_data[P];
+
+  for (genvar p = 0; p < P; p++) begin : g_tw
+    assign tw_req_valid[p] = fft_tw_valid[p] || (p == 0 && tw_pipe[0]);
+    assign tw_index[p] = (p == 0 && tw_pipe[0]) ? TW_INVSQRT2 : fft_tw_index[p];
+    assign fft_tw_data[p] = tw_data[p];
+  end
+
+  // key region, flows before rf_fft, responses in request order
+  logic fft_region_valid;
+  logic fft_region_ready;
+  region_req_t fft_region_req;
+  logic fft_region_rsp_valid;
+  logic own_region_valid;
+  region_req_t own_region_req;
+  logic own_region_rsp_valid;
+  logic keyx_region_valid;
+  region_req_t keyx_region_req;
+  logic sign_region_valid;
+  region_req_t sign_region_req;
+  logic read_push;
+  logic read_owner;
+  logic read_owner_valid;
+  logic read_owner_head;
+  logic [2:0] read_count;
+  logic read_room;
+
+  assign own_region_valid = keyx_busy ? keyx_region_valid : sign_region_valid;
+  assign own_region_req = keyx_busy ? keyx_region_req : sign_region_req;
+  assign fft_region_ready = !own_region_valid;
+  assign region_valid = own_region_valid || fft_region_valid;
+  assign region_req = own_region_valid ? own_region_req : fft_region_req;
+  assign read_push = region_valid && !region_req.write;
+  assign read_owner = own_region_valid;
+
+  rf_fifo #(
+    .data_t(logic),
+    .DEPTH(4)
+  ) u_read_order (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(1'b0),
+    .in_valid(read_push),
+    .in_ready(read_room),
+    .in_data(read_owner),
+    .out_valid(read_owner_valid),
+    .out_ready(region_rsp_valid),
+    .out_data(read_owner_head),
+    .count(read_count)
+  );
+
+  assign own_region_rsp_valid = region_rsp_valid && read_owner_head;
+  assign fft_region_rsp_valid = region_rsp_valid && !read_owner_head;
+
+  // leaf memory port, rf_keyx during a LOAD_KEY and the walker otherwise
+  logic leaf_mem_valid;
+  logic leaf_mem_ready;
+  rf_leaf_mem_req_t leaf_mem_req;
+  logic leaf_mem_rsp_valid;
+  rf_cplx_t leaf_mem_rsp;
+  logic keyx_leaf_valid;
+  rf_leaf_mem_req_t keyx_leaf_req;
+  logic tree_leaf_valid;
+  rf_leaf_mem_req_t tree_leaf_req;
+
+  assign leaf_mem_valid = keyx_busy ? keyx_leaf_valid : tree_leaf_valid;
+  assign leaf_mem_req = keyx_busy ? keyx_leaf_req : tree_leaf_req;
+
+  // coefficient streams
+  logic fft_coef_in_valid;
+  logic fft_coef_in_ready;
+  rf_coef_beat_t fft_coef_in;
+  logic fft_coef_out_valid;
+  logic fft_coef_out_ready;
+  rf_coef_beat_t fft_coef_out;
+  logic keyx_coef_valid;
+  rf_coef_beat_t keyx_coef;
+  logic sign_coef_valid;
+  rf_coef_beat_t sign_coef;
+
+  assign fft_coef_in_valid = keyx_busy ? keyx_coef_valid : sign_coef_valid;
+  assign fft_coef_in = keyx_busy ? keyx_coef : sign_coef;
+
+  rf_fft #(
+    .CFG(CFG)
+  ) u_fft (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(1'b0),
+    .cmd_valid(fft_cmd_valid),
+    .cmd_ready(fft_cmd_ready),
+    .cmd(fft_cmd),
+    .done_valid(fft_done_valid),
+    .done(fft_done),
+    .pass_valid(fpu_pass_valid),
+    .pass_ready(fpu_pass_ready),
+    .pass_req(fpu_pass_req),
+    .rsp_valid(fpu_rsp_valid),
+    .rsp_leaf(fpu_rsp_leaf),
+    .rsp(fpu_rsp),
+    .div_valid(div_valid),
+    .div_ready(div_ready),
+    .div_req(div_req),
+    .div_rsp_valid(div_rsp_valid),
+    .div_rsp(div_rsp),
+    .tw_req_valid(fft_tw_valid),
+    .tw_index(fft_tw_index),
+    .tw_data(fft_tw_data),
+    .region_req_valid(fft_region_valid),
+    .region_req_ready(fft_region_ready),
+    .region_req(fft_region_req),
+    .region_rsp_valid(fft_region_rsp_valid),
+    .region_rsp(region_rsp),
+    .leaf_mem_valid(leaf_mem_valid),
+    .leaf_mem_ready(leaf_mem_ready),
+    .leaf_mem_req(leaf_mem_req),
+    .leaf_mem_rsp_valid(leaf_mem_rsp_valid),
+    .leaf_mem_rsp(leaf_mem_rsp),
+    .coef_in_valid(fft_coef_in_valid),
+    .coef_in_ready(fft_coef_in_ready),
+    .coef_in(fft_coef_in),
+    .coef_out_valid(fft_coef_out_valid),
+    .coef_out_ready(fft_coef_out_ready),
+    .coef_out(fft_coef_out)
+  );
+
+  // ffSampling walker and the samplers
+  logic tree_cmd_valid;
+  logic tree_cmd_ready;
+  rf_tree_cmd_t tree_cmd;
+  logic tree_done_valid;
+  rf_tree_done_t tree_done;
+  logic pair_valid;
+  logic pair_ready;
+  rf_pair_req_t pair_req;
+  logic pair_rsp_valid;
+  rf_pair_rsp_t pair_rsp;
+
+  rf_tree #(
+    .CFG(CFG)
+  ) u_tree (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(job_flush),
+    .invsqrt2(invsqrt2),
+    .cmd_valid(tree_cmd_valid),
+    .cmd_ready(tree_cmd_ready),
+    .cmd(tree_cmd),
+    .done_valid(tree_done_valid),
+    .done(tree_done),
+    .pass_valid(tree_pass_valid),
+    .pass_ready(fft_cmd_ready && pass_pick[2]),
+    .pass_cmd(tree_pass_cmd),
+    .pass_done_valid(fft_done_valid && pass_owner[2]),
+    .pass_done(fft_done),
+    .leaf_mem_valid(tree_leaf_valid),
+    .leaf_mem_ready(leaf_mem_ready && !keyx_busy),
+    .leaf_mem_req(tree_leaf_req),
+    .leaf_mem_rsp_valid(leaf_mem_rsp_valid && !keyx_busy),
+    .leaf_mem_rsp(leaf_mem_rsp),
+    .leaf_valid(fpu_leaf_valid),
+    .leaf_ready(fpu_leaf_ready),
+    .leaf_req(fpu_leaf_req),
+    .rsp_valid(fpu_rsp_valid),
+    .rsp_leaf(fpu_rsp_leaf),
+    .rsp(fpu_rsp),
+    .pair_valid(pair_valid),
+    .pair_ready(pair_ready),
+    .pair_req(pair_req),
+    .pair_rsp_valid(pair_rsp_valid),
+    .pair_rsp(pair_rsp)
+  );
+
+  rf_sampz #(
+    .CFG(CFG)
+  ) u_sampz (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(job_flush || t_flush),
+    .pair_valid(pair_valid),
+    .pair_ready(pair_ready),
+    .pair_req(pair_req),
+    .pair_rsp_valid(pair_rsp_valid),
+    .pair_rsp(pair_rsp),
+    .tape_valid(tape_valid),
+    .tape_ready(tape_ready),
+    .tape(tape),
+    .sigma_min(scalars.sigma_min),
+    .inv_2sigma2_max(scalars.inv_2sigma2_max),
+    .inv_ln2(scalars.inv_ln2),
+    .ln2(scalars.ln2),
+    .exp_coefs(exp_coefs),
+    .cdt(cdt)
+  );
+
+  // key expansion and signing
+  logic keyx_rd_cmd_valid;
+  dma_cmd_t keyx_rd_cmd;
+  logic keyx_rd_beat_ready;
+  logic sign_rd_cmd_valid;
+  dma_cmd_t sign_rd_cmd;
+  logic sign_rd_beat_ready;
+  logic keyx_spg_flush;
+  logic keyx_spg_cmd_valid;
+  spg_cmd_t keyx_spg_cmd;
+  logic keyx_absorb_valid;
+  byte_beat_t keyx_absorb;
+  logic sign_s_flush;
+  logic sign_s_cmd_valid;
+  spg_cmd_t sign_s_cmd;
+  logic sign_s_absorb_valid;
+  byte_beat_t sign_s_absorb;
+  logic keyx_ntt_valid;
+  ntt_cmd_t keyx_ntt_cmd;
+  logic keyx_load_valid;
+  logic [15:0] keyx_load;
+  logic sign_ntt_valid;
+  ntt_cmd_t sign_ntt_cmd;
+  logic sign_load_valid;
+  logic [15:0] sign_load;
+
+  rf_keyx #(
+    .CFG(CFG),
+    .job_t(job_t),
+    .done_t(done_t),
+    .dma_cmd_t(dma_cmd_t),
+    .dma_rbeat_t(dma_rbeat_t),
+    .spg_cmd_t(spg_cmd_t),
+    .byte_beat_t(byte_beat_t),
+    .region_req_t(region_req_t),
+    .ntt_cmd_t(ntt_cmd_t),
+    .ntt_done_t(ntt_done_t)
+  ) u_keyx (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(keyx_start),
+    .job(job_q),
+    .job_abort(job_abort),
+    .busy(keyx_busy),
+    .done_valid(keyx_done_valid),
+    .done(keyx_done),
+    .scalars(scalars),
+    .dma_cmd_valid(keyx_rd_cmd_valid),
+    .dma_cmd_ready(rd_cmd_ready),
+    .dma_cmd(keyx_rd_cmd),
+    .dma_beat_valid(rd_beat_valid && keyx_busy),
+    .dma_beat_ready(keyx_rd_beat_ready),
+    .dma_beat(rd_beat),
+    .spg_flush(keyx_spg_flush),
+    .spg_cmd_valid(keyx_spg_cmd_valid),
+    .spg_cmd_ready(s_cmd_ready),
+    .spg_cmd(keyx_spg_cmd),
+    .spg_cmd_done(s_cmd_done && keyx_busy),
+    .spg_absorb_valid(keyx_absorb_valid),
+    .spg_absorb_ready(s_absorb_ready),
+    .spg_absorb(keyx_absorb),
+    .spg_state_valid(s_state_valid && keyx_busy),
+    .spg_state(s_state_out),
+    .spg_state_pos(s_state_pos),
+    .pass_valid(keyx_pass_valid),
+    .pass_ready(fft_cmd_ready && pass_pick[0]),
+    .pass_cmd(keyx_pass_cmd),
+    .pass_done(fft_done_valid && pass_owner[0]),
+    .coef_valid(keyx_coef_valid),
+    .coef_ready(fft_coef_in_ready && keyx_busy),
+    .coef(keyx_coef),
+    .leaf_valid(keyx_leaf_valid),
+    .leaf_ready(leaf_mem_ready && keyx_busy),
+    .leaf_req(keyx_leaf_req),
+    .leaf_rsp_valid(leaf_mem_rsp_valid && keyx_busy),
+    .leaf_rsp(leaf_mem_rsp),
+    .region_valid(keyx_region_valid),
+    .region_req(keyx_region_req),
+    .ntt_cmd_valid(keyx_ntt_valid),
+    .ntt_cmd_ready(ntt_cmd_ready && keyx_busy),
+    .ntt_cmd(keyx_ntt_cmd),
+    .ntt_done_valid(ntt_done_valid && keyx_busy),
+    .ntt_done(ntt_done),
+    .ntt_load_valid(keyx_load_valid),
+    .ntt_load_ready(ntt_load_ready && keyx_busy),
+    .ntt_load(keyx_load),
+    .ntt_store_valid(ntt_store_valid && keyx_busy),
+    .ntt_store_ready(ntt_store_ready),
+    .ntt_store(ntt_store)
+  );
+
+  rf_sign #(
+    .CFG(CFG),
+    .job_t(job_t),
+    .done_t(done_t),
+    .dma_cmd_t(dma_cmd_t),
+    .dma_rbeat_t(dma_rbeat_t),
+    .dma_wbeat_t(dma_wbeat_t),
+    .dma_wresp_t(dma_wresp_t),
+    .spg_cmd_t(spg_cmd_t),
+    .byte_beat_t(byte_beat_t),
+    .region_req_t(region_req_t),
+    .region_rsp_t(region_rsp_t),
+    .ntt_cmd_t(ntt_cmd_t),
+    .ntt_done_t(ntt_done_t)
+  ) u_sign (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(sign_start),
+    .job(job_q),
+    .job_abort(job_abort),
+    .busy(sign_busy),
+    .done_valid(sign_done_valid),
+    .done(sign_done),
+    .scalars(scalars),
+    .restart_limit(restart_limit),
+    .trng_valid(trng_valid),
+    .trng_ready(trng_ready),
+    .trng_data(trng_data),
+    .rd_cmd_valid(sign_rd_cmd_valid),
+    .rd_cmd_ready(rd_cmd_ready),
+    .rd_cmd(sign_rd_cmd),
+    .rd_beat_valid(rd_beat_valid && sign_busy),
+    .rd_beat_ready(sign_rd_beat_ready),
+    .rd_beat(rd_beat),
+    .wr_cmd_valid(wr_cmd_valid),
+    .wr_cmd_ready(wr_cmd_ready),
+    .wr_cmd(wr_cmd),
+    .wr_beat_valid(wr_beat_valid),
+    .wr_beat_ready(wr_beat_ready),
+    .wr_beat(wr_beat),
+    .wr_resp_valid(wr_resp_valid),
+    .wr_resp(wr_resp),
+    .t_flush(t_flush),
+    .t_cmd_valid(t_cmd_valid),
+    .t_cmd_ready(t_cmd_ready),
+    .t_cmd(t_cmd),
+    .t_cmd_done(t_cmd_done),
+    .t_absorb_valid(t_absorb_valid),
+    .t_absorb_ready(t_absorb_ready),
+    .t_absorb(t_absorb),
+    .t_coef_valid(t_coef_valid),
+    .t_coef_ready(t_coef_ready),
+    .t_coef(t_coef),
+    .s_flush(sign_s_flush),
+    .s_cmd_valid(sign_s_cmd_valid),
+    .s_cmd_ready(s_cmd_ready),
+    .s_cmd(sign_s_cmd),
+    .s_cmd_done(s_cmd_done && sign_busy),
+    .s_absorb_valid(sign_s_absorb_valid),
+    .s_absorb_ready(s_absorb_ready),
+    .s_absorb(sign_s_absorb),
+    .s_out_valid(s_out_valid),
+    .s_out_ready(s_out_ready),
+    .s_out(s_out),
+    .s_state(s_state_in),
+    .pass_valid(sign_pass_valid),
+    .pass_ready(fft_cmd_ready && pass_pick[1]),
+    .pass_cmd(sign_pass_cmd),
+    .pass_done(fft_done_valid && pass_owner[1]),
+    .coef_in_valid(sign_coef_valid),
+    .coef_in_ready(fft_coef_in_ready && !keyx_busy),
+    .coef_in(sign_coef),
+    .coef_out_valid(fft_coef_out_valid),
+    .coef_out_ready(fft_coef_out_ready),
+    .coef_out(fft_coef_out),
+    .region_valid(sign_region_valid),
+    .region_req(sign_region_req),
+    .region_rsp_valid(own_region_rsp_valid && !keyx_busy),
+    .region_rsp(region_rsp),
+    .tree_valid(tree_cmd_valid),
+    .tree_ready(tree_cmd_ready),
+    .tree_cmd(tree_cmd),
+    .tree_done_valid(tree_done_valid),
+    .tree_done(tree_done),
+    .ntt_cmd_valid(sign_ntt_valid),
+    .ntt_cmd_ready(ntt_cmd_ready && !keyx_busy),
+    .ntt_cmd(sign_ntt_cmd),
+    .ntt_done_valid(ntt_done_valid && !keyx_busy),
+    .ntt_done(ntt_done),
+    .ntt_load_valid(sign_load_valid),
+    .ntt_load_ready(ntt_load_ready && !keyx_busy),
+    .ntt_load(sign_load)
+  );
+
+  // shared ports, steered by the flow that holds the job
+  assign rd_cmd_valid = keyx_busy ? keyx_rd_cmd_valid : sign_rd_cmd_valid;
+  assign rd_cmd = keyx_busy ? keyx_rd_cmd : sign_rd_cmd;
+  assign rd_beat_ready = keyx_busy ? keyx_rd_beat_ready : sign_rd_beat_ready;
+  assign s_flush = keyx_spg_flush || sign_s_flush;
+  assign s_cmd_valid = keyx_busy ? keyx_spg_cmd_valid : sign_s_cmd_valid;
+  assign s_cmd = keyx_busy ? keyx_spg_cmd : sign_s_cmd;
+  assign s_absorb_valid = keyx_busy ? keyx_absorb_valid : sign_s_absorb_valid;
+  assign s_absorb = keyx_busy ? keyx_absorb : sign_s_absorb;
+  assign ntt_cmd_valid = keyx_busy ? keyx_ntt_valid : sign_ntt_valid;
+  assign ntt_cmd = keyx_busy ? keyx_ntt_cmd : sign_ntt_cmd;
+  assign ntt_load_valid = keyx_busy ? keyx_load_valid : sign_load_valid;
+  assign ntt_load = keyx_busy ? keyx_load : sign_load;
+
+`ifndef SYNTHESIS
+  a_one_flow: assert property (@(posedge clk) disable iff (!rst_n) !(keyx_busy && sign_busy));
+  a_one_pass_issuer: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({tree_pass_valid, sign_pass_valid, keyx_pass_valid}));
+  a_read_order_room: assert property (@(posedge clk) disable iff (!rst_n)
+    read_push |-> read_room && read_count < 3'd4);
+  a_read_order_known: assert property (@(posedge clk) disable iff (!rst_n)
+    region_rsp_valid |-> read_owner_valid);
+  a_job_when_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready |=> busy);
+  a_done_once: assert property (@(posedge clk) disable iff (!rst_n)
+    !(keyx_done_valid && sign_done_valid));
+`endif
+
+endmodule
