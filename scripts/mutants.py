@@ -74,7 +74,7 @@ def candidates(unit, kind):
         path = os.path.join("rtl", unit, name)
         lines = open(os.path.join(ROOT, path)).read().split("\n")
         for index, text in enumerate(lines):
-            if SKIP.match(text) or in_assert_block(lines, index):
+            if SKIP.match(text) or in_assert_block(lines, index) or "$error" in lines[min(index + 1, len(lines) - 1)]:
                 continue
             code = text.split("//")[0]
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
