@@ -322,6 +322,9 @@ module rf_fft_feed #(
   a_last_coef: assert property (@(posedge clk) disable iff (!rst_n)
     coef_in_valid && coef_in_ready && coef_in.last |->
       mode == FFT_FEED_I2F_IM && words_sent + 1'b1 == words_total);
+  a_last_marked: assert property (@(posedge clk) disable iff (!rst_n)
+    coef_in_valid && coef_in_ready && mode == FFT_FEED_I2F_IM && words_sent + 1'b1 == words_total |->
+      coef_in.last);
   a_div_expected: assert property (@(posedge clk) disable iff (!rst_n)
     take |-> words_back != words_sent && div_rsp.tag == words_back[7:0]);
   a_div_inflight: assert property (@(posedge clk) disable iff (!rst_n) div_inflight != '1);

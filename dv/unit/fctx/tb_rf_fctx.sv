@@ -25,6 +25,15 @@ module tb_rf_fctx #(
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // cycle watchdog over the whole run, so a hang outside a job is a failure too
+  longint unsigned watchdog_cycles = 2_000_000;
+  initial begin
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    wait (cycle >= watchdog_cycles);
+    $display("ERROR: cycle watchdog expired after %0d cycles", watchdog_cycles);
+    $fatal(1, "TEST FAILED rf_fctx: watchdog");
+  end
+
   // cluster
   logic job_valid;
   logic job_ready;
@@ -784,6 +793,11 @@ module tb_rf_fctx #(
         errors++;
       end
       repeat (4) @(posedge clk);
+      // every F job leaves its sponges cleared
+      if (u_keccak.g_sponge[0].u_sponge.state != '0 || u_keccak.g_sponge[2].u_sponge.state != '0) begin
+        $display("ERROR: job %0d left sponge state behind", jobs);
+        errors++;
+      end
       if (rows_file != "-") check_rows(rows_file);
       if (sig_file != "-" && status == 0) check_signature(sig_file, SIG_BASE + STRIDE * longint'(case_id));
       if (trng_words.size() != 0) begin

@@ -16,3 +16,10 @@ test-fctx: fctx-vectors
 # the same jobs on the smallest build, outside the default suite to keep CI short
 test-fctx-small: fctx-vectors
 	$(call rf_verilate,fctx_small,-f $(ROOT)/dv/unit/fctx/tb.f,tb_rf_fctx,-GFP_PIPES=1 -GLANES=1 -GSLOTS=1 -GMAX_LOGN=9,+vectors=$(FCTX_VECTORS))
+
+# the same job script with keys of logn 9 and 10, for the cycle figures in the README; outside the suite because it runs for minutes
+.PHONY: perf-fctx
+perf-fctx:
+	mkdir -p $(BUILD)/fctx_perf/vectors
+	$(PYTHON) $(ROOT)/dv/unit/fctx/gen_cases.py --out $(BUILD)/fctx_perf/vectors --seed 7 --logn 9 10 --no-limit-case
+	$(call rf_verilate,fctx_perf,-f $(ROOT)/dv/unit/fctx/tb.f,tb_rf_fctx,,+vectors=$(BUILD)/fctx_perf/vectors +watchdog=50000000)
