@@ -224,6 +224,8 @@ engine may use any ID and relies only on the AXI ordering rules for responses
 of one ID. A read burst is issued only when the requesting unit can take all
 its beats, so ``m_axi_rready`` stays high outside reset. Each write beat has
 all strobes set, and an output buffer is written in whole 16-byte blocks.
+The write data of a burst never waits for ``m_axi_awready``, so a slave may
+hold ``m_axi_awready`` low until it sees ``m_axi_wvalid``.
 Reads of a buffer that does not start or end on a 16-byte boundary fetch the
 whole 16-byte blocks that contain it and discard the bytes outside it.
 
@@ -1064,13 +1066,14 @@ master, and then waits for reset. Register reads keep working.
 Cycle count
 -----------
 
-The ``cycles`` field counts from the cycle in which the AR handshake of the
-descriptor read takes place to the cycle in which the AW handshake of the
-completion write takes place, less the cycles in which the fetched descriptor
-waited in its head buffer. A waiting cycle is one in which the descriptor was
-complete in the head buffer and could not be dispatched because the queue's
-previous job had not completed, its context was busy, another queue won the
-context, ``CTRL.DISPATCH`` or ``CONST_VALID`` was clear, or a wipe was pending.
+The ``cycles`` field counts from the first cycle in which ``m_axi_arvalid``
+is high for the descriptor read to the first cycle in which ``m_axi_awvalid``
+is high for the completion write, less the cycles in which the fetched
+descriptor waited in its head buffer. A waiting cycle is one in which the
+descriptor was complete in the head buffer and could not be dispatched because
+the queue's previous job had not completed, its context was busy, another
+queue won the context, ``CTRL.DISPATCH`` or ``CONST_VALID`` was clear, or a
+wipe was pending.
 On an idle engine with dispatch enabled there are no waiting cycles, and the
 count equals the interval at the ports. Time spent in the completion FIFO and
 behind a full completion ring is counted.

@@ -57,6 +57,12 @@ module rf_tb_axi_mem #(
   localparam int CH_W = 3;
   localparam int CH_B = 4;
 
+  // write channel order from +axi_write_order: aw_first, the default, holds WREADY until the
+  // burst's address is accepted, and w_first holds AWREADY until WVALID of that burst has been
+  // seen and may take the data before the address
+  localparam int ORDER_AW_FIRST = 0;
+  localparam int ORDER_W_FIRST = 1;
+
   typedef logic [ADDR_W-1:0] addr_t;
 
   typedef struct {
@@ -69,11 +75,18 @@ module rf_tb_axi_mem #(
     logic [1:0] resp;
   } burst_t;
 
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [DATA_W/8-1:0] strb;
+    logic last;
+  } w_beat_t;
+
   // knobs, changed at any time through the functions below
   int unsigned ready_pct[5];
   int unsigned latency_min;
   int unsigned latency_max;
   bit interleave;
+  int write_order;
 
   // injected ranges: slave errors per direction, hangs per channel
   bit error_used[RANGES];
@@ -94,11 +107,14 @@ module rf_tb_axi_mem #(
   int unsigned max_reads_in_flight;
   int unsigned max_writes_in_flight;
   int unsigned protocol_errors;
+  int unsigned beats_ahead;
+  int unsigned aw_waits_for_w;
 
   logic [7:0] mem[addr_t];
   burst_t rd_q[$];
   burst_t aw_q[$];
   burst_t b_q[$];
+  w_beat_t w_early[$];
   longint now;
   logic [ID_W-1:0] r_id;
   logic [ID_W-1:0] b_id;
@@ -108,18 +124,35 @@ module rf_tb_axi_mem #(
   bit w_open;
   bit ar_blocked;
   bit aw_blocked;
+  bit w_blocked;
+  bit w_ahead;
+  int unsigned w_ahead_beat;
+  bit aw_data_seen;
+  bit w_counted;
+  longint unsigned aw_bursts;
+  longint unsigned w_seen_bursts;
+
+  string order_name;
 
   initial begin
     for (int i = 0; i < 5; i++) ready_pct[i] = 100;
     latency_min = 0;
     latency_max = 0;
     interleave = 1'b1;
+    write_order = ORDER_AW_FIRST;
     clear_injections();
     read_bursts = 0;
     write_bursts = 0;
     max_reads_in_flight = 0;
     max_writes_in_flight = 0;
     protocol_errors = 0;
+    beats_ahead = 0;
+    aw_waits_for_w = 0;
+    if ($value$plusargs("axi_write_order=%s", order_name)) begin
+      if (order_name == "aw_first") write_order = ORDER_AW_FIRST;
+      else if (order_name == "w_first") write_order = ORDER_W_FIRST;
+      else $fatal(1, "rf_tb_axi_mem: unknown write order %s", order_name);
+    end
   end
 
   function automatic void set_traffic(int unsigned pct, int unsigned lat_min, int unsigned lat_max);
@@ -238,15 +271,48 @@ module rf_tb_axi_mem #(
     end
   endfunction
 
-  // address channels stall on a hang range while the address is presented
+  // one write beat into the oldest burst whose address has been accepted
+  function automatic void take_beat(logic [DATA_W-1:0] data, logic [DATA_W/8-1:0] strb, logic last);
+    addr_t beat_addr;
+    logic [1:0] resp;
+    burst_t entry;
+    if (aw_q.size() == 0) begin
+      protocol_errors++;
+      $error("rf_tb_axi_mem: write beat with no burst to take it");
+      return;
+    end
+    beat_addr = aw_q[0].addr + addr_t'(aw_q[0].beat * BYTES);
+    resp = error_at(beat_addr, 1'b1);
+    if (resp == RESP_OKAY) begin
+      for (int b = 0; b < BYTES; b++) begin
+        if (strb[b]) mem[beat_addr+addr_t'(b)] = data[8*b+:8];
+      end
+    end
+    aw_q[0].resp = worse(aw_q[0].resp, resp);
+    if (last != (aw_q[0].beat == aw_q[0].len)) begin
+      protocol_errors++;
+      $error("rf_tb_axi_mem: wlast wrong on beat %0d of burst at %h", aw_q[0].beat, aw_q[0].addr);
+    end
+    aw_q[0].beat++;
+    if (aw_q[0].beat > aw_q[0].len) begin
+      entry = aw_q.pop_front();
+      entry.ready_at = now + draw_latency();
+      entry.hang = hang_at(entry.addr, CH_B);
+      b_q.push_back(entry);
+    end
+  endfunction
+
+  // address channels stall on a hang range while the address is presented, and a beat taken
+  // ahead of its address finds its place from the address on AW
   always_comb begin
     ar_blocked = hang_at(s_axi_araddr, CH_AR);
     aw_blocked = hang_at(s_axi_awaddr, CH_AW);
+    w_blocked = hang_at(s_axi_awaddr + addr_t'(w_ahead_beat * BYTES), CH_W);
   end
 
   assign s_axi_arready = ar_coin && !ar_blocked;
-  assign s_axi_awready = aw_coin && !aw_blocked;
-  assign s_axi_wready = w_coin && w_open;
+  assign s_axi_awready = aw_coin && !aw_blocked && (write_order != ORDER_W_FIRST || aw_data_seen);
+  assign s_axi_wready = w_coin && (w_ahead ? (s_axi_awvalid && !w_blocked) : w_open);
 
   // the queues are model state, updated in place once per clock
   // verilator lint_off BLKSEQ
@@ -255,6 +321,13 @@ module rf_tb_axi_mem #(
       rd_q.delete();
       aw_q.delete();
       b_q.delete();
+      w_early.delete();
+      w_ahead <= 1'b0;
+      w_ahead_beat <= 0;
+      aw_data_seen <= 1'b0;
+      w_counted = 1'b0;
+      aw_bursts = 0;
+      w_seen_bursts = 0;
       now <= 0;
       ar_coin <= 1'b0;
       aw_coin <= 1'b0;
@@ -339,34 +412,31 @@ module rf_tb_axi_mem #(
         entry.hang = 1'b0;
         entry.resp = RESP_OKAY;
         aw_q.push_back(entry);
+        aw_bursts++;
         write_bursts++;
         writes_in_flight++;
         if (writes_in_flight > max_writes_in_flight) max_writes_in_flight = writes_in_flight;
+        while (w_early.size() != 0) begin
+          w_beat_t early;
+          early = w_early.pop_front();
+          take_beat(early.data, early.strb, early.last);
+        end
       end
 
-      // write data, in address order, after its address
+      if (s_axi_awvalid && aw_coin && !aw_blocked && !s_axi_awready) aw_waits_for_w++;
+
+      // write data, in address order, held back when it comes ahead of its address
+      if (s_axi_wvalid && !w_counted) begin
+        w_seen_bursts++;
+        w_counted = 1'b1;
+      end
       if (s_axi_wvalid && s_axi_wready) begin
-        addr_t beat_addr;
-        logic [1:0] resp;
-        beat_addr = aw_q[0].addr + addr_t'(aw_q[0].beat * BYTES);
-        resp = error_at(beat_addr, 1'b1);
-        if (resp == RESP_OKAY) begin
-          for (int b = 0; b < BYTES; b++) begin
-            if (s_axi_wstrb[b]) mem[beat_addr+addr_t'(b)] = s_axi_wdata[8*b+:8];
-          end
+        if (aw_q.size() != 0) take_beat(s_axi_wdata, s_axi_wstrb, s_axi_wlast);
+        else begin
+          w_early.push_back('{data: s_axi_wdata, strb: s_axi_wstrb, last: s_axi_wlast});
+          beats_ahead++;
         end
-        aw_q[0].resp = worse(aw_q[0].resp, resp);
-        if (s_axi_wlast != (aw_q[0].beat == aw_q[0].len)) begin
-          protocol_errors++;
-          $error("rf_tb_axi_mem: wlast wrong on beat %0d of burst at %h", aw_q[0].beat, aw_q[0].addr);
-        end
-        aw_q[0].beat++;
-        if (aw_q[0].beat > aw_q[0].len) begin
-          entry = aw_q.pop_front();
-          entry.ready_at = now + draw_latency();
-          entry.hang = hang_at(entry.addr, CH_B);
-          b_q.push_back(entry);
-        end
+        if (s_axi_wlast) w_counted = 1'b0;
       end
 
       // write response
@@ -395,6 +465,10 @@ module rf_tb_axi_mem #(
       w_coin <= coin(CH_W);
       w_open <= (aw_q.size() != 0) &&
         !hang_at(aw_q[0].addr + addr_t'(aw_q[0].beat * BYTES), CH_W);
+      w_ahead <= (write_order == ORDER_W_FIRST) && (aw_q.size() == 0) &&
+        !(w_early.size() != 0 && w_early[$].last);
+      w_ahead_beat <= w_early.size();
+      aw_data_seen <= (w_seen_bursts > aw_bursts);
     end
   end
   // verilator lint_on BLKSEQ

@@ -35,9 +35,9 @@ module rf_dma #(
   output logic [WR-1:0] wr_resp_valid,
   output wresp_t wr_resp[WR],
 
-  // address handshakes per client, for cycle counts
-  output logic [RD-1:0] rd_addr_sent,
-  output logic [WR-1:0] wr_addr_sent,
+  // first valid cycle of each address per client, for cycle counts
+  output logic [RD-1:0] rd_addr_issued,
+  output logic [WR-1:0] wr_addr_issued,
 
   // bus fault
   output logic fault_valid,
@@ -142,11 +142,26 @@ module rf_dma #(
   logic halted;
   logic [OUT_W-1:0] rd_issued;
   logic [OUT_W-1:0] wr_issued;
+  logic [RD-1:0] rd_addr_sent;
+  logic [WR-1:0] wr_addr_sent;
+  logic ar_fresh;
+  logic aw_fresh;
 
   // no port takes anything until the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) alive <= 1'b0;
     else alive <= 1'b1;
+  end
+
+  // an address is new at the port in its first valid cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_fresh <= 1'b1;
+      aw_fresh <= 1'b1;
+    end else begin
+      ar_fresh <= !m_axi_arvalid || m_axi_arready;
+      aw_fresh <= !m_axi_awvalid || m_axi_awready;
+    end
   end
 
   // read command split and buffers
@@ -187,6 +202,7 @@ module rf_dma #(
     assign rsplit_ready[c] = ar_grant[c] && ar_in_ready;
     assign raw_valid[c] = r_out_valid && (r_out.id == ID_W'(c));
     assign rd_addr_sent[c] = m_axi_arvalid && m_axi_arready && (m_axi_arid == ID_W'(c));
+    assign rd_addr_issued[c] = m_axi_arvalid && ar_fresh && (m_axi_arid == ID_W'(c));
 
     rf_dma_split #(
       .BEAT_W (BEAT_W),
@@ -360,6 +376,7 @@ module rf_dma #(
     assign wsplit_ready[c] = aw_grant[c] && aw_in_ready;
     assign b_seen[c] = b_out_valid && (b_out.id == ID_W'(c));
     assign wr_addr_sent[c] = m_axi_awvalid && m_axi_awready && (m_axi_awid == ID_W'(c));
+    assign wr_addr_issued[c] = m_axi_awvalid && aw_fresh && (m_axi_awid == ID_W'(c));
 
     rf_dma_split #(
       .BEAT_W (BEAT_W),
@@ -473,6 +490,8 @@ module rf_dma #(
   assign m_axi_awprot = 3'b000;
 
   // write data follows address order
+  // the order entry is written as the address enters its skid buffer, so W never waits for
+  // AWREADY and a slave may hold AWREADY until it sees WVALID
   assign order_in = '{
       id: aw_in.id,
       len: aw_in.len[3:0],
@@ -717,6 +736,14 @@ module rf_dma #(
     32'(rd_issued) <= MAX_OUTSTANDING);
   a_wr_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
     32'(wr_issued) <= MAX_OUTSTANDING);
+  a_ar_issued_once: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> rd_addr_issued == '0);
+  a_aw_issued_once: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> wr_addr_issued == '0);
+  a_ar_issued_new: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(m_axi_arvalid) |-> $onehot(rd_addr_issued));
+  a_aw_issued_new: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(m_axi_awvalid) |-> $onehot(wr_addr_issued));
   a_rready: assert property (@(posedge clk) disable iff (!rst_n) alive |-> m_axi_rready);
   a_bready: assert property (@(posedge clk) disable iff (!rst_n) alive |-> m_axi_bready);
 

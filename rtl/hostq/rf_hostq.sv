@@ -78,7 +78,7 @@ module rf_hostq #(
   input  logic rd_beat_valid,
   output logic rd_beat_ready,
   input  rbeat_t rd_beat,
-  input  logic fetch_addr_sent,
+  input  logic fetch_addr_issued,
 
   // DMA write client, completion ring
   output logic wr_cmd_valid,
@@ -89,7 +89,7 @@ module rf_hostq #(
   output wbeat_t wr_beat,
   input  logic wr_resp_valid,
   input  wresp_t wr_resp,
-  input  logic cpl_addr_sent,
+  input  logic cpl_addr_issued,
 
   // bus fault from the DMA
   input  logic fault_valid,
@@ -507,7 +507,7 @@ module rf_hostq #(
     local_entry.tag = head_err[local_pick] ? '0 : local_desc.tag;
   end
 
-  // a job's count starts at its read address and moves on by every waiting cycle
+  // a job's count starts as its read address is issued and moves on by every waiting cycle
   assign cpl_in_valid = local_valid || done_valid;
   assign cpl_in = local_valid ? local_entry : done;
   assign cpl_origin = local_valid ? head_origin[local_pick] : job_origin[done.queue_id];
@@ -568,7 +568,7 @@ module rf_hostq #(
         end
         if (abort_accept && abort_write_queue == QSEL_W'(q)) pending[q][abort_write_index] <= 1'b1;
 
-        if (fetching && fetch_addr_sent) head_origin[q] <= now;
+        if (fetching && fetch_addr_issued) head_origin[q] <= now;
         else if (waiting[q]) head_origin[q] <= head_origin[q] + 1'b1;
         if (leaves[q]) job_origin[q] <= head_origin[q];
       end
@@ -596,7 +596,7 @@ module rf_hostq #(
     .wr_cmd_valid(wr_cmd_valid),
     .wr_cmd_ready(wr_cmd_ready),
     .wr_cmd(wr_cmd),
-    .aw_sent(cpl_addr_sent),
+    .aw_issued(cpl_addr_issued),
     .wr_beat_valid(wr_beat_valid),
     .wr_beat_ready(wr_beat_ready),
     .wr_beat(wr_beat),
@@ -750,7 +750,7 @@ module rf_hostq #(
 
   // handshakes
   a_ar_in_fetch: assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_addr_sent |-> fetch_state == FETCH_DATA);
+    fetch_addr_issued |-> fetch_state == FETCH_DATA);
   a_beat_in_fetch: assert property (@(posedge clk) disable iff (!rst_n)
     rd_beat_valid |-> fetch_state == FETCH_DATA && rd_beat.bytes == 5'd16);
   a_rd_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,7 +27,7 @@ module rf_hostq_cpl #(
   output logic wr_cmd_valid,
   input  logic wr_cmd_ready,
   output cmd_t wr_cmd,
-  input  logic aw_sent,
+  input  logic aw_issued,
   output logic wr_beat_valid,
   input  logic wr_beat_ready,
   output wbeat_t wr_beat,
@@ -91,7 +91,7 @@ module rf_hostq_cpl #(
   assign current = queued_head.entry;
   assign ring_full = (ring_tail + 1'b1) == ring_head;
 
-  // the count ends at the address handshake and saturates at 32 bits
+  // the count ends in the first valid cycle of the address and saturates at 32 bits
   assign elapsed = now - queued_head.origin;
   assign empty = (count == '0);
   assign active = (state != W_IDLE) && (state != W_STOP);
@@ -113,8 +113,8 @@ module rf_hostq_cpl #(
     entry.tag = current.tag;
   end
 
-  // the beat waits for the address handshake, which ends the cycle count, so a slave
-  // that holds AWREADY low until it sees WVALID would stall the completion ring
+  // the beat follows AWVALID by one cycle and never waits for AWREADY, because a slave may
+  // hold AWREADY low until it sees WVALID
   assign wr_beat_valid = (state == W_DATA);
   assign wr_beat = '{data: entry, last: 1'b1};
 
@@ -134,7 +134,7 @@ module rf_hostq_cpl #(
         end
         W_CMD: if (wr_cmd_ready) state <= W_ADDR;
         W_ADDR: begin
-          if (aw_sent) begin
+          if (aw_issued) begin
             cycles <= (elapsed[STAMP_W-1:32] != '0) ? '1 : elapsed[31:0];
             state <= W_DATA;
           end
@@ -156,7 +156,10 @@ module rf_hostq_cpl #(
   end
 
 `ifndef SYNTHESIS
-  a_aw_expected: assert property (@(posedge clk) disable iff (!rst_n) aw_sent |-> state == W_ADDR);
+  a_aw_expected: assert property (@(posedge clk) disable iff (!rst_n) aw_issued |-> state == W_ADDR);
+  a_beat_follows: assert property (@(posedge clk) disable iff (!rst_n) aw_issued |=> wr_beat_valid);
+  a_beat_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(wr_beat));
   a_resp_expected: assert property (@(posedge clk) disable iff (!rst_n) wr_resp_valid |-> state == W_RESP);
   a_fifo_bound: assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
   a_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n)

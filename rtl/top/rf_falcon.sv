@@ -161,8 +161,8 @@ module rf_falcon #(
   rf_dma_wbeat_t wr_beat[WR];
   logic [WR-1:0] wr_resp_valid;
   rf_dma_wresp_t wr_resp[WR];
-  logic [RD-1:0] rd_addr_sent;
-  logic [WR-1:0] wr_addr_sent;
+  logic [RD-1:0] rd_addr_issued;
+  logic [WR-1:0] wr_addr_issued;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [ADDR_W-1:0] fault_addr;
@@ -284,7 +284,7 @@ module rf_falcon #(
     .rd_beat_valid(rd_beat_valid[RF_DMA_HOST]),
     .rd_beat_ready(rd_beat_ready[RF_DMA_HOST]),
     .rd_beat(rd_beat[RF_DMA_HOST]),
-    .fetch_addr_sent(rd_addr_sent[RF_DMA_HOST]),
+    .fetch_addr_issued(rd_addr_issued[RF_DMA_HOST]),
     .wr_cmd_valid(wr_cmd_valid[RF_DMA_HOST]),
     .wr_cmd_ready(wr_cmd_ready[RF_DMA_HOST]),
     .wr_cmd(wr_cmd[RF_DMA_HOST]),
@@ -293,7 +293,7 @@ module rf_falcon #(
     .wr_beat(wr_beat[RF_DMA_HOST]),
     .wr_resp_valid(wr_resp_valid[RF_DMA_HOST]),
     .wr_resp(wr_resp[RF_DMA_HOST]),
-    .cpl_addr_sent(wr_addr_sent[RF_DMA_HOST]),
+    .cpl_addr_issued(wr_addr_issued[RF_DMA_HOST]),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),
@@ -583,8 +583,8 @@ module rf_falcon #(
     .wr_beat(wr_beat),
     .wr_resp_valid(wr_resp_valid),
     .wr_resp(wr_resp),
-    .rd_addr_sent(rd_addr_sent),
-    .wr_addr_sent(wr_addr_sent),
+    .rd_addr_issued(rd_addr_issued),
+    .wr_addr_issued(wr_addr_issued),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),

@@ -43,8 +43,8 @@ module tb_rf_dma;
   rf_dma_wbeat_t wr_beat[WR];
   logic [WR-1:0] wr_resp_valid;
   rf_dma_wresp_t wr_resp[WR];
-  logic [RD-1:0] rd_addr_sent;
-  logic [WR-1:0] wr_addr_sent;
+  logic [RD-1:0] rd_addr_issued;
+  logic [WR-1:0] wr_addr_issued;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [63:0] fault_addr;
@@ -104,8 +104,8 @@ module tb_rf_dma;
     .wr_beat(wr_beat),
     .wr_resp_valid(wr_resp_valid),
     .wr_resp(wr_resp),
-    .rd_addr_sent(rd_addr_sent),
-    .wr_addr_sent(wr_addr_sent),
+    .rd_addr_issued(rd_addr_issued),
+    .wr_addr_issued(wr_addr_issued),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),
@@ -222,6 +222,16 @@ module tb_rf_dma;
   logic rst_held = 1'b0;
 
   always @(posedge clk) rst_held <= rst_n;
+
+  // an address still waiting from the cycle before is not new
+  logic ar_held;
+  logic aw_held;
+
+  always @(posedge clk) begin
+    ar_held <= rst_n && arvalid && !arready;
+    aw_held <= rst_n && awvalid && !awready;
+  end
+
   int unsigned ar_count[RD];
   int unsigned beats_after_fault;
   bit fault_seen;
@@ -243,10 +253,14 @@ module tb_rf_dma;
       end
       if (arvalid && arready && arid < ID_W'(RD)) ar_count[arid] <= ar_count[arid] + 1;
       if (rst_held && !rready) fail("rready dropped");
-      for (int c = 0; c < RD; c++)
-        if (rd_addr_sent[c] != (arvalid && arready && arid == ID_W'(c))) fail("rd_addr_sent wrong");
-      for (int c = 0; c < WR; c++)
-        if (wr_addr_sent[c] != (awvalid && awready && awid == ID_W'(c))) fail("wr_addr_sent wrong");
+      for (int c = 0; c < RD; c++) begin
+        if (u_dut.rd_addr_sent[c] != (arvalid && arready && arid == ID_W'(c))) fail("rd_addr_sent wrong");
+        if (rd_addr_issued[c] != (arvalid && !ar_held && arid == ID_W'(c))) fail("rd_addr_issued wrong");
+      end
+      for (int c = 0; c < WR; c++) begin
+        if (u_dut.wr_addr_sent[c] != (awvalid && awready && awid == ID_W'(c))) fail("wr_addr_sent wrong");
+        if (wr_addr_issued[c] != (awvalid && !aw_held && awid == ID_W'(c))) fail("wr_addr_issued wrong");
+      end
     end
   end
 
@@ -545,13 +559,17 @@ module tb_rf_dma;
     int unsigned reads;
     int unsigned writes;
     timeout = 32'd0;
+    if (u_mem.write_order == u_mem.ORDER_W_FIRST) $display("AXI write order: W first");
+    else $display("AXI write order: AW first");
     for (int i = 0; i < READ_SIZE; i++) begin
       read_image[i] = 8'($urandom());
       u_mem.write_byte(READ_BASE + 64'(i), read_image[i]);
     end
 
     // random traffic on every client, with slave errors in two ranges
-    u_mem.set_traffic(70, 0, 60);
+    // a slave that takes each address after its data needs slower responses to hold 8 write bursts
+    if (u_mem.write_order == u_mem.ORDER_W_FIRST) u_mem.set_traffic(70, 0, 150);
+    else u_mem.set_traffic(70, 0, 60);
     u_mem.add_error(READ_ERR_LO, READ_ERR_HI, 1'b0, 2'b10);
     u_mem.add_error(WRITE_ERR_LO, WRITE_ERR_HI, 1'b1, 2'b11);
     u_mem.add_error(READ_DEC_LO, READ_DEC_HI, 1'b0, 2'b11);
@@ -586,6 +604,12 @@ module tb_rf_dma;
     if (g_writer[1].error_commands == 0) fail("no write met the SLVERR range");
     $display("traffic: %0d read and %0d write bursts, peak in flight %0d reads %0d writes",
              u_mem.read_bursts, u_mem.write_bursts, u_mem.max_reads_in_flight, u_mem.max_writes_in_flight);
+    if (u_mem.write_order == u_mem.ORDER_W_FIRST) begin
+      if (u_mem.beats_ahead == 0 || u_mem.aw_waits_for_w == 0)
+        fail("the slave never took data ahead of its address or never held an address for its data");
+      $display("W first: %0d beats ahead of their address, %0d cycles of AW held for W", u_mem.beats_ahead,
+               u_mem.aw_waits_for_w);
+    end
 
     // timeouts, each from reset
     hang_case(RF_CH_AR);

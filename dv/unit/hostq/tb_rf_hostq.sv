@@ -94,8 +94,8 @@ module tb_rf_hostq;
   rf_dma_wbeat_t wr_beat[WR];
   logic [WR-1:0] wr_resp_valid;
   rf_dma_wresp_t wr_resp[WR];
-  logic [RD-1:0] rd_addr_sent;
-  logic [WR-1:0] wr_addr_sent;
+  logic [RD-1:0] rd_addr_issued;
+  logic [WR-1:0] wr_addr_issued;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [63:0] fault_addr;
@@ -194,7 +194,7 @@ module tb_rf_hostq;
     .rd_beat_valid(rd_beat_valid[RF_DMA_HOST]),
     .rd_beat_ready(rd_beat_ready[RF_DMA_HOST]),
     .rd_beat(rd_beat[RF_DMA_HOST]),
-    .fetch_addr_sent(rd_addr_sent[RF_DMA_HOST]),
+    .fetch_addr_issued(rd_addr_issued[RF_DMA_HOST]),
     .wr_cmd_valid(wr_cmd_valid[RF_DMA_HOST]),
     .wr_cmd_ready(wr_cmd_ready[RF_DMA_HOST]),
     .wr_cmd(wr_cmd[RF_DMA_HOST]),
@@ -203,7 +203,7 @@ module tb_rf_hostq;
     .wr_beat(wr_beat[RF_DMA_HOST]),
     .wr_resp_valid(wr_resp_valid[RF_DMA_HOST]),
     .wr_resp(wr_resp[RF_DMA_HOST]),
-    .cpl_addr_sent(wr_addr_sent[RF_DMA_HOST]),
+    .cpl_addr_issued(wr_addr_issued[RF_DMA_HOST]),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),
@@ -242,8 +242,8 @@ module tb_rf_hostq;
     .wr_beat(wr_beat),
     .wr_resp_valid(wr_resp_valid),
     .wr_resp(wr_resp),
-    .rd_addr_sent(rd_addr_sent),
-    .wr_addr_sent(wr_addr_sent),
+    .rd_addr_issued(rd_addr_issued),
+    .wr_addr_issued(wr_addr_issued),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),
@@ -511,6 +511,14 @@ module tb_rf_hostq;
   logic [15:0] lite_aw_seen;
   logic [31:0] lite_w_seen;
   logic lite_b_prev;
+  logic ar_held;
+  logic aw_held;
+
+  // an address still waiting from the cycle before is not new
+  always @(posedge clk) begin
+    ar_held <= rst_n && arvalid && !arready;
+    aw_held <= rst_n && awvalid && !awready;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -518,7 +526,7 @@ module tb_rf_hostq;
       fetch_seq.delete();
       lite_b_prev <= 1'b0;
     end else begin
-      // fetch command, address handshake, last beat
+      // fetch command, first cycle of the address, address handshake, last beat
       if (rd_cmd_valid[0] && rd_cmd_ready[0]) begin
         int unsigned q;
         int unsigned index;
@@ -530,10 +538,11 @@ module tb_rf_hostq;
           fail($sformatf("fetch of queue %0d index %0d that was never posted", q, index));
         if (rd_cmd[0].len != 64) fail("descriptor fetch is not 64 bytes");
       end
-      if (arvalid && arready && arid == 0) begin
+      if (arvalid && !ar_held && arid == 0) begin
         if (fetch_q.size() == 0) fail("descriptor read address with no fetch");
         else rec[key(fetch_q[$], fetch_seq[$])].t_ar = cycle;
       end
+      if (arvalid && arready && arid == 0 && fetch_q.size() == 0) fail("descriptor read handshake with no fetch");
       if (rd_beat_valid[0] && rd_beat_ready[0] && rd_beat[0].last) begin
         rec[key(fetch_q[0], fetch_seq[0])].t_full = cycle;
         void'(fetch_q.pop_front());
@@ -566,10 +575,8 @@ module tb_rf_hostq;
       end
 
       // completion writes, attributed through the entry already in memory
-      if (awvalid && awready && awid == 0) begin
-        slot_aw[(awaddr - CPL_BASE) >> 4] = cycle;
-        last_slot = int'((awaddr - CPL_BASE) >> 4);
-      end
+      if (awvalid && !aw_held && awid == 0) slot_aw[(awaddr - CPL_BASE) >> 4] = cycle;
+      if (awvalid && awready && awid == 0) last_slot = int'((awaddr - CPL_BASE) >> 4);
       if (wr_resp_valid[0]) begin
         rf_cpl_t entry;
         int unsigned slot;
@@ -1318,6 +1325,8 @@ module tb_rf_hostq;
     max_cpl_backlog = 0;
     u_lite.delay_max = 2;
     u_mem.set_traffic(70, 0, 20);
+    if (u_mem.write_order == u_mem.ORDER_W_FIRST) $display("AXI write order: W first");
+    else $display("AXI write order: AW first");
     reset_all();
 
     // a read in the first cycle after reset
@@ -1348,6 +1357,12 @@ module tb_rf_hostq;
     $display("coverage: %0d doorbells during a fetch, %0d aborts met their completion write",
              doorbells_in_fetch, aborts_meeting_write);
     if (u_mem.protocol_errors != 0) fail("memory model saw protocol errors");
+    if (u_mem.write_order == u_mem.ORDER_W_FIRST) begin
+      if (u_mem.beats_ahead == 0 || u_mem.aw_waits_for_w == 0)
+        fail("the slave never took data ahead of its address or never held an address for its data");
+      $display("W first: %0d beats ahead of their address, %0d cycles of AW held for W", u_mem.beats_ahead,
+               u_mem.aw_waits_for_w);
+    end
     $display("%0d completions, %0d cycle counts checked", completions, cycle_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

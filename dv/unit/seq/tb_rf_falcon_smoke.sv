@@ -225,13 +225,17 @@ module tb_rf_falcon_smoke;
       fail("a port is active during reset");
   end
 
-  // AR of each descriptor read and AW of each completion write, for the cycle count
+  // first valid cycle of each read and write address, for the cycle count
   longint ar_cycle[logic [63:0]];
   longint aw_cycle[logic [63:0]];
+  logic ar_held;
+  logic aw_held;
 
   always @(posedge clk) begin
-    if (rst_n && m_axi_arvalid && m_axi_arready) ar_cycle[m_axi_araddr] = cycle;
-    if (rst_n && m_axi_awvalid && m_axi_awready) aw_cycle[m_axi_awaddr] = cycle;
+    if (rst_n && m_axi_arvalid && !ar_held) ar_cycle[m_axi_araddr] = cycle;
+    if (rst_n && m_axi_awvalid && !aw_held) aw_cycle[m_axi_awaddr] = cycle;
+    ar_held <= rst_n && m_axi_arvalid && !m_axi_arready;
+    aw_held <= rst_n && m_axi_awvalid && !m_axi_awready;
   end
 
   // optional trace of the VERIFY flow
