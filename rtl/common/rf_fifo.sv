@@ -1,17 +1,17 @@
 module rf_fifo #(
-  parameter type data_t = logic [7:0],
-  parameter int unsigned DEPTH = 4
+    parameter type data_t = logic [7:0],
+    parameter int unsigned DEPTH = 4
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic flush,
-  input  logic in_valid,
-  output logic in_ready,
-  input  data_t in_data,
-  output logic out_valid,
-  input  logic out_ready,
-  output data_t out_data,
-  output logic [$clog2(DEPTH+1)-1:0] count
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic in_valid,
+    output logic in_ready,
+    input data_t in_data,
+    output logic out_valid,
+    input logic out_ready,
+    output data_t out_data,
+    output logic [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -36,11 +36,11 @@ module rf_fifo #(
     if (!rst_n) begin
       rd_ptr <= '0;
       wr_ptr <= '0;
-      count <= '0;
+      count  <= '0;
     end else if (flush) begin
       rd_ptr <= '0;
       wr_ptr <= '0;
-      count <= '0;
+      count  <= '0;
     end else begin
       if (push) wr_ptr <= next_ptr(wr_ptr);
       if (pop) rd_ptr <= next_ptr(rd_ptr);
@@ -54,11 +54,13 @@ module rf_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
-  a_out_stable: assert property (@(posedge clk) disable iff (!rst_n || flush)
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && !out_ready |=> out_valid);
-  a_in_hold: assert property (@(posedge clk) disable iff (!rst_n || flush)
-    in_valid && !in_ready |=> in_valid);
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid && !in_ready |=> in_valid);
 `endif
 
 endmodule

@@ -9,10 +9,10 @@ package rf_pkg;
   } rf_cfg_t;
 
   localparam rf_cfg_t RF_CFG_DEFAULT = '{
-    sampler_lanes: 2,
-    fp_pipes: 2,
-    key_slots: 2,
-    max_logn: 10
+      sampler_lanes: 2,
+      fp_pipes: 2,
+      key_slots: 2,
+      max_logn: 10
   };
 
   // widths fixed by the largest legal build
@@ -120,16 +120,16 @@ package rf_pkg;
   // 64-byte descriptor, byte 0 in the low bits
   typedef struct packed {
     logic [191:0] reserved;
-    logic [31:0] msg_len;
-    logic [31:0] reserved_hi;
-    logic [63:0] sig_addr;
-    logic [63:0] key_addr;
-    logic [63:0] msg_addr;
-    logic [31:0] tag;
-    logic [7:0] half;
-    logic [7:0] slot;
-    logic [7:0] logn;
-    rf_opcode_e opcode;
+    logic [31:0]  msg_len;
+    logic [31:0]  reserved_hi;
+    logic [63:0]  sig_addr;
+    logic [63:0]  key_addr;
+    logic [63:0]  msg_addr;
+    logic [31:0]  tag;
+    logic [7:0]   half;
+    logic [7:0]   slot;
+    logic [7:0]   logn;
+    rf_opcode_e   opcode;
   } rf_desc_t;
 
   // 16-byte completion entry, byte 0 in the low bits
@@ -138,11 +138,11 @@ package rf_pkg;
     logic [31:0] cycles;
     logic [15:0] reserved_hi;
     logic [15:0] restarts;
-    logic [7:0] reserved_lo;
-    logic [7:0] index;
-    logic [7:0] queue_id;
-    logic [3:0] reserved_st;
-    rf_status_e status;
+    logic [7:0]  reserved_lo;
+    logic [7:0]  index;
+    logic [7:0]  queue_id;
+    logic [3:0]  reserved_st;
+    rf_status_e  status;
   } rf_cpl_t;
 
   // job handed from the host queues to the sequencer
@@ -154,10 +154,10 @@ package rf_pkg;
   } rf_job_t;
 
   typedef struct packed {
-    rf_status_e status;
+    rf_status_e  status;
     logic [15:0] restarts;
-    logic [1:0] queue_id;
-    logic [5:0] index;
+    logic [1:0]  queue_id;
+    logic [5:0]  index;
     logic [31:0] tag;
   } rf_job_done_t;
 
@@ -329,9 +329,9 @@ package rf_pkg;
   } rf_pass_op_e;
 
   typedef enum logic [1:0] {
-    RF_SRC_WORK = 2'd0,
+    RF_SRC_WORK   = 2'd0,
     RF_SRC_REGION = 2'd1,
-    RF_SRC_CONST = 2'd2
+    RF_SRC_CONST  = 2'd2
   } rf_src_e;
 
   typedef struct packed {
@@ -377,14 +377,10 @@ package rf_pkg;
     logic [RF_ROW_W-1:0] wdata;
   } rf_region_req_t;
 
-  typedef struct packed {
-    logic [RF_ROW_W-1:0] rdata;
-  } rf_region_rsp_t;
+  typedef struct packed {logic [RF_ROW_W-1:0] rdata;} rf_region_rsp_t;
 
   // constant twiddle reads
-  typedef struct packed {
-    logic [10:0] index;
-  } rf_twiddle_req_t;
+  typedef struct packed {logic [10:0] index;} rf_twiddle_req_t;
 
   // ffSampling walker
   typedef struct packed {
@@ -397,9 +393,7 @@ package rf_pkg;
     logic [RF_RADDR_W-1:0] tree_row;
   } rf_tree_cmd_t;
 
-  typedef struct packed {
-    logic limit;
-  } rf_tree_done_t;
+  typedef struct packed {logic limit;} rf_tree_done_t;
 
   // SamplerZ pair
   typedef struct packed {
@@ -497,9 +491,7 @@ package rf_pkg;
     logic last;
   } rf_dma_wbeat_t;
 
-  typedef struct packed {
-    logic err;
-  } rf_dma_wresp_t;
+  typedef struct packed {logic err;} rf_dma_wresp_t;
 
   localparam int unsigned RF_DMA_RD_CLIENTS = 3;
   localparam int unsigned RF_DMA_WR_CLIENTS = 2;
@@ -509,10 +501,10 @@ package rf_pkg;
 
   typedef enum logic [2:0] {
     RF_CH_AR = 3'd0,
-    RF_CH_R = 3'd1,
+    RF_CH_R  = 3'd1,
     RF_CH_AW = 3'd2,
-    RF_CH_W = 3'd3,
-    RF_CH_B = 3'd4
+    RF_CH_W  = 3'd3,
+    RF_CH_B  = 3'd4
   } rf_axi_ch_e;
 
   // region table
@@ -533,13 +525,13 @@ package rf_pkg;
 
   // F context job and result (rf_seq to rf_keyx and rf_sign)
   typedef struct packed {
-    rf_desc_t desc;
+    rf_desc_t   desc;
     logic [2:0] region;
     logic [3:0] logn;
   } rf_f_job_t;
 
   typedef struct packed {
-    rf_status_e status;
+    rf_status_e  status;
     logic [15:0] restarts;
   } rf_f_done_t;
 

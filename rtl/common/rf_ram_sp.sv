@@ -1,36 +1,36 @@
 module rf_ram_sp #(
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned DEPTH = 256
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 256
 ) (
-  input  logic clk,
-  input  logic enable,
-  input  logic write,
-  input  logic [$clog2(DEPTH)-1:0] addr,
-  input  logic [WIDTH-1:0] wdata,
-  output logic [WIDTH-1:0] rdata
+    input  logic                     clk,
+    input  logic                     enable,
+    input  logic                     write,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
 );
 
 `ifdef RF_ASAP7_MACROS
-  localparam int unsigned BITS = WIDTH * DEPTH;
+  localparam bit UseMacro = WIDTH * DEPTH > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
 `endif
 
+  if (UseMacro) begin : g_macro
 `ifdef RF_ASAP7_MACROS
-  if (BITS > 4096) begin : g_macro
     rf_ram_sp_asap7 #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
     ) u_tiles (
-      .clk(clk),
-      .enable(enable),
-      .write(write),
-      .addr(addr),
-      .wdata(wdata),
-      .rdata(rdata)
+        .clk(clk),
+        .enable(enable),
+        .write(write),
+        .addr(addr),
+        .wdata(wdata),
+        .rdata(rdata)
     );
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] array[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -40,7 +40,8 @@ module rf_ram_sp #(
   end
 
 `ifndef SYNTHESIS
-  a_addr_range: assert property (@(posedge clk) enable |-> 32'(addr) < DEPTH);
+  a_addr_range :
+  assert property (@(posedge clk) enable |-> 32'(addr) < DEPTH);
 `endif
 
 endmodule

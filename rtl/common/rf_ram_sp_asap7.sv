@@ -1,13 +1,13 @@
 module rf_ram_sp_asap7 #(
-  parameter int unsigned WIDTH = 256,
-  parameter int unsigned DEPTH = 256
+    parameter int unsigned WIDTH = 256,
+    parameter int unsigned DEPTH = 256
 ) (
-  input  logic clk,
-  input  logic enable,
-  input  logic write,
-  input  logic [$clog2(DEPTH)-1:0] addr,
-  input  logic [WIDTH-1:0] wdata,
-  output logic [WIDTH-1:0] rdata
+    input logic clk,
+    input logic enable,
+    input logic write,
+    input logic [$clog2(DEPTH)-1:0] addr,
+    input logic [WIDTH-1:0] wdata,
+    output logic [WIDTH-1:0] rdata
 );
 
   localparam int unsigned TILE_W = (WIDTH <= 32) ? 32 : (WIDTH <= 64) ? 64 : 256;
@@ -24,7 +24,7 @@ module rf_ram_sp_asap7 #(
   logic [7:0] tile_addr;
 
   assign wide_wdata = (COLS * TILE_W)'(wdata);
-  assign tile_addr = addr[7:0];
+  assign tile_addr  = addr[7:0];
 
   if (ROWS > 1) begin : g_sel
     assign row_sel = SEL_W'(addr >> 8);
@@ -46,30 +46,30 @@ module rf_ram_sp_asap7 #(
 
       if (TILE_W == 32) begin : g_32
         fakeram7_256x32 u_macro (
-          .clk(clk),
-          .ce_in(ce),
-          .we_in(write),
-          .addr_in(tile_addr),
-          .wd_in(wide_wdata[c*TILE_W+:TILE_W]),
-          .rd_out(tile_rdata[r][c*TILE_W+:TILE_W])
+            .clk(clk),
+            .ce_in(ce),
+            .we_in(write),
+            .addr_in(tile_addr),
+            .wd_in(wide_wdata[c*TILE_W+:TILE_W]),
+            .rd_out(tile_rdata[r][c*TILE_W+:TILE_W])
         );
       end else if (TILE_W == 64) begin : g_64
         fakeram_256x64 u_macro (
-          .clk(clk),
-          .ce_in(ce),
-          .we_in(write),
-          .addr_in(tile_addr),
-          .wd_in(wide_wdata[c*TILE_W+:TILE_W]),
-          .rd_out(tile_rdata[r][c*TILE_W+:TILE_W])
+            .clk(clk),
+            .ce_in(ce),
+            .we_in(write),
+            .addr_in(tile_addr),
+            .wd_in(wide_wdata[c*TILE_W+:TILE_W]),
+            .rd_out(tile_rdata[r][c*TILE_W+:TILE_W])
         );
       end else begin : g_256
         fakeram7_256x256 u_macro (
-          .clk(clk),
-          .ce_in(ce),
-          .we_in(write),
-          .addr_in(tile_addr),
-          .wd_in(wide_wdata[c*TILE_W+:TILE_W]),
-          .rd_out(tile_rdata[r][c*TILE_W+:TILE_W])
+            .clk(clk),
+            .ce_in(ce),
+            .we_in(write),
+            .addr_in(tile_addr),
+            .wd_in(wide_wdata[c*TILE_W+:TILE_W]),
+            .rd_out(tile_rdata[r][c*TILE_W+:TILE_W])
         );
       end
     end

@@ -1,7 +1,7 @@
 module rf_reset_sync (
-  input  logic clk,
-  input  logic rst_n_in,
-  output logic rst_n_out
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out
 );
 
   logic [1:0] stages;

@@ -1,41 +1,41 @@
 module rf_const #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic lock,
+    input logic clk,
+    input logic rst_n,
+    input logic lock,
 
-  input  logic wr_valid,
-  output logic wr_ready,
-  input  logic [$clog2(2*rf_pkg::RF_CW_FFT_TW)-1:0] wr_addr,
-  input  logic [31:0] wr_data,
-  output logic wr_err,
+    input logic wr_valid,
+    output logic wr_ready,
+    input logic [$clog2(2*rf_pkg::RF_CW_FFT_TW)-1:0] wr_addr,
+    input logic [31:0] wr_data,
+    output logic wr_err,
 
-  input  logic rd_valid,
-  output logic rd_ready,
-  input  logic [$clog2(2*rf_pkg::RF_CW_FFT_TW)-1:0] rd_addr,
-  output logic [31:0] rd_data,
-  output logic rd_err,
+    input logic rd_valid,
+    output logic rd_ready,
+    input logic [$clog2(2*rf_pkg::RF_CW_FFT_TW)-1:0] rd_addr,
+    output logic [31:0] rd_data,
+    output logic rd_err,
 
-  input  logic set_valid,
-  output logic const_valid,
-  output logic wipe_regions,
+    input  logic set_valid,
+    output logic const_valid,
+    output logic wipe_regions,
 
-  input  logic [CFG.fp_pipes-1:0] tw_req_valid,
-  input  logic [CFG.fp_pipes-1:0][10:0] tw_index,
-  output rf_pkg::rf_cplx_t [CFG.fp_pipes-1:0] tw_data,
+    input logic [CFG.fp_pipes-1:0] tw_req_valid,
+    input logic [CFG.fp_pipes-1:0][10:0] tw_index,
+    output rf_pkg::rf_cplx_t [CFG.fp_pipes-1:0] tw_data,
 
-  input  logic [1:0] ntt_tw_req_valid,
-  input  logic [1:0] ntt_tw_inverse,
-  input  logic [1:0][9:0] ntt_tw_index,
-  output logic [1:0][15:0] ntt_tw_data,
+    input logic [1:0] ntt_tw_req_valid,
+    input logic [1:0] ntt_tw_inverse,
+    input logic [1:0][9:0] ntt_tw_index,
+    output logic [1:0][15:0] ntt_tw_data,
 
-  input  logic [3:0] logn_f,
-  input  logic [3:0] logn_v,
-  output rf_pkg::rf_scalars_t scalars_f,
-  output rf_pkg::rf_scalars_t scalars_v,
-  output rf_pkg::rf_exp_coefs_t exp_coefs,
-  output rf_pkg::rf_cdt_t cdt
+    input logic [3:0] logn_f,
+    input logic [3:0] logn_v,
+    output rf_pkg::rf_scalars_t scalars_f,
+    output rf_pkg::rf_scalars_t scalars_v,
+    output rf_pkg::rf_exp_coefs_t exp_coefs,
+    output rf_pkg::rf_cdt_t cdt
 );
 
   import rf_pkg::*;
@@ -100,19 +100,19 @@ module rf_const #(
       offset = 32'(addr) - RF_CW_ROW;
       if (32'(offset[3:0]) < ROW_WORDS) begin
         t.area = AREA_ROW;
-        t.row = offset[7:4];
+        t.row  = offset[7:4];
         t.word = 7'(offset[3:0]);
       end
     end else if (32'(addr) >= RF_CW_NTT_TW && 32'(addr) < RF_CW_NTT_ITW + TW_ENTRIES) begin
-      t.area = AREA_NTT;
-      offset = 32'(addr) - RF_CW_NTT_TW;
+      t.area  = AREA_NTT;
+      offset  = 32'(addr) - RF_CW_NTT_TW;
       t.entry = TW_ADDR_W'(offset);
-      t.part = {1'b0, 32'(addr) >= RF_CW_NTT_ITW};
+      t.part  = {1'b0, 32'(addr) >= RF_CW_NTT_ITW};
     end else if (32'(addr) >= RF_CW_FFT_TW) begin
-      t.area = AREA_FFT;
-      offset = 32'(addr) - RF_CW_FFT_TW;
+      t.area  = AREA_FFT;
+      offset  = 32'(addr) - RF_CW_FFT_TW;
       t.entry = TW_ADDR_W'(offset >> 2);
-      t.part = offset[1:0];
+      t.part  = offset[1:0];
     end
     return t;
   endfunction
@@ -145,8 +145,8 @@ module rf_const #(
 
   assign wr_target = decode(wr_addr);
   assign rd_target = decode(rd_addr);
-  assign fft_busy = |tw_req_valid;
-  assign ntt_busy = |ntt_tw_req_valid;
+  assign fft_busy  = |tw_req_valid;
+  assign ntt_busy  = |ntt_tw_req_valid;
 
   always_comb begin
     port_free = 1'b1;
@@ -176,22 +176,22 @@ module rf_const #(
         if (wr_valid) begin
           if (lock) begin
             wr_ready = 1'b1;
-            wr_err = 1'b1;
+            wr_err   = 1'b1;
           end else if (wr_target.area inside {AREA_NTT, AREA_FFT}) begin
             host_ram_read = port_free;
           end else begin
-            wr_ready = 1'b1;
+            wr_ready  = 1'b1;
             write_now = 1'b1;
           end
         end else if (rd_valid) begin
           if (lock) begin
             rd_ready = 1'b1;
-            rd_err = 1'b1;
+            rd_err   = 1'b1;
           end else if (rd_target.area inside {AREA_NTT, AREA_FFT}) begin
             host_ram_read = port_free;
           end else begin
             rd_ready = 1'b1;
-            rd_data = reply;
+            rd_data  = reply;
           end
         end
       end
@@ -202,7 +202,7 @@ module rf_const #(
       end
       HOST_REPLY: begin
         rd_ready = 1'b1;
-        rd_data = held_data;
+        rd_data  = held_data;
       end
       default: ;
     endcase
@@ -240,14 +240,15 @@ module rf_const #(
 
   always_ff @(posedge clk) begin
     if (host == HOST_IDLE && host_ram_read) begin
-      held_area <= wr_valid ? wr_target.area : rd_target.area;
+      held_area  <= wr_valid ? wr_target.area : rd_target.area;
       held_entry <= wr_valid ? wr_target.entry : rd_target.entry;
-      held_part <= wr_valid ? wr_target.part : rd_target.part;
-      held_data <= wr_data;
+      held_part  <= wr_valid ? wr_target.part : rd_target.part;
+      held_data  <= wr_data;
     end
     if (host == HOST_MERGE) merged <= merge_word;
     if (host == HOST_FETCH) begin
-      if (held_area == AREA_NTT) held_data <= held_part[0] ? 32'(host_rdata[31:16]) : 32'(host_rdata[15:0]);
+      if (held_area == AREA_NTT)
+        held_data <= held_part[0] ? 32'(host_rdata[31:16]) : 32'(host_rdata[15:0]);
       else held_data <= held_part[0] ? host_rdata[63:32] : host_rdata[31:0];
     end
   end
@@ -256,7 +257,7 @@ module rf_const #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      const_valid <= 1'b0;
+      const_valid  <= 1'b0;
       wipe_regions <= 1'b0;
     end else begin
       wipe_regions <= write_now;
@@ -276,7 +277,7 @@ module rf_const #(
   // scalar writes complete in the idle state, table writes later from the held target
   assign write_area = (host == HOST_IDLE) ? wr_target.area : held_area;
   assign write_word = wr_target.word;
-  assign write_row = wr_target.row;
+  assign write_row  = wr_target.row;
 
   for (genvar w = 0; w < SHARED_WORDS; w++) begin : g_shared
     if (shared_mask(w) != '0) begin : g_kept
@@ -294,8 +295,7 @@ module rf_const #(
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar w = 0; w < ROW_WORDS; w++) begin : g_word
       always_ff @(posedge clk) begin
-        if (write_now && write_area == AREA_ROW && write_row == 4'(r) &&
-                 write_word == 7'(w)) begin
+        if (write_now && write_area == AREA_ROW && write_row == 4'(r) && write_word == 7'(w)) begin
           rows[r][w] <= wr_data & row_mask(w);
         end
       end
@@ -349,8 +349,11 @@ module rf_const #(
       exp_coefs[k] = {shared[RF_CW_EXP_COEF+2*k+1], shared[RF_CW_EXP_COEF+2*k]};
     end
     for (int unsigned k = 0; k < RF_CW_CDT_ENTRIES; k++) begin
-      cdt[k] = {shared[RF_CW_CDT+CDT_STRIDE*k+2][7:0], shared[RF_CW_CDT+CDT_STRIDE*k+1],
-                shared[RF_CW_CDT+CDT_STRIDE*k]};
+      cdt[k] = {
+        shared[RF_CW_CDT+CDT_STRIDE*k+2][7:0],
+        shared[RF_CW_CDT+CDT_STRIDE*k+1],
+        shared[RF_CW_CDT+CDT_STRIDE*k]
+      };
     end
   end
 
@@ -378,31 +381,31 @@ module rf_const #(
     logic host_im;
 
     assign host_here = host_fft && (host_ram_read ? (p == 0) : host_ram_write);
-    assign host_re = host_here && !held_part[1];
-    assign host_im = host_here && held_part[1];
+    assign host_re   = host_here && !held_part[1];
+    assign host_im   = host_here && held_part[1];
 
     rf_ram_sp #(
-      .WIDTH(64),
-      .DEPTH(TW_ENTRIES)
+        .WIDTH(64),
+        .DEPTH(TW_ENTRIES)
     ) u_re (
-      .clk(clk),
-      .enable(tw_req_valid[p] || (host_ram_read ? host_here : host_re)),
-      .write(!tw_req_valid[p] && host_ram_write && host_re),
-      .addr(tw_req_valid[p] ? tw_index[p][TW_ADDR_W-1:0] : host_entry),
-      .wdata(merged),
-      .rdata(re_rdata[p])
+        .clk(clk),
+        .enable(tw_req_valid[p] || (host_ram_read ? host_here : host_re)),
+        .write(!tw_req_valid[p] && host_ram_write && host_re),
+        .addr(tw_req_valid[p] ? tw_index[p][TW_ADDR_W-1:0] : host_entry),
+        .wdata(merged),
+        .rdata(re_rdata[p])
     );
 
     rf_ram_sp #(
-      .WIDTH(64),
-      .DEPTH(TW_ENTRIES)
+        .WIDTH(64),
+        .DEPTH(TW_ENTRIES)
     ) u_im (
-      .clk(clk),
-      .enable(tw_req_valid[p] || (host_ram_read ? host_here : host_im)),
-      .write(!tw_req_valid[p] && host_ram_write && host_im),
-      .addr(tw_req_valid[p] ? tw_index[p][TW_ADDR_W-1:0] : host_entry),
-      .wdata(merged),
-      .rdata(im_rdata[p])
+        .clk(clk),
+        .enable(tw_req_valid[p] || (host_ram_read ? host_here : host_im)),
+        .write(!tw_req_valid[p] && host_ram_write && host_im),
+        .addr(tw_req_valid[p] ? tw_index[p][TW_ADDR_W-1:0] : host_entry),
+        .wdata(merged),
+        .rdata(im_rdata[p])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -421,15 +424,15 @@ module rf_const #(
     assign host_here = host_ntt && (host_ram_read ? (l == 0) : host_ram_write);
 
     rf_ram_sp #(
-      .WIDTH(32),
-      .DEPTH(TW_ENTRIES)
+        .WIDTH(32),
+        .DEPTH(TW_ENTRIES)
     ) u_ntt (
-      .clk(clk),
-      .enable(ntt_tw_req_valid[l] || host_here),
-      .write(!ntt_tw_req_valid[l] && host_ram_write && host_here),
-      .addr(ntt_tw_req_valid[l] ? ntt_tw_index[l] : host_entry),
-      .wdata(merged[31:0]),
-      .rdata(ntt_rdata[l])
+        .clk(clk),
+        .enable(ntt_tw_req_valid[l] || host_here),
+        .write(!ntt_tw_req_valid[l] && host_ram_write && host_here),
+        .addr(ntt_tw_req_valid[l] ? ntt_tw_index[l] : host_entry),
+        .wdata(merged[31:0]),
+        .rdata(ntt_rdata[l])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -457,17 +460,26 @@ module rf_const #(
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < PIPES; p++) begin : g_tw_check
-    a_tw_entry: assert property (@(posedge clk) disable iff (!rst_n)
-      tw_req_valid[p] |-> !tw_index[p][10]);
+    a_tw_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) tw_req_valid[p] |-> !tw_index[p][10]);
   end
-  a_tw_locked: assert property (@(posedge clk) disable iff (!rst_n)
+  a_tw_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (tw_req_valid != '0 || ntt_tw_req_valid != '0) |-> lock);
-  a_wr_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    wr_valid && !wr_ready |=> wr_valid && $stable(wr_addr) && $stable(wr_data));
-  a_rd_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid && !rd_ready |=> rd_valid && $stable(rd_addr));
-  a_host_ram_quiet: assert property (@(posedge clk) disable iff (!rst_n)
-    host != HOST_IDLE |-> !lock);
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_addr
+  ) && $stable(
+      wr_data
+  ));
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_addr
+  ));
+  a_host_ram_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) host != HOST_IDLE |-> !lock);
 `endif
 
 endmodule

@@ -1,86 +1,86 @@
 module rf_dma #(
-  // verilator lint_off UNUSEDPARAM
-  // the build options do not change the master, the port is kept for uniform instancing
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  // verilator lint_on UNUSEDPARAM
-  parameter type cmd_t = rf_pkg::rf_dma_cmd_t,
-  parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
-  parameter type wbeat_t = rf_pkg::rf_dma_wbeat_t,
-  parameter type wresp_t = rf_pkg::rf_dma_wresp_t,
-  localparam int unsigned RD = rf_pkg::RF_DMA_RD_CLIENTS,
-  localparam int unsigned WR = rf_pkg::RF_DMA_WR_CLIENTS,
-  localparam int unsigned ADDR_W = rf_pkg::RF_AXI_ADDR_W,
-  localparam int unsigned DATA_W = rf_pkg::RF_AXI_DATA_W,
-  localparam int unsigned ID_W = rf_pkg::RF_AXI_ID_W
+    // verilator lint_off UNUSEDPARAM
+    // the build options do not change the master, the port is kept for uniform instancing
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    // verilator lint_on UNUSEDPARAM
+    parameter type cmd_t = rf_pkg::rf_dma_cmd_t,
+    parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
+    parameter type wbeat_t = rf_pkg::rf_dma_wbeat_t,
+    parameter type wresp_t = rf_pkg::rf_dma_wresp_t,
+    localparam int unsigned RD = rf_pkg::RF_DMA_RD_CLIENTS,
+    localparam int unsigned WR = rf_pkg::RF_DMA_WR_CLIENTS,
+    localparam int unsigned ADDR_W = rf_pkg::RF_AXI_ADDR_W,
+    localparam int unsigned DATA_W = rf_pkg::RF_AXI_DATA_W,
+    localparam int unsigned ID_W = rf_pkg::RF_AXI_ID_W
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [31:0] timeout,
+    input logic clk,
+    input logic rst_n,
+    input logic [31:0] timeout,
 
-  // read clients
-  input  logic [RD-1:0] rd_cmd_valid,
-  output logic [RD-1:0] rd_cmd_ready,
-  input  cmd_t rd_cmd[RD],
-  output logic [RD-1:0] rd_beat_valid,
-  input  logic [RD-1:0] rd_beat_ready,
-  output rbeat_t rd_beat[RD],
+    // read clients
+    input logic [RD-1:0] rd_cmd_valid,
+    output logic [RD-1:0] rd_cmd_ready,
+    input cmd_t rd_cmd[RD],
+    output logic [RD-1:0] rd_beat_valid,
+    input logic [RD-1:0] rd_beat_ready,
+    output rbeat_t rd_beat[RD],
 
-  // write clients
-  input  logic [WR-1:0] wr_cmd_valid,
-  output logic [WR-1:0] wr_cmd_ready,
-  input  cmd_t wr_cmd[WR],
-  input  logic [WR-1:0] wr_beat_valid,
-  output logic [WR-1:0] wr_beat_ready,
-  input  wbeat_t wr_beat[WR],
-  output logic [WR-1:0] wr_resp_valid,
-  output wresp_t wr_resp[WR],
+    // write clients
+    input logic [WR-1:0] wr_cmd_valid,
+    output logic [WR-1:0] wr_cmd_ready,
+    input cmd_t wr_cmd[WR],
+    input logic [WR-1:0] wr_beat_valid,
+    output logic [WR-1:0] wr_beat_ready,
+    input wbeat_t wr_beat[WR],
+    output logic [WR-1:0] wr_resp_valid,
+    output wresp_t wr_resp[WR],
 
-  // first valid cycle of each address per client, for cycle counts
-  output logic [RD-1:0] rd_addr_issued,
-  output logic [WR-1:0] wr_addr_issued,
+    // first valid cycle of each address per client, for cycle counts
+    output logic [RD-1:0] rd_addr_issued,
+    output logic [WR-1:0] wr_addr_issued,
 
-  // bus fault
-  output logic fault_valid,
-  output rf_pkg::rf_axi_ch_e fault_channel,
-  output logic [ADDR_W-1:0] fault_addr,
-  output logic [1:0] fault_client,
+    // bus fault
+    output logic fault_valid,
+    output rf_pkg::rf_axi_ch_e fault_channel,
+    output logic [ADDR_W-1:0] fault_addr,
+    output logic [1:0] fault_client,
 
-  // AXI4 master
-  output logic [ID_W-1:0] m_axi_awid,
-  output logic [ADDR_W-1:0] m_axi_awaddr,
-  output logic [7:0] m_axi_awlen,
-  output logic [2:0] m_axi_awsize,
-  output logic [1:0] m_axi_awburst,
-  output logic m_axi_awlock,
-  output logic [3:0] m_axi_awcache,
-  output logic [2:0] m_axi_awprot,
-  output logic m_axi_awvalid,
-  input  logic m_axi_awready,
-  output logic [DATA_W-1:0] m_axi_wdata,
-  output logic [DATA_W/8-1:0] m_axi_wstrb,
-  output logic m_axi_wlast,
-  output logic m_axi_wvalid,
-  input  logic m_axi_wready,
-  input  logic [ID_W-1:0] m_axi_bid,
-  input  logic [1:0] m_axi_bresp,
-  input  logic m_axi_bvalid,
-  output logic m_axi_bready,
-  output logic [ID_W-1:0] m_axi_arid,
-  output logic [ADDR_W-1:0] m_axi_araddr,
-  output logic [7:0] m_axi_arlen,
-  output logic [2:0] m_axi_arsize,
-  output logic [1:0] m_axi_arburst,
-  output logic m_axi_arlock,
-  output logic [3:0] m_axi_arcache,
-  output logic [2:0] m_axi_arprot,
-  output logic m_axi_arvalid,
-  input  logic m_axi_arready,
-  input  logic [ID_W-1:0] m_axi_rid,
-  input  logic [DATA_W-1:0] m_axi_rdata,
-  input  logic [1:0] m_axi_rresp,
-  input  logic m_axi_rlast,
-  input  logic m_axi_rvalid,
-  output logic m_axi_rready
+    // AXI4 master
+    output logic [ID_W-1:0] m_axi_awid,
+    output logic [ADDR_W-1:0] m_axi_awaddr,
+    output logic [7:0] m_axi_awlen,
+    output logic [2:0] m_axi_awsize,
+    output logic [1:0] m_axi_awburst,
+    output logic m_axi_awlock,
+    output logic [3:0] m_axi_awcache,
+    output logic [2:0] m_axi_awprot,
+    output logic m_axi_awvalid,
+    input logic m_axi_awready,
+    output logic [DATA_W-1:0] m_axi_wdata,
+    output logic [DATA_W/8-1:0] m_axi_wstrb,
+    output logic m_axi_wlast,
+    output logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [ID_W-1:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid,
+    output logic m_axi_bready,
+    output logic [ID_W-1:0] m_axi_arid,
+    output logic [ADDR_W-1:0] m_axi_araddr,
+    output logic [7:0] m_axi_arlen,
+    output logic [2:0] m_axi_arsize,
+    output logic [1:0] m_axi_arburst,
+    output logic m_axi_arlock,
+    output logic [3:0] m_axi_arcache,
+    output logic [2:0] m_axi_arprot,
+    output logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [ID_W-1:0] m_axi_rid,
+    input logic [DATA_W-1:0] m_axi_rdata,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
+    output logic m_axi_rready
 );
 
   import rf_pkg::*;
@@ -205,70 +205,70 @@ module rf_dma #(
     assign rd_addr_issued[c] = m_axi_arvalid && ar_fresh && (m_axi_arid == ID_W'(c));
 
     rf_dma_split #(
-      .BEAT_W (BEAT_W),
-      .COUNT_W(COUNT_W)
+        .BEAT_W (BEAT_W),
+        .COUNT_W(COUNT_W)
     ) u_split (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start_valid(rd_cmd_valid[c] && rd_cmd_ready[c]),
-      .start_ready(rsplit_start_ready[c]),
-      .start_beat(rd_cmd[c].addr[ADDR_W-1:4]),
-      .start_count(COUNT_W'(span >> 4)),
-      .burst_valid(rsplit_valid[c]),
-      .burst_ready(rsplit_ready[c]),
-      .burst_beat(rsplit_beat[c]),
-      .burst_len(rsplit_len[c]),
-      .burst_last(rsplit_last[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .start_valid(rd_cmd_valid[c] && rd_cmd_ready[c]),
+        .start_ready(rsplit_start_ready[c]),
+        .start_beat(rd_cmd[c].addr[ADDR_W-1:4]),
+        .start_count(COUNT_W'(span >> 4)),
+        .burst_valid(rsplit_valid[c]),
+        .burst_ready(rsplit_ready[c]),
+        .burst_beat(rsplit_beat[c]),
+        .burst_len(rsplit_len[c]),
+        .burst_last(rsplit_last[c])
     );
 
     rf_dma_rd_buffer #(
-      .rbeat_t(rbeat_t),
-      .DEPTH  (BUFFER_BEATS)
+        .rbeat_t(rbeat_t),
+        .DEPTH  (BUFFER_BEATS)
     ) u_buffer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cmd_valid(rd_cmd_valid[c] && rd_cmd_ready[c]),
-      .cmd_ready(rbuf_cmd_ready[c]),
-      .cmd_offset(rd_cmd[c].addr[3:0]),
-      .cmd_len(rd_cmd[c].len),
-      .reserve_valid(rsplit_ready[c]),
-      .reserve_beats(5'(rsplit_len[c]) + 5'd1),
-      .free_beats(rbuf_free[c]),
-      .raw_valid(raw_valid[c]),
-      .raw_data(r_out.data),
-      .raw_err(r_out.resp[1]),
-      .beat_valid(rd_beat_valid[c]),
-      .beat_ready(rd_beat_ready[c]),
-      .beat(rd_beat[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .cmd_valid(rd_cmd_valid[c] && rd_cmd_ready[c]),
+        .cmd_ready(rbuf_cmd_ready[c]),
+        .cmd_offset(rd_cmd[c].addr[3:0]),
+        .cmd_len(rd_cmd[c].len),
+        .reserve_valid(rsplit_ready[c]),
+        .reserve_beats(5'(rsplit_len[c]) + 5'd1),
+        .free_beats(rbuf_free[c]),
+        .raw_valid(raw_valid[c]),
+        .raw_data(r_out.data),
+        .raw_err(r_out.resp[1]),
+        .beat_valid(rd_beat_valid[c]),
+        .beat_ready(rd_beat_ready[c]),
+        .beat(rd_beat[c])
     );
 
     // bursts on the bus, oldest first, for response timing and fault address
     rf_fifo #(
-      .data_t(logic [ADDR_W-1:0]),
-      .DEPTH (MAX_OUTSTANDING)
+        .data_t(logic [ADDR_W-1:0]),
+        .DEPTH (MAX_OUTSTANDING)
     ) u_pending (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(rd_addr_sent[c]),
-      .in_ready(rd_pending_ready[c]),
-      .in_data(m_axi_araddr),
-      .out_valid(rd_pending_valid[c]),
-      .out_ready(raw_valid[c] && r_out.last),
-      .out_data(rd_pending_addr[c]),
-      .count(rd_pending_count[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(1'b0),
+        .in_valid(rd_addr_sent[c]),
+        .in_ready(rd_pending_ready[c]),
+        .in_data(m_axi_araddr),
+        .out_valid(rd_pending_valid[c]),
+        .out_ready(raw_valid[c] && r_out.last),
+        .out_data(rd_pending_addr[c]),
+        .count(rd_pending_count[c])
     );
   end
 
   // read address channel
   rf_rr_arb #(
-    .N(RD)
+      .N(RD)
   ) u_ar_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .request(ar_request),
-    .advance(ar_in_ready),
-    .grant(ar_grant)
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(ar_request),
+      .advance(ar_in_ready),
+      .grant(ar_grant)
   );
 
   assign ar_in_valid = |ar_grant;
@@ -277,24 +277,24 @@ module rf_dma #(
     ar_in = '0;
     for (int c = 0; c < RD; c++) begin
       if (ar_grant[c]) begin
-        ar_in.id = ID_W'(c);
+        ar_in.id   = ID_W'(c);
         ar_in.addr = {rsplit_beat[c], 4'b0000};
-        ar_in.len = 8'(rsplit_len[c]);
+        ar_in.len  = 8'(rsplit_len[c]);
       end
     end
   end
 
   rf_skid #(
-    .data_t(ar_req_t)
+      .data_t(ar_req_t)
   ) u_ar_skid (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(ar_in_valid),
-    .in_ready(ar_in_ready),
-    .in_data(ar_in),
-    .out_valid(m_axi_arvalid),
-    .out_ready(m_axi_arready),
-    .out_data(ar_out)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ar_in_valid),
+      .in_ready(ar_in_ready),
+      .in_data(ar_in),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data(ar_out)
   );
 
   assign m_axi_arid = ar_out.id;
@@ -316,21 +316,22 @@ module rf_dma #(
   assign m_axi_bready = alive && b_in_ready;
 
   rf_skid #(
-    .data_t(r_rsp_t)
+      .data_t(r_rsp_t)
   ) u_r_skid (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(m_axi_rvalid && alive),
-    .in_ready(r_in_ready),
-    .in_data(r_in),
-    .out_valid(r_out_valid),
-    .out_ready(1'b1),
-    .out_data(r_out)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(m_axi_rvalid && alive),
+      .in_ready(r_in_ready),
+      .in_data(r_in),
+      .out_valid(r_out_valid),
+      .out_ready(1'b1),
+      .out_data(r_out)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_issued <= '0;
-    else rd_issued <= rd_issued + OUT_W'(ar_in_valid && ar_in_ready) - OUT_W'(r_out_valid && r_out.last);
+    else
+      rd_issued <= rd_issued + OUT_W'(ar_in_valid && ar_in_ready) - OUT_W'(r_out_valid && r_out.last);
   end
 
   // write command split
@@ -379,36 +380,36 @@ module rf_dma #(
     assign wr_addr_issued[c] = m_axi_awvalid && aw_fresh && (m_axi_awid == ID_W'(c));
 
     rf_dma_split #(
-      .BEAT_W (BEAT_W),
-      .COUNT_W(COUNT_W)
+        .BEAT_W (BEAT_W),
+        .COUNT_W(COUNT_W)
     ) u_split (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start_valid(wr_cmd_valid[c] && alive),
-      .start_ready(wsplit_start_ready[c]),
-      .start_beat(wr_cmd[c].addr[ADDR_W-1:4]),
-      .start_count(COUNT_W'(wr_cmd[c].len[31:4])),
-      .burst_valid(wsplit_valid[c]),
-      .burst_ready(wsplit_ready[c]),
-      .burst_beat(wsplit_beat[c]),
-      .burst_len(wsplit_len[c]),
-      .burst_last(wsplit_last[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .start_valid(wr_cmd_valid[c] && alive),
+        .start_ready(wsplit_start_ready[c]),
+        .start_beat(wr_cmd[c].addr[ADDR_W-1:4]),
+        .start_count(COUNT_W'(wr_cmd[c].len[31:4])),
+        .burst_valid(wsplit_valid[c]),
+        .burst_ready(wsplit_ready[c]),
+        .burst_beat(wsplit_beat[c]),
+        .burst_len(wsplit_len[c]),
+        .burst_last(wsplit_last[c])
     );
 
     rf_fifo #(
-      .data_t(wr_pending_t),
-      .DEPTH (MAX_OUTSTANDING)
+        .data_t(wr_pending_t),
+        .DEPTH (MAX_OUTSTANDING)
     ) u_pending (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(wr_addr_sent[c]),
-      .in_ready(wr_pending_ready[c]),
-      .in_data('{addr: m_axi_awaddr, final_burst: aw_out.final_burst}),
-      .out_valid(wr_pending_valid[c]),
-      .out_ready(b_seen[c]),
-      .out_data(wr_pending_head[c]),
-      .count(wr_pending_count[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(1'b0),
+        .in_valid(wr_addr_sent[c]),
+        .in_ready(wr_pending_ready[c]),
+        .in_data('{addr: m_axi_awaddr, final_burst: aw_out.final_burst}),
+        .out_valid(wr_pending_valid[c]),
+        .out_ready(b_seen[c]),
+        .out_data(wr_pending_head[c]),
+        .count(wr_pending_count[c])
     );
 
     // bursts whose data has gone out and whose response is owed
@@ -444,13 +445,13 @@ module rf_dma #(
 
   // write address channel
   rf_rr_arb #(
-    .N(WR)
+      .N(WR)
   ) u_aw_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .request(aw_request),
-    .advance(aw_in_ready),
-    .grant(aw_grant)
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(aw_request),
+      .advance(aw_in_ready),
+      .grant(aw_grant)
   );
 
   assign aw_in_valid = |aw_grant;
@@ -468,16 +469,16 @@ module rf_dma #(
   end
 
   rf_skid #(
-    .data_t(aw_req_t)
+      .data_t(aw_req_t)
   ) u_aw_skid (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(aw_in_valid),
-    .in_ready(aw_in_ready),
-    .in_data(aw_in),
-    .out_valid(m_axi_awvalid),
-    .out_ready(m_axi_awready),
-    .out_data(aw_out)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(aw_in_valid),
+      .in_ready(aw_in_ready),
+      .in_data(aw_in),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data(aw_out)
   );
 
   assign m_axi_awid = aw_out.id;
@@ -493,26 +494,26 @@ module rf_dma #(
   // the order entry is written as the address enters its skid buffer, so W never waits for
   // AWREADY and a slave may hold AWREADY until it sees WVALID
   assign order_in = '{
-      id: aw_in.id,
-      len: aw_in.len[3:0],
-      addr: aw_in.addr,
-      final_burst: aw_in.final_burst
-  };
+          id: aw_in.id,
+          len: aw_in.len[3:0],
+          addr: aw_in.addr,
+          final_burst: aw_in.final_burst
+      };
 
   rf_fifo #(
-    .data_t(w_order_t),
-    .DEPTH (MAX_OUTSTANDING)
+      .data_t(w_order_t),
+      .DEPTH (MAX_OUTSTANDING)
   ) u_w_order (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(aw_in_valid && aw_in_ready),
-    .in_ready(order_in_ready),
-    .in_data(order_in),
-    .out_valid(order_valid),
-    .out_ready(order_pop),
-    .out_data(order_head),
-    .count(order_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(aw_in_valid && aw_in_ready),
+      .in_ready(order_in_ready),
+      .in_data(order_in),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data(order_head),
+      .count(order_count)
   );
 
   always_comb begin
@@ -522,11 +523,11 @@ module rf_dma #(
       wr_beat_ready[c] = order_valid && (order_head.id == ID_W'(c)) && w_in_ready;
       if (order_head.id == ID_W'(c)) begin
         w_in_valid = order_valid && wr_beat_valid[c];
-        w_in.data = wr_beat[c].data;
+        w_in.data  = wr_beat[c].data;
       end
     end
     w_in.last = (w_beat_count == order_head.len);
-    w_in.id = order_head.id;
+    w_in.id   = order_head.id;
     w_in.addr = order_head.addr;
   end
 
@@ -539,16 +540,16 @@ module rf_dma #(
   end
 
   rf_skid #(
-    .data_t(w_req_t)
+      .data_t(w_req_t)
   ) u_w_skid (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(w_in_valid),
-    .in_ready(w_in_ready),
-    .in_data(w_in),
-    .out_valid(m_axi_wvalid),
-    .out_ready(m_axi_wready),
-    .out_data(w_out)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(w_in_valid),
+      .in_ready(w_in_ready),
+      .in_data(w_in),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data(w_out)
   );
 
   assign m_axi_wdata = w_out.data;
@@ -559,16 +560,16 @@ module rf_dma #(
   assign b_in = '{id: m_axi_bid, resp: m_axi_bresp};
 
   rf_skid #(
-    .data_t(b_rsp_t)
+      .data_t(b_rsp_t)
   ) u_b_skid (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(m_axi_bvalid && alive),
-    .in_ready(b_in_ready),
-    .in_data(b_in),
-    .out_valid(b_out_valid),
-    .out_ready(1'b1),
-    .out_data(b_out)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(m_axi_bvalid && alive),
+      .in_ready(b_in_ready),
+      .in_data(b_in),
+      .out_valid(b_out_valid),
+      .out_ready(1'b1),
+      .out_data(b_out)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -587,53 +588,53 @@ module rf_dma #(
   logic [WR-1:0] b_owed;
 
   rf_dma_timer u_ar_timer (
-    .clk(clk),
-    .rst_n(rst_n),
-    .stall(m_axi_arvalid && !m_axi_arready),
-    .limit(timeout),
-    .expired(ar_expired)
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall(m_axi_arvalid && !m_axi_arready),
+      .limit(timeout),
+      .expired(ar_expired)
   );
 
   rf_dma_timer u_aw_timer (
-    .clk(clk),
-    .rst_n(rst_n),
-    .stall(m_axi_awvalid && !m_axi_awready),
-    .limit(timeout),
-    .expired(aw_expired)
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall(m_axi_awvalid && !m_axi_awready),
+      .limit(timeout),
+      .expired(aw_expired)
   );
 
   rf_dma_timer u_w_timer (
-    .clk(clk),
-    .rst_n(rst_n),
-    .stall(m_axi_wvalid && !m_axi_wready),
-    .limit(timeout),
-    .expired(w_expired)
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall(m_axi_wvalid && !m_axi_wready),
+      .limit(timeout),
+      .expired(w_expired)
   );
 
   // a response fault needs silence on the whole channel, the client timers then name the burst
   rf_dma_timer u_r_timer (
-    .clk(clk),
-    .rst_n(rst_n),
-    .stall((rd_pending_valid != '0) && !r_out_valid),
-    .limit(timeout),
-    .expired(r_all_expired)
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall((rd_pending_valid != '0) && !r_out_valid),
+      .limit(timeout),
+      .expired(r_all_expired)
   );
 
   rf_dma_timer u_b_timer (
-    .clk(clk),
-    .rst_n(rst_n),
-    .stall((b_owed != '0) && !b_out_valid),
-    .limit(timeout),
-    .expired(b_all_expired)
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall((b_owed != '0) && !b_out_valid),
+      .limit(timeout),
+      .expired(b_all_expired)
   );
 
   for (genvar c = 0; c < RD; c++) begin : g_r_timer
     rf_dma_timer u_timer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .stall(rd_pending_valid[c] && !raw_valid[c]),
-      .limit(timeout),
-      .expired(r_expired[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(rd_pending_valid[c] && !raw_valid[c]),
+        .limit(timeout),
+        .expired(r_expired[c])
     );
   end
 
@@ -641,11 +642,11 @@ module rf_dma #(
     assign b_owed[c] = (w_done[c] != '0) && wr_pending_valid[c];
 
     rf_dma_timer u_timer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .stall(b_owed[c] && !b_seen[c]),
-      .limit(timeout),
-      .expired(b_expired[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(b_owed[c] && !b_seen[c]),
+        .limit(timeout),
+        .expired(b_expired[c])
     );
   end
 
@@ -713,66 +714,108 @@ module rf_dma #(
 
 `ifndef SYNTHESIS
   // AXI handshake rules
-  a_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) &&
-      $stable(m_axi_arlen) && $stable(m_axi_arid));
-  a_aw_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr) &&
-      $stable(m_axi_awlen) && $stable(m_axi_awid));
-  a_w_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
-      $stable(m_axi_wlast));
-  a_ar_len: assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen <= 8'd15);
-  a_aw_len: assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
-  a_ar_4k: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ) && $stable(
+      m_axi_arid
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awid
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen <= 8'd15);
+  a_aw_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid |-> 9'(m_axi_araddr[11:4]) + 9'(m_axi_arlen) < 9'd256);
-  a_aw_4k: assert property (@(posedge clk) disable iff (!rst_n)
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid |-> 9'(m_axi_awaddr[11:4]) + 9'(m_axi_awlen) < 9'd256);
-  a_ar_aligned: assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> m_axi_araddr[3:0] == 4'd0);
-  a_aw_aligned: assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'd0);
-  a_rd_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(rd_issued) <= MAX_OUTSTANDING);
-  a_wr_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(wr_issued) <= MAX_OUTSTANDING);
-  a_ar_issued_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_araddr[3:0] == 4'd0);
+  a_aw_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'd0);
+  a_rd_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rd_issued) <= MAX_OUTSTANDING);
+  a_wr_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(wr_issued) <= MAX_OUTSTANDING);
+  a_ar_issued_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && !m_axi_arready |=> rd_addr_issued == '0);
-  a_aw_issued_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_aw_issued_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid && !m_axi_awready |=> wr_addr_issued == '0);
-  a_ar_issued_new: assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(m_axi_arvalid) |-> $onehot(rd_addr_issued));
-  a_aw_issued_new: assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(m_axi_awvalid) |-> $onehot(wr_addr_issued));
-  a_rready: assert property (@(posedge clk) disable iff (!rst_n) alive |-> m_axi_rready);
-  a_bready: assert property (@(posedge clk) disable iff (!rst_n) alive |-> m_axi_bready);
+  a_ar_issued_new :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      m_axi_arvalid
+  ) |-> $onehot(
+      rd_addr_issued
+  ));
+  a_aw_issued_new :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      m_axi_awvalid
+  ) |-> $onehot(
+      wr_addr_issued
+  ));
+  a_rready :
+  assert property (@(posedge clk) disable iff (!rst_n) alive |-> m_axi_rready);
+  a_bready :
+  assert property (@(posedge clk) disable iff (!rst_n) alive |-> m_axi_bready);
 
   // responses match what was issued
-  a_rid_known: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rid_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
     r_out_valid |-> (32'(r_out.id) < RD) && rd_pending_valid[r_out.id[1:0]]);
-  a_bid_known: assert property (@(posedge clk) disable iff (!rst_n)
+  a_bid_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
     b_out_valid |-> (32'(b_out.id) < WR) && wr_pending_valid[b_out.id[0]]);
-  a_rd_pending_room: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rd_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && m_axi_arready |-> rd_pending_ready[m_axi_arid[1:0]]);
-  a_wr_pending_room: assert property (@(posedge clk) disable iff (!rst_n)
+  a_wr_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid && m_axi_awready |-> wr_pending_ready[m_axi_awid[0]]);
-  a_rd_pending_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rd_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     32'(rd_pending_count[0]) + 32'(rd_pending_count[1]) + 32'(rd_pending_count[2]) <= 32'(rd_issued));
-  a_wr_pending_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  a_wr_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     32'(wr_pending_count[0]) + 32'(wr_pending_count[1]) <= 32'(wr_issued));
-  a_order_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(order_count) <= 32'(wr_issued));
-  a_r_fault_named: assert property (@(posedge clk) disable iff (!rst_n) r_all_expired |-> r_expired != '0);
-  a_b_fault_named: assert property (@(posedge clk) disable iff (!rst_n) b_all_expired |-> b_expired != '0);
-  a_no_issue_halted: assert property (@(posedge clk) disable iff (!rst_n)
-    halted |-> !(ar_in_valid || aw_in_valid));
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= 32'(wr_issued));
+  a_r_fault_named :
+  assert property (@(posedge clk) disable iff (!rst_n) r_all_expired |-> r_expired != '0);
+  a_b_fault_named :
+  assert property (@(posedge clk) disable iff (!rst_n) b_all_expired |-> b_expired != '0);
+  a_no_issue_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) halted |-> !(ar_in_valid || aw_in_valid));
 
   // client rules
   for (genvar c = 0; c < WR; c++) begin : g_wr_rules
-    a_wr_cmd_shape: assert property (@(posedge clk) disable iff (!rst_n)
+    a_wr_cmd_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wr_cmd_valid[c] |-> (wr_cmd[c].len != '0) && (wr_cmd[c].len[3:0] == 4'd0) &&
         (wr_cmd[c].addr[3:0] == 4'd0));
-    a_wr_last_match: assert property (@(posedge clk) disable iff (!rst_n)
+    a_wr_last_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wr_beat_valid[c] && wr_beat_ready[c] |->
         wr_beat[c].last == (w_in.last && order_head.final_burst));
   end

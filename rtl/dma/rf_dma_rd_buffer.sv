@@ -1,23 +1,23 @@
 module rf_dma_rd_buffer #(
-  parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
-  parameter int unsigned DEPTH = 32,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
+    parameter int unsigned DEPTH = 32,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic cmd_valid,
-  output logic cmd_ready,
-  input  logic [3:0] cmd_offset,
-  input  logic [31:0] cmd_len,
-  input  logic reserve_valid,
-  input  logic [4:0] reserve_beats,
-  output logic [COUNT_W-1:0] free_beats,
-  input  logic raw_valid,
-  input  logic [rf_pkg::RF_AXI_DATA_W-1:0] raw_data,
-  input  logic raw_err,
-  output logic beat_valid,
-  input  logic beat_ready,
-  output rbeat_t beat
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_valid,
+    output logic cmd_ready,
+    input logic [3:0] cmd_offset,
+    input logic [31:0] cmd_len,
+    input logic reserve_valid,
+    input logic [4:0] reserve_beats,
+    output logic [COUNT_W-1:0] free_beats,
+    input logic raw_valid,
+    input logic [rf_pkg::RF_AXI_DATA_W-1:0] raw_data,
+    input logic raw_err,
+    output logic beat_valid,
+    input logic beat_ready,
+    output rbeat_t beat
 );
 
   localparam int unsigned DATA_W = rf_pkg::RF_AXI_DATA_W;
@@ -25,7 +25,7 @@ module rf_dma_rd_buffer #(
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
   typedef struct packed {
-    logic [3:0] offset;
+    logic [3:0]  offset;
     logic [31:0] len;
   } cmd_entry_t;
 
@@ -47,19 +47,19 @@ module rf_dma_rd_buffer #(
   assign cmd_in = '{offset: cmd_offset, len: cmd_len};
 
   rf_fifo #(
-    .data_t(cmd_entry_t),
-    .DEPTH (2)
+      .data_t(cmd_entry_t),
+      .DEPTH (2)
   ) u_cmd_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(cmd_valid),
-    .in_ready(cmd_ready),
-    .in_data(cmd_in),
-    .out_valid(cmd_head_valid),
-    .out_ready(cmd_pop),
-    .out_data(cmd_head),
-    .count(cmd_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(cmd_valid),
+      .in_ready(cmd_ready),
+      .in_data(cmd_in),
+      .out_valid(cmd_head_valid),
+      .out_ready(cmd_pop),
+      .out_data(cmd_head),
+      .count(cmd_count)
   );
 
   // raw beat store
@@ -73,21 +73,21 @@ module rf_dma_rd_buffer #(
   logic head_valid;
   logic head_pop;
 
-  assign ram_wdata = '{err: raw_err, data: raw_data};
-  assign ram_read = (stored != '0) && (!head_valid || head_pop);
+  assign ram_wdata  = '{err: raw_err, data: raw_data};
+  assign ram_read   = (stored != '0) && (!head_valid || head_pop);
   assign free_beats = COUNT_W'(DEPTH) - reserved;
 
   rf_ram_1r1w #(
-    .WIDTH($bits(raw_entry_t)),
-    .DEPTH(DEPTH)
+      .WIDTH($bits(raw_entry_t)),
+      .DEPTH(DEPTH)
   ) u_store (
-    .clk(clk),
-    .write(raw_valid),
-    .waddr(wr_ptr),
-    .wdata(ram_wdata),
-    .read(ram_read),
-    .raddr(rd_ptr),
-    .rdata(head)
+      .clk  (clk),
+      .write(raw_valid),
+      .waddr(wr_ptr),
+      .wdata(ram_wdata),
+      .read (ram_read),
+      .raddr(rd_ptr),
+      .rdata(head)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -100,7 +100,7 @@ module rf_dma_rd_buffer #(
     end else begin
       if (raw_valid) wr_ptr <= wr_ptr + 1'b1;
       if (ram_read) rd_ptr <= rd_ptr + 1'b1;
-      stored <= stored + COUNT_W'(raw_valid) - COUNT_W'(ram_read);
+      stored   <= stored + COUNT_W'(raw_valid) - COUNT_W'(ram_read);
       reserved <= reserved + (reserve_valid ? COUNT_W'(reserve_beats) : '0) - COUNT_W'(head_pop);
       if (ram_read) head_valid <= 1'b1;
       else if (head_pop) head_valid <= 1'b0;
@@ -152,8 +152,8 @@ module rf_dma_rd_buffer #(
       if (5'(i) < out_bytes) out_beat.data[8*i+:8] = shifted[8*i+:8];
     end
     out_beat.bytes = out_bytes;
-    out_beat.last = is_last;
-    out_beat.err = is_last && (err_seen || (emit_pair && head.err));
+    out_beat.last  = is_last;
+    out_beat.err   = is_last && (err_seen || (emit_pair && head.err));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,7 +174,7 @@ module rf_dma_rd_buffer #(
     end else begin
       if (load) begin
         hold_valid <= 1'b1;
-        err_seen <= err_seen || head.err;
+        err_seen   <= err_seen || head.err;
       end
       if (fire) begin
         if (is_last) begin
@@ -193,28 +193,34 @@ module rf_dma_rd_buffer #(
   end
 
   rf_skid #(
-    .data_t(rbeat_t)
+      .data_t(rbeat_t)
   ) u_out_skid (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(out_valid),
-    .in_ready(out_ready),
-    .in_data(out_beat),
-    .out_valid(beat_valid),
-    .out_ready(beat_ready),
-    .out_data(beat)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(out_valid),
+      .in_ready(out_ready),
+      .in_data(out_beat),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data(beat)
   );
 
 `ifndef SYNTHESIS
-  a_reserved_bound: assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved) <= DEPTH);
-  a_stored_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  a_reserved_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved) <= DEPTH);
+  a_stored_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     32'(stored) + 32'(head_valid) <= 32'(reserved));
-  a_no_overrun: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
     raw_valid |-> 32'(stored) + 32'(head_valid) < 32'(reserved));
-  a_reserve_fits: assert property (@(posedge clk) disable iff (!rst_n)
+  a_reserve_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
     reserve_valid |-> 32'(reserve_beats) <= 32'(free_beats));
-  a_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({emit_empty, emit_hold, emit_pair, load}));
+  a_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {emit_empty, emit_hold, emit_pair, load}
+  ));
 `endif
 
 endmodule

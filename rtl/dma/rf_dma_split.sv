@@ -1,18 +1,18 @@
 module rf_dma_split #(
-  parameter int unsigned BEAT_W = rf_pkg::RF_AXI_ADDR_W - 4,
-  parameter int unsigned COUNT_W = 29
+    parameter int unsigned BEAT_W  = rf_pkg::RF_AXI_ADDR_W - 4,
+    parameter int unsigned COUNT_W = 29
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic start_valid,
-  output logic start_ready,
-  input  logic [BEAT_W-1:0] start_beat,
-  input  logic [COUNT_W-1:0] start_count,
-  output logic burst_valid,
-  input  logic burst_ready,
-  output logic [BEAT_W-1:0] burst_beat,
-  output logic [3:0] burst_len,
-  output logic burst_last
+    input logic clk,
+    input logic rst_n,
+    input logic start_valid,
+    output logic start_ready,
+    input logic [BEAT_W-1:0] start_beat,
+    input logic [COUNT_W-1:0] start_count,
+    output logic burst_valid,
+    input logic burst_ready,
+    output logic [BEAT_W-1:0] burst_beat,
+    output logic [3:0] burst_len,
+    output logic burst_last
 );
 
   localparam int unsigned MAX_BEATS = 16;
@@ -52,10 +52,17 @@ module rf_dma_split #(
   end
 
 `ifndef SYNTHESIS
-  a_burst_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    burst_valid && !burst_ready |=> burst_valid && $stable(burst_beat) && $stable(burst_len));
-  a_take_nonzero: assert property (@(posedge clk) disable iff (!rst_n) active |-> take != '0);
-  a_line: assert property (@(posedge clk) disable iff (!rst_n)
+  a_burst_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_valid && !burst_ready |=> burst_valid && $stable(
+      burst_beat
+  ) && $stable(
+      burst_len
+  ));
+  a_take_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> take != '0);
+  a_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
     active |-> 5'(beat[3:0]) + 5'(burst_len) <= 5'd15);
 `endif
 

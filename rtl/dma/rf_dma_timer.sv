@@ -1,9 +1,9 @@
 module rf_dma_timer (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic stall,
-  input  logic [31:0] limit,
-  output logic expired
+    input logic clk,
+    input logic rst_n,
+    input logic stall,
+    input logic [31:0] limit,
+    output logic expired
 );
 
   logic [31:0] count;

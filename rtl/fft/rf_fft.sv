@@ -1,61 +1,61 @@
 module rf_fft #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type cmd_t = rf_pkg::rf_pass_cmd_t,
-  parameter type done_t = rf_pkg::rf_pass_done_t,
-  parameter type req_t = rf_pkg::rf_fpu_req_t,
-  parameter type rsp_t = rf_pkg::rf_fpu_rsp_t,
-  parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
-  parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t,
-  parameter type leaf_req_t = rf_pkg::rf_leaf_mem_req_t,
-  parameter type region_req_t = rf_pkg::rf_region_req_t,
-  parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
-  parameter type coef_t = rf_pkg::rf_coef_beat_t
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type cmd_t = rf_pkg::rf_pass_cmd_t,
+    parameter type done_t = rf_pkg::rf_pass_done_t,
+    parameter type req_t = rf_pkg::rf_fpu_req_t,
+    parameter type rsp_t = rf_pkg::rf_fpu_rsp_t,
+    parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
+    parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t,
+    parameter type leaf_req_t = rf_pkg::rf_leaf_mem_req_t,
+    parameter type region_req_t = rf_pkg::rf_region_req_t,
+    parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
+    parameter type coef_t = rf_pkg::rf_coef_beat_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic flush,
-  // pass commands
-  input  logic cmd_valid,
-  output logic cmd_ready,
-  input  cmd_t cmd,
-  output logic done_valid,
-  output done_t done,
-  // rf_fpu pass side
-  output logic [CFG.fp_pipes-1:0] pass_valid,
-  input  logic [CFG.fp_pipes-1:0] pass_ready,
-  output req_t pass_req[CFG.fp_pipes],
-  input  logic [CFG.fp_pipes-1:0] rsp_valid,
-  input  logic [CFG.fp_pipes-1:0] rsp_leaf,
-  input  rsp_t rsp[CFG.fp_pipes],
-  // rf_fpu iterative unit
-  output logic div_valid,
-  input  logic div_ready,
-  output dreq_t div_req,
-  input  logic div_rsp_valid,
-  input  drsp_t div_rsp,
-  // rf_const twiddles
-  output logic [CFG.fp_pipes-1:0] tw_req_valid,
-  output logic [10:0] tw_index[CFG.fp_pipes],
-  input  rf_pkg::rf_cplx_t tw_data[CFG.fp_pipes],
-  // key region
-  output logic region_req_valid,
-  input  logic region_req_ready,
-  output region_req_t region_req,
-  input  logic region_rsp_valid,
-  input  region_rsp_t region_rsp,
-  // leaf engine access
-  input  logic leaf_mem_valid,
-  output logic leaf_mem_ready,
-  input  leaf_req_t leaf_mem_req,
-  output logic leaf_mem_rsp_valid,
-  output rf_pkg::rf_cplx_t leaf_mem_rsp,
-  // coefficient streams
-  input  logic coef_in_valid,
-  output logic coef_in_ready,
-  input  coef_t coef_in,
-  output logic coef_out_valid,
-  input  logic coef_out_ready,
-  output coef_t coef_out
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    // pass commands
+    input logic cmd_valid,
+    output logic cmd_ready,
+    input cmd_t cmd,
+    output logic done_valid,
+    output done_t done,
+    // rf_fpu pass side
+    output logic [CFG.fp_pipes-1:0] pass_valid,
+    input logic [CFG.fp_pipes-1:0] pass_ready,
+    output req_t pass_req[CFG.fp_pipes],
+    input logic [CFG.fp_pipes-1:0] rsp_valid,
+    input logic [CFG.fp_pipes-1:0] rsp_leaf,
+    input rsp_t rsp[CFG.fp_pipes],
+    // rf_fpu iterative unit
+    output logic div_valid,
+    input logic div_ready,
+    output dreq_t div_req,
+    input logic div_rsp_valid,
+    input drsp_t div_rsp,
+    // rf_const twiddles
+    output logic [CFG.fp_pipes-1:0] tw_req_valid,
+    output logic [10:0] tw_index[CFG.fp_pipes],
+    input rf_pkg::rf_cplx_t tw_data[CFG.fp_pipes],
+    // key region
+    output logic region_req_valid,
+    input logic region_req_ready,
+    output region_req_t region_req,
+    input logic region_rsp_valid,
+    input region_rsp_t region_rsp,
+    // leaf engine access
+    input logic leaf_mem_valid,
+    output logic leaf_mem_ready,
+    input leaf_req_t leaf_mem_req,
+    output logic leaf_mem_rsp_valid,
+    output rf_pkg::rf_cplx_t leaf_mem_rsp,
+    // coefficient streams
+    input logic coef_in_valid,
+    output logic coef_in_ready,
+    input coef_t coef_in,
+    output logic coef_out_valid,
+    input logic coef_out_ready,
+    output coef_t coef_out
 );
 
   import rf_fft_pkg::*;
@@ -232,17 +232,17 @@ module rf_fft #(
       phase <= '0;
     end else begin
       if (state == ST_PLAN) phase <= rf_fft_plan(cmd_q, step, LP);
-      cycle_odd <= !cycle_odd;
+      cycle_odd  <= !cycle_odd;
       done_valid <= 1'b0;
       if (flush) begin
         state <= ST_IDLE;
-        step <= '0;
+        step  <= '0;
       end else begin
         case (state)
           ST_IDLE: begin
             if (cmd_valid) begin
               state <= ST_PLAN;
-              step <= '0;
+              step  <= '0;
             end
           end
           ST_PLAN: state <= ST_START;
@@ -261,7 +261,7 @@ module rf_fft #(
                 done_valid <= 1'b1;
               end else begin
                 state <= ST_PLAN;
-                step <= step + 1'b1;
+                step  <= step + 1'b1;
               end
             end
           end
@@ -285,26 +285,26 @@ module rf_fft #(
 
   // items
   rf_fft_items #(
-    .LP(LP)
+      .LP(LP)
   ) u_items (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .start(start),
-    .phase(phase),
-    .out_valid(item_valid),
-    .out_ready(item_ready),
-    .out_item(item),
-    .busy(items_busy)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .start(start),
+      .phase(phase),
+      .out_valid(item_valid),
+      .out_ready(item_ready),
+      .out_item(item),
+      .busy(items_busy)
   );
 
   // read stage
-  assign pipe_phase = phase.kind == FFT_KIND_PIPE;
+  assign pipe_phase  = phase.kind == FFT_KIND_PIPE;
   assign clear_phase = phase.kind == FFT_KIND_CLEAR;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      need_work[s] = item.slot_on[s] && (clear_phase || phase.slot[s].src == FFT_SLOT_WORK);
+      need_work[s]   = item.slot_on[s] && (clear_phase || phase.slot[s].src == FFT_SLOT_WORK);
       need_region[s] = item.slot_on[s] && pipe_phase && phase.slot[s].src == FFT_SLOT_REGION;
     end
   end
@@ -372,13 +372,13 @@ module rf_fft #(
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_push[s] = ret_valid[s] || (fill_valid && fill_slot == 2'(s));
-      slot_in[s] = slot_rdata[s];
+      slot_in[s]   = slot_rdata[s];
       if (phase.slot[s].src == FFT_SLOT_REGION) begin
         slot_in[s] = fill_data;
         if (P == 1) slot_in[s][0] = fill_data[fill_half];
       end
     end
-    for (int p = 0; p < LANES; p++) tw_in[p] = (p < P) ? tw_data[(P == 2) ? p : 0] : '0;
+    for (int p = 0; p < LANES; p++) tw_in[p] = (p < P) ? tw_data[(P==2)?p : 0] : '0;
     meta_in.dest_row = item.dest_row;
     meta_in.dest_bank = item.dest_bank;
     meta_in.set = item.set;
@@ -386,52 +386,52 @@ module rf_fft #(
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     rf_fifo #(
-      .data_t(row_t),
-      .DEPTH(BUF)
+        .data_t(row_t),
+        .DEPTH (BUF)
     ) u_operand (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .in_valid(slot_push[s]),
-      .in_ready(slot_room[s]),
-      .in_data(slot_in[s]),
-      .out_valid(slot_ready[s]),
-      .out_ready(issue && phase.slot[s].src inside {FFT_SLOT_WORK, FFT_SLOT_REGION}),
-      .out_data(slot_head[s]),
-      .count(slot_count[s])
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(flush),
+        .in_valid(slot_push[s]),
+        .in_ready(slot_room[s]),
+        .in_data(slot_in[s]),
+        .out_valid(slot_ready[s]),
+        .out_ready(issue && phase.slot[s].src inside {FFT_SLOT_WORK, FFT_SLOT_REGION}),
+        .out_data(slot_head[s]),
+        .count(slot_count[s])
     );
   end
 
   rf_fifo #(
-    .data_t(row_t),
-    .DEPTH(BUF)
+      .data_t(row_t),
+      .DEPTH (BUF)
   ) u_twiddle (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(tw_valid_q[1]),
-    .in_ready(tw_room),
-    .in_data(tw_in),
-    .out_valid(tw_ready),
-    .out_ready(issue && phase.tw_enable),
-    .out_data(tw_head),
-    .count(tw_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(tw_valid_q[1]),
+      .in_ready(tw_room),
+      .in_data(tw_in),
+      .out_valid(tw_ready),
+      .out_ready(issue && phase.tw_enable),
+      .out_data(tw_head),
+      .count(tw_count)
   );
 
   rf_fifo #(
-    .data_t(meta_t),
-    .DEPTH(BUF)
+      .data_t(meta_t),
+      .DEPTH (BUF)
   ) u_meta (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(begin_item && pipe_phase),
-    .in_ready(meta_room),
-    .in_data(meta_in),
-    .out_valid(meta_valid),
-    .out_ready(issue),
-    .out_data(meta_head),
-    .count(meta_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(begin_item && pipe_phase),
+      .in_ready(meta_room),
+      .in_data(meta_in),
+      .out_valid(meta_valid),
+      .out_ready(issue),
+      .out_data(meta_head),
+      .count(meta_count)
   );
 
   // issue
@@ -464,7 +464,7 @@ module rf_fft #(
     case (sel)
       FFT_X_SLOT: begin
         if (slot.src == FFT_SLOT_CONST) return tw[lane];
-        return data[1'(lane) ^ slot.swap];
+        return data[1'(lane)^slot.swap];
       end
       FFT_X_FEED: return fed[lane];
       FFT_X_TWIDDLE: return tw[lane];
@@ -482,15 +482,15 @@ module rf_fft #(
         pass_req[p].x0 = slot_head[p][0];
         pass_req[p].x1 = slot_head[p][LANES-1];
       end else begin
-        pass_req[p].x0 = operand(phase.xsel[0], phase.slot[0], slot_head[0],
-                                 tw_head, feed_row, phase.scalar, p);
-        pass_req[p].x1 = operand(phase.xsel[1], phase.slot[1], slot_head[1],
-                                 tw_head, feed_row, phase.scalar, p);
+        pass_req[p].x0 =
+            operand(phase.xsel[0], phase.slot[0], slot_head[0], tw_head, feed_row, phase.scalar, p);
+        pass_req[p].x1 =
+            operand(phase.xsel[1], phase.slot[1], slot_head[1], tw_head, feed_row, phase.scalar, p);
       end
-      pass_req[p].x2 = operand(phase.xsel[2], phase.slot[2], slot_head[2],
-                               tw_head, feed_row, phase.scalar, p);
-      pass_req[p].x3 = operand(phase.xsel[3], phase.slot[3], slot_head[3],
-                               tw_head, feed_row, phase.scalar, p);
+      pass_req[p].x2 =
+          operand(phase.xsel[2], phase.slot[2], slot_head[2], tw_head, feed_row, phase.scalar, p);
+      pass_req[p].x3 =
+          operand(phase.xsel[3], phase.slot[3], slot_head[3], tw_head, feed_row, phase.scalar, p);
     end
     assign pass_valid[p] = issue && lane_on[p];
   end
@@ -503,24 +503,24 @@ module rf_fft #(
   end
 
   rf_fifo #(
-    .data_t(desc_t),
-    .DEPTH(DESC_DEPTH)
+      .data_t(desc_t),
+      .DEPTH (DESC_DEPTH)
   ) u_desc (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(issue),
-    .in_ready(desc_room),
-    .in_data(desc_in),
-    .out_valid(desc_valid),
-    .out_ready(rsp_take),
-    .out_data(desc_head),
-    .count(desc_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(issue),
+      .in_ready(desc_room),
+      .in_data(desc_in),
+      .out_valid(desc_valid),
+      .out_ready(rsp_take),
+      .out_data(desc_head),
+      .count(desc_count)
   );
 
   // write back, one cycle after the response
   assign pass_back = rsp_valid[0] && !rsp_leaf[0];
-  assign rsp_take = pass_back && pass_drop == '0 && desc_valid;
+  assign rsp_take  = pass_back && pass_drop == '0 && desc_valid;
 
   // results of operations issued before a flush are dropped by count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -536,13 +536,13 @@ module rf_fft #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_valid <= 1'b0;
+      wb_valid  <= 1'b0;
       dly_valid <= 1'b0;
     end else if (flush) begin
-      wb_valid <= 1'b0;
+      wb_valid  <= 1'b0;
       dly_valid <= 1'b0;
     end else begin
-      wb_valid <= rsp_take;
+      wb_valid  <= rsp_take;
       dly_valid <= wb_valid && wb_desc.enable[1] && wb_desc.delay;
     end
   end
@@ -551,12 +551,12 @@ module rf_fft #(
     if (rsp_take) begin
       wb_desc <= desc_head;
       for (int p = 0; p < LANES; p++) begin
-        wb_y0[p] <= (p < P) ? rsp[(P == 2) ? p : 0].y0 : '0;
-        wb_y1[p] <= (p < P) ? rsp[(P == 2) ? p : 0].y1 : '0;
+        wb_y0[p] <= (p < P) ? rsp[(P==2)?p : 0].y0 : '0;
+        wb_y1[p] <= (p < P) ? rsp[(P==2)?p : 0].y1 : '0;
       end
     end
     if (wb_valid) begin
-      dly_row <= wb_desc.row[1];
+      dly_row  <= wb_desc.row[1];
       dly_bank <= wb_desc.bank[1];
       dly_data <= wb_row[1];
       dly_mask <= wb_mask[1];
@@ -590,67 +590,67 @@ module rf_fft #(
 
   // work memory
   rf_fft_mem #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_mem (
-    .clk(clk),
-    .rst_n(rst_n),
-    .wr_valid(wr_valid),
-    .wr_row(wr_row),
-    .wr_bank(wr_bank),
-    .wr_mask(wr_mask),
-    .wr_data(wr_data),
-    .slot_valid(slot_valid),
-    .slot_write(clear_phase),
-    .slot_row(item.row),
-    .slot_bank(item.bank),
-    .slot_mask(clear_mask),
-    .slot_grant(slot_grant),
-    .slot_rdata(slot_rdata),
-    .feed_valid(feed_mem_valid),
-    .feed_row(feed_mem_row),
-    .feed_grant(feed_mem_grant),
-    .feed_rdata(feed_mem_rdata),
-    .leaf_valid(leaf_work_valid),
-    .leaf_urgent(leaf_urgent),
-    .leaf_write(leaf_write),
-    .leaf_row(leaf_row),
-    .leaf_mask(leaf_mask),
-    .leaf_data(leaf_data),
-    .leaf_grant(leaf_grant),
-    .leaf_rdata(leaf_rdata)
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(wr_valid),
+      .wr_row(wr_row),
+      .wr_bank(wr_bank),
+      .wr_mask(wr_mask),
+      .wr_data(wr_data),
+      .slot_valid(slot_valid),
+      .slot_write(clear_phase),
+      .slot_row(item.row),
+      .slot_bank(item.bank),
+      .slot_mask(clear_mask),
+      .slot_grant(slot_grant),
+      .slot_rdata(slot_rdata),
+      .feed_valid(feed_mem_valid),
+      .feed_row(feed_mem_row),
+      .feed_grant(feed_mem_grant),
+      .feed_rdata(feed_mem_rdata),
+      .leaf_valid(leaf_work_valid),
+      .leaf_urgent(leaf_urgent),
+      .leaf_write(leaf_write),
+      .leaf_row(leaf_row),
+      .leaf_mask(leaf_mask),
+      .leaf_data(leaf_data),
+      .leaf_grant(leaf_grant),
+      .leaf_rdata(leaf_rdata)
   );
 
   // iterative unit and coefficient streams
   rf_fft_feed #(
-    .CFG(CFG),
-    .dreq_t(dreq_t),
-    .drsp_t(drsp_t),
-    .coef_t(coef_t)
+      .CFG(CFG),
+      .dreq_t(dreq_t),
+      .drsp_t(drsp_t),
+      .coef_t(coef_t)
   ) u_feed (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .start(start),
-    .phase(phase),
-    .busy(feed_busy),
-    .mem_valid(feed_mem_valid),
-    .mem_row(feed_mem_row),
-    .mem_grant(feed_mem_grant),
-    .mem_rdata(feed_mem_rdata),
-    .div_valid(div_valid),
-    .div_ready(div_ready),
-    .div_req(div_req),
-    .div_rsp_valid(div_rsp_valid),
-    .div_rsp(div_rsp),
-    .coef_in_valid(coef_in_valid),
-    .coef_in_ready(coef_in_ready),
-    .coef_in(coef_in),
-    .coef_out_valid(coef_out_valid),
-    .coef_out_ready(coef_out_ready),
-    .coef_out(coef_out),
-    .row_valid(feed_row_valid),
-    .row_ready(issue && feed_needed),
-    .row_data(feed_row)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .start(start),
+      .phase(phase),
+      .busy(feed_busy),
+      .mem_valid(feed_mem_valid),
+      .mem_row(feed_mem_row),
+      .mem_grant(feed_mem_grant),
+      .mem_rdata(feed_mem_rdata),
+      .div_valid(div_valid),
+      .div_ready(div_ready),
+      .div_req(div_req),
+      .div_rsp_valid(div_rsp_valid),
+      .div_rsp(div_rsp),
+      .coef_in_valid(coef_in_valid),
+      .coef_in_ready(coef_in_ready),
+      .coef_in(coef_in),
+      .coef_out_valid(coef_out_valid),
+      .coef_out_ready(coef_out_ready),
+      .coef_out(coef_out),
+      .row_valid(feed_row_valid),
+      .row_ready(issue && feed_needed),
+      .row_data(feed_row)
   );
 
   // region writes: whole 256-bit rows, two entries
@@ -658,10 +658,10 @@ module rf_fft #(
     rwr_in = '0;
     rwr_in.write = 1'b1;
     if (P == 2) begin
-      rwr_in.row = rf_pkg::RF_RADDR_W'(wb_desc.row[0]);
+      rwr_in.row   = rf_pkg::RF_RADDR_W'(wb_desc.row[0]);
       rwr_in.wdata = wb_row[0];
     end else begin
-      rwr_in.row = rf_pkg::RF_RADDR_W'(wb_desc.row[0] >> 1);
+      rwr_in.row   = rf_pkg::RF_RADDR_W'(wb_desc.row[0] >> 1);
       rwr_in.wdata = {wb_row[0][0], half_data};
     end
   end
@@ -670,10 +670,10 @@ module rf_fft #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_valid <= 1'b0;
+      half_valid  <= 1'b0;
       region_held <= '0;
     end else if (flush) begin
-      half_valid <= 1'b0;
+      half_valid  <= 1'b0;
       region_held <= '0;
     end else begin
       if (wb_valid && phase.dest[0].region && P == 1) half_valid <= !wb_desc.row[0][0];
@@ -687,47 +687,47 @@ module rf_fft #(
   end
 
   rf_fft_ports #(
-    .CFG(CFG),
-    .leaf_req_t(leaf_req_t),
-    .region_req_t(region_req_t),
-    .region_rsp_t(region_rsp_t),
-    .WRITE_DEPTH(REGION_WRITES)
+      .CFG(CFG),
+      .leaf_req_t(leaf_req_t),
+      .region_req_t(region_req_t),
+      .region_rsp_t(region_rsp_t),
+      .WRITE_DEPTH(REGION_WRITES)
   ) u_ports (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .leaf_mem_valid(leaf_mem_valid),
-    .leaf_mem_ready(leaf_mem_ready),
-    .leaf_mem_req(leaf_mem_req),
-    .leaf_mem_rsp_valid(leaf_mem_rsp_valid),
-    .leaf_mem_rsp(leaf_mem_rsp),
-    .region_req_valid(region_req_valid),
-    .region_req_ready(region_req_ready),
-    .region_req(region_req),
-    .region_rsp_valid(region_rsp_valid),
-    .region_rsp(region_rsp),
-    .mem_valid(leaf_work_valid),
-    .mem_urgent(leaf_urgent),
-    .mem_write(leaf_write),
-    .mem_row(leaf_row),
-    .mem_mask(leaf_mask),
-    .mem_data(leaf_data),
-    .mem_grant(leaf_grant),
-    .mem_rdata(leaf_rdata),
-    .hold_issue(leaf_hold_issue),
-    .read_valid(region_read_want),
-    .read_row(rf_pkg::RF_RADDR_W'(item.row[region_slot] >> (1 - LP))),
-    .read_slot(region_slot),
-    .read_half(item.row[region_slot][0]),
-    .read_fire(region_read_fire),
-    .write_push(rwr_push),
-    .write_req(rwr_in),
-    .write_count(rwr_count),
-    .port_busy(region_port_busy),
-    .fill_valid(fill_valid),
-    .fill_slot(fill_slot),
-    .fill_half(fill_half),
-    .fill_data(fill_data)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .leaf_mem_valid(leaf_mem_valid),
+      .leaf_mem_ready(leaf_mem_ready),
+      .leaf_mem_req(leaf_mem_req),
+      .leaf_mem_rsp_valid(leaf_mem_rsp_valid),
+      .leaf_mem_rsp(leaf_mem_rsp),
+      .region_req_valid(region_req_valid),
+      .region_req_ready(region_req_ready),
+      .region_req(region_req),
+      .region_rsp_valid(region_rsp_valid),
+      .region_rsp(region_rsp),
+      .mem_valid(leaf_work_valid),
+      .mem_urgent(leaf_urgent),
+      .mem_write(leaf_write),
+      .mem_row(leaf_row),
+      .mem_mask(leaf_mask),
+      .mem_data(leaf_data),
+      .mem_grant(leaf_grant),
+      .mem_rdata(leaf_rdata),
+      .hold_issue(leaf_hold_issue),
+      .read_valid(region_read_want),
+      .read_row(rf_pkg::RF_RADDR_W'(item.row[region_slot] >> (1 - LP))),
+      .read_slot(region_slot),
+      .read_half(item.row[region_slot][0]),
+      .read_fire(region_read_fire),
+      .write_push(rwr_push),
+      .write_req(rwr_in),
+      .write_count(rwr_count),
+      .port_busy(region_port_busy),
+      .fill_valid(fill_valid),
+      .fill_slot(fill_slot),
+      .fill_half(fill_half),
+      .fill_data(fill_data)
   );
 
 `ifndef SYNTHESIS
@@ -747,29 +747,38 @@ module rf_fft #(
     end
   end
 
-  a_late_write_clear: assert property (@(posedge clk) disable iff (!rst_n || flush)
+  a_late_write_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     issue && delay_prev_q |->
       (!phase.dest[0].enable || phase.dest[0].region ||
        meta_head.dest_bank[0] != delay_bank_q) &&
       (!phase.dest[1].enable || delay_w1 || meta_head.dest_bank[1] != delay_bank_q));
-  a_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n || flush)
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     cmd_valid && !cmd_ready |=> cmd_valid);
-  a_buf_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  a_buf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     32'(buf_count) <= BUF && meta_count == buf_count && tw_count <= buf_count);
-  a_meta_room: assert property (@(posedge clk) disable iff (!rst_n)
-    begin_item && pipe_phase |-> meta_room);
-  a_tw_room: assert property (@(posedge clk) disable iff (!rst_n) tw_valid_q[1] |-> tw_room);
+  a_meta_room :
+  assert property (@(posedge clk) disable iff (!rst_n) begin_item && pipe_phase |-> meta_room);
+  a_tw_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tw_valid_q[1] |-> tw_room);
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
-    a_slot_room: assert property (@(posedge clk) disable iff (!rst_n) slot_push[s] |-> slot_room[s]);
-    a_slot_bound: assert property (@(posedge clk) disable iff (!rst_n) slot_count[s] <= buf_count);
+    a_slot_room :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_push[s] |-> slot_room[s]);
+    a_slot_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_count[s] <= buf_count);
   end
-  a_desc_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(desc_count) < DESC_DEPTH);
-  a_rsp_expected: assert property (@(posedge clk) disable iff (!rst_n || flush)
+  a_desc_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(desc_count) < DESC_DEPTH);
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     pass_back && pass_drop == '0 |-> desc_valid);
-  a_desc_room: assert property (@(posedge clk) disable iff (!rst_n) issue |-> desc_room);
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> desc_room);
   for (genvar p = 1; p < P; p++) begin : g_rsp_check
-    a_pipes_together: assert property (@(posedge clk) disable iff (!rst_n)
+    a_pipes_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid[p] && !rsp_leaf[p] |-> rsp_valid[0] && !rsp_leaf[0]);
   end
 `endif

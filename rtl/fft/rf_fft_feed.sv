@@ -1,40 +1,40 @@
 module rf_fft_feed #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
-  parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t,
-  parameter type coef_t = rf_pkg::rf_coef_beat_t
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
+    parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t,
+    parameter type coef_t = rf_pkg::rf_coef_beat_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic flush,
-  input  logic start,
-  // the feeder reads the feed fields of the phase
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  rf_fft_pkg::rf_fft_phase_t phase,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic busy,
-  // work memory reads
-  output logic mem_valid,
-  output logic [rf_fft_pkg::ROW_W-1:0] mem_row,
-  input  logic mem_grant,
-  input  rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] mem_rdata,
-  // iterative unit
-  output logic div_valid,
-  input  logic div_ready,
-  output dreq_t div_req,
-  input  logic div_rsp_valid,
-  input  drsp_t div_rsp,
-  // coefficient streams
-  input  logic coef_in_valid,
-  output logic coef_in_ready,
-  input  coef_t coef_in,
-  output logic coef_out_valid,
-  input  logic coef_out_ready,
-  output coef_t coef_out,
-  // rows of results for the pipe issue
-  output logic row_valid,
-  input  logic row_ready,
-  output rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] row_data
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic start,
+    // the feeder reads the feed fields of the phase
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rf_fft_pkg::rf_fft_phase_t phase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic busy,
+    // work memory reads
+    output logic mem_valid,
+    output logic [rf_fft_pkg::ROW_W-1:0] mem_row,
+    input logic mem_grant,
+    input rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] mem_rdata,
+    // iterative unit
+    output logic div_valid,
+    input logic div_ready,
+    output dreq_t div_req,
+    input logic div_rsp_valid,
+    input drsp_t div_rsp,
+    // coefficient streams
+    input logic coef_in_valid,
+    output logic coef_in_ready,
+    input coef_t coef_in,
+    output logic coef_out_valid,
+    input logic coef_out_ready,
+    output coef_t coef_out,
+    // rows of results for the pipe issue
+    output logic row_valid,
+    input logic row_ready,
+    output rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] row_data
 );
 
   import rf_fft_pkg::*;
@@ -113,19 +113,19 @@ module rf_fft_feed #(
   assign fill_in_valid = fill_read_q;
 
   rf_fifo #(
-    .data_t(row_t),
-    .DEPTH(FILL_DEPTH)
+      .data_t(row_t),
+      .DEPTH (FILL_DEPTH)
   ) u_fill (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(fill_in_valid),
-    .in_ready(fill_room),
-    .in_data(mem_rdata),
-    .out_valid(fill_out_valid),
-    .out_ready(fill_pop),
-    .out_data(fill_row),
-    .count(fill_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(fill_in_valid),
+      .in_ready(fill_room),
+      .in_data(mem_rdata),
+      .out_valid(fill_out_valid),
+      .out_ready(fill_pop),
+      .out_data(fill_row),
+      .count(fill_count)
   );
 
   // word order in a row: lane, then re before im
@@ -133,7 +133,7 @@ module rf_fft_feed #(
   assign part = two_words ? word[0] : (mode == FFT_FEED_F2I_IM);
   always_comb begin
     rf_pkg::rf_cplx_t entry;
-    entry = fill_row[lane ^ phase.feed_swap];
+    entry = fill_row[lane^phase.feed_swap];
     word_value = part ? entry.im : entry.re;
   end
 
@@ -167,20 +167,20 @@ module rf_fft_feed #(
     case (mode)
       FFT_FEED_RECIP: begin
         feed_req.op = rf_pkg::RF_FDIV_DIV;
-        feed_req.a = FFT_ONE;
-        feed_req.b = word_value;
+        feed_req.a  = FFT_ONE;
+        feed_req.b  = word_value;
       end
       FFT_FEED_SQRT: begin
         feed_req.op = rf_pkg::RF_FDIV_SQRT;
-        feed_req.a = word_value;
+        feed_req.a  = word_value;
       end
       FFT_FEED_F2I_RE, FFT_FEED_F2I_IM: begin
         feed_req.op = rf_pkg::RF_FDIV_F2I_RNE;
-        feed_req.a = word_value;
+        feed_req.a  = word_value;
       end
       default: begin
         feed_req.op = rf_pkg::RF_FDIV_I2F;
-        feed_req.a = {{32{coef_in.value[31]}}, coef_in.value};
+        feed_req.a  = {{32{coef_in.value[31]}}, coef_in.value};
       end
     endcase
   end
@@ -204,7 +204,7 @@ module rf_fft_feed #(
   end
 
   assign build_push = take && !to_stream && (build_word == words_per_row - 1'b1);
-  assign out_push = take && to_stream;
+  assign out_push   = take && to_stream;
 
   always_comb begin
     out_beat = '0;
@@ -213,26 +213,26 @@ module rf_fft_feed #(
   end
 
   rf_fifo #(
-    .data_t(coef_t),
-    .DEPTH(OUT_DEPTH)
+      .data_t(coef_t),
+      .DEPTH (OUT_DEPTH)
   ) u_out (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(out_push),
-    .in_ready(out_in_ready),
-    .in_data(out_beat),
-    .out_valid(coef_out_valid),
-    .out_ready(coef_out_ready),
-    .out_data(coef_out),
-    .count(out_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(out_push),
+      .in_ready(out_in_ready),
+      .in_data(out_beat),
+      .out_valid(coef_out_valid),
+      .out_ready(coef_out_ready),
+      .out_data(coef_out),
+      .count(out_count)
   );
 
   always_comb begin
     build_next = build;
     if (two_words) begin
-      if (build_word[0]) build_next[1'(build_word >> 1)].im = div_rsp.y;
-      else build_next[1'(build_word >> 1)].re = div_rsp.y;
+      if (build_word[0]) build_next[1'(build_word>>1)].im = div_rsp.y;
+      else build_next[1'(build_word>>1)].re = div_rsp.y;
     end else if (mode == FFT_FEED_I2F_IM) begin
       build_next[1'(build_word)] = '{re: '0, im: div_rsp.y};
     end else begin
@@ -241,19 +241,19 @@ module rf_fft_feed #(
   end
 
   rf_fifo #(
-    .data_t(row_t),
-    .DEPTH(ROW_DEPTH)
+      .data_t(row_t),
+      .DEPTH (ROW_DEPTH)
   ) u_rows (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(build_push),
-    .in_ready(row_in_ready),
-    .in_data(build_next),
-    .out_valid(row_valid),
-    .out_ready(row_ready),
-    .out_data(row_data),
-    .count(row_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(build_push),
+      .in_ready(row_in_ready),
+      .in_data(build_next),
+      .out_valid(row_valid),
+      .out_ready(row_ready),
+      .out_data(row_data),
+      .count(row_count)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,10 +302,16 @@ module rf_fft_feed #(
         build_word <= (build_word == words_per_row - 1'b1) ? '0 : build_word + 1'b1;
       end
       if (active && words_sent == words_total && !send) active <= 1'b0;
-      words_held <= words_held + $bits(words_held)'(send && !to_stream) -
-                    ((row_valid && row_ready) ? $bits(words_held)'(words_per_row) : '0);
-      outs_held <= outs_held + $bits(outs_held)'(send && to_stream) -
-                   $bits(outs_held)'(coef_out_valid && coef_out_ready);
+      words_held <= words_held + $bits(
+          words_held
+      )'(send && !to_stream) - ((row_valid && row_ready) ? $bits(
+          words_held
+      )'(words_per_row) : '0);
+      outs_held <= outs_held + $bits(
+          outs_held
+      )'(send && to_stream) - $bits(
+          outs_held
+      )'(coef_out_valid && coef_out_ready);
     end
   end
 
@@ -314,22 +320,34 @@ module rf_fft_feed #(
   end
 
 `ifndef SYNTHESIS
-  a_fill_room: assert property (@(posedge clk) disable iff (!rst_n) fill_in_valid |-> fill_room);
-  a_out_room: assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
-  a_row_room: assert property (@(posedge clk) disable iff (!rst_n) build_push |-> row_in_ready);
-  a_rows_bound: assert property (@(posedge clk) disable iff (!rst_n) 32'(row_count) <= ROW_DEPTH);
-  a_out_bound: assert property (@(posedge clk) disable iff (!rst_n) 32'(out_count) <= OUT_DEPTH);
-  a_last_coef: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_in_valid |-> fill_room);
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
+  a_row_room :
+  assert property (@(posedge clk) disable iff (!rst_n) build_push |-> row_in_ready);
+  a_rows_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(row_count) <= ROW_DEPTH);
+  a_out_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(out_count) <= OUT_DEPTH);
+  a_last_coef :
+  assert property (@(posedge clk) disable iff (!rst_n)
     coef_in_valid && coef_in_ready && coef_in.last |->
       mode == FFT_FEED_I2F_IM && words_sent + 1'b1 == words_total);
-  a_last_marked: assert property (@(posedge clk) disable iff (!rst_n)
+  a_last_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
     coef_in_valid && coef_in_ready && mode == FFT_FEED_I2F_IM && words_sent + 1'b1 == words_total |->
       coef_in.last);
-  a_div_expected: assert property (@(posedge clk) disable iff (!rst_n)
+  a_div_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
     take |-> words_back != words_sent && div_rsp.tag == words_back[7:0]);
-  a_div_inflight: assert property (@(posedge clk) disable iff (!rst_n) div_inflight != '1);
-  a_div_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    div_valid && !div_ready |=> div_valid && $stable(div_req));
+  a_div_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) div_inflight != '1);
+  a_div_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    div_valid && !div_ready |=> div_valid && $stable(
+      div_req
+  ));
 `endif
 
 endmodule

@@ -1,18 +1,18 @@
 module rf_fft_items #(
-  parameter int unsigned LP = 1
+    parameter int unsigned LP = 1
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic flush,
-  input  logic start,
-  // the generator reads the addressing fields of the phase
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  rf_fft_pkg::rf_fft_phase_t phase,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic out_valid,
-  input  logic out_ready,
-  output rf_fft_pkg::rf_fft_item_t out_item,
-  output logic busy
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic start,
+    // the generator reads the addressing fields of the phase
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rf_fft_pkg::rf_fft_phase_t phase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic out_valid,
+    input logic out_ready,
+    output rf_fft_pkg::rf_fft_item_t out_item,
+    output logic busy
 );
 
   import rf_fft_pkg::*;
@@ -55,12 +55,14 @@ module rf_fft_items #(
       end
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        item.row[s] = (phase.slot[s].base >> LP) + offset(phase.slot[s].pat, ROW_W'(walk), low, high);
+        item.row[s] = (phase.slot[s].base >> LP) +
+            offset(phase.slot[s].pat, ROW_W'(walk), low, high);
         item.slot_on[s] = phase.slot[s].src != FFT_SLOT_OFF;
       end
     end
     for (int d = 0; d < 2; d++) begin
-      item.dest_row[d] = (phase.dest[d].base >> LP) + offset(phase.dest[d].pat, ROW_W'(walk), low, high);
+      item.dest_row[d] = (phase.dest[d].base >> LP) +
+          offset(phase.dest[d].pat, ROW_W'(walk), low, high);
       item.dest_bank[d] = rf_fft_bank(item.dest_row[d]);
     end
     for (int s = 0; s < SLOTS; s++) item.bank[s] = rf_fft_bank(item.row[s]);
@@ -101,9 +103,13 @@ module rf_fft_items #(
   end
 
 `ifndef SYNTHESIS
-  a_hold: assert property (@(posedge clk) disable iff (!rst_n || flush)
-    out_valid && !out_ready |=> out_valid && $stable(out_item));
-  a_no_start_busy: assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_item
+  ));
+  a_no_start_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 `endif
 
 endmodule

@@ -1,32 +1,32 @@
 module rf_fft_mem #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [2:0] wr_valid,
-  input  logic [2:0][rf_fft_pkg::ROW_W-1:0] wr_row,
-  input  logic [2:0][1:0] wr_bank,
-  input  logic [2:0][rf_fft_pkg::LANES-1:0] wr_mask,
-  input  rf_pkg::rf_cplx_t [2:0][rf_fft_pkg::LANES-1:0] wr_data,
-  input  logic [rf_fft_pkg::SLOTS-1:0] slot_valid,
-  input  logic slot_write,
-  input  logic [rf_fft_pkg::SLOTS-1:0][rf_fft_pkg::ROW_W-1:0] slot_row,
-  input  logic [rf_fft_pkg::SLOTS-1:0][1:0] slot_bank,
-  input  logic [rf_fft_pkg::LANES-1:0] slot_mask,
-  output logic [rf_fft_pkg::SLOTS-1:0] slot_grant,
-  output rf_pkg::rf_cplx_t [rf_fft_pkg::SLOTS-1:0][rf_fft_pkg::LANES-1:0] slot_rdata,
-  input  logic feed_valid,
-  input  logic [rf_fft_pkg::ROW_W-1:0] feed_row,
-  output logic feed_grant,
-  output rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] feed_rdata,
-  input  logic leaf_valid,
-  input  logic leaf_urgent,
-  input  logic leaf_write,
-  input  logic [rf_fft_pkg::ROW_W-1:0] leaf_row,
-  input  logic [rf_fft_pkg::LANES-1:0] leaf_mask,
-  input  rf_pkg::rf_cplx_t leaf_data,
-  output logic leaf_grant,
-  output rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] leaf_rdata
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] wr_valid,
+    input logic [2:0][rf_fft_pkg::ROW_W-1:0] wr_row,
+    input logic [2:0][1:0] wr_bank,
+    input logic [2:0][rf_fft_pkg::LANES-1:0] wr_mask,
+    input rf_pkg::rf_cplx_t [2:0][rf_fft_pkg::LANES-1:0] wr_data,
+    input logic [rf_fft_pkg::SLOTS-1:0] slot_valid,
+    input logic slot_write,
+    input logic [rf_fft_pkg::SLOTS-1:0][rf_fft_pkg::ROW_W-1:0] slot_row,
+    input logic [rf_fft_pkg::SLOTS-1:0][1:0] slot_bank,
+    input logic [rf_fft_pkg::LANES-1:0] slot_mask,
+    output logic [rf_fft_pkg::SLOTS-1:0] slot_grant,
+    output rf_pkg::rf_cplx_t [rf_fft_pkg::SLOTS-1:0][rf_fft_pkg::LANES-1:0] slot_rdata,
+    input logic feed_valid,
+    input logic [rf_fft_pkg::ROW_W-1:0] feed_row,
+    output logic feed_grant,
+    output rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] feed_rdata,
+    input logic leaf_valid,
+    input logic leaf_urgent,
+    input logic leaf_write,
+    input logic [rf_fft_pkg::ROW_W-1:0] leaf_row,
+    input logic [rf_fft_pkg::LANES-1:0] leaf_mask,
+    input rf_pkg::rf_cplx_t leaf_data,
+    output logic leaf_grant,
+    output rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] leaf_rdata
 );
 
   import rf_fft_pkg::*;
@@ -150,15 +150,15 @@ module rf_fft_mem #(
     for (genvar p = 0; p < LANES; p++) begin : g_lane
       if (p < P) begin : g_ram
         rf_ram_sp #(
-          .WIDTH(CPLX_W),
-          .DEPTH(BANK_ROWS)
+            .WIDTH(CPLX_W),
+            .DEPTH(BANK_ROWS)
         ) u_ram (
-          .clk(clk),
-          .enable(port[b].enable && port[b].mask[p]),
-          .write(port[b].write),
-          .addr(port[b].addr),
-          .wdata(port[b].data[p]),
-          .rdata(bank_rdata[b][p])
+            .clk(clk),
+            .enable(port[b].enable && port[b].mask[p]),
+            .write(port[b].write),
+            .addr(port[b].addr),
+            .wdata(port[b].data[p]),
+            .rdata(bank_rdata[b][p])
         );
       end else begin : g_none
         assign bank_rdata[b][p] = '0;
@@ -188,17 +188,24 @@ module rf_fft_mem #(
   end
 
   for (genvar b = 0; b < 4; b++) begin : g_check
-    a_one_access: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_users[b]));
+    a_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_users[b]));
   end
   for (genvar w = 0; w < 3; w++) begin : g_write_bank
-    a_write_bank: assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid[w] |-> wr_bank[w] == rf_fft_bank(wr_row[w]));
+    a_write_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[w] |-> wr_bank[w] == rf_fft_bank(
+        wr_row[w]
+    ));
   end
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_bank
-    a_slot_bank: assert property (@(posedge clk) disable iff (!rst_n)
-      slot_valid[s] |-> slot_bank[s] == rf_fft_bank(slot_row[s]));
+    a_slot_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid[s] |-> slot_bank[s] == rf_fft_bank(
+        slot_row[s]
+    ));
   end
-  a_write_rows_in_range: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_rows_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (!wr_valid[0] || 32'(wr_row[0]) < 4 * BANK_ROWS) && (!wr_valid[1] || 32'(wr_row[1]) < 4 * BANK_ROWS));
 `endif
 

@@ -8,10 +8,10 @@ package rf_fft_pkg;
   localparam int unsigned STEP_W = 4;
 
   typedef enum logic [1:0] {
-    FFT_KIND_SKIP = 2'd0,
-    FFT_KIND_PIPE = 2'd1,
+    FFT_KIND_SKIP  = 2'd0,
+    FFT_KIND_PIPE  = 2'd1,
     FFT_KIND_CLEAR = 2'd2,
-    FFT_KIND_FEED = 2'd3
+    FFT_KIND_FEED  = 2'd3
   } rf_fft_kind_e;
 
   typedef enum logic [1:0] {
@@ -37,11 +37,11 @@ package rf_fft_pkg;
   } rf_fft_xsel_e;
 
   typedef enum logic [2:0] {
-    FFT_FEED_NONE = 3'd0,
+    FFT_FEED_NONE   = 3'd0,
     FFT_FEED_I2F_RE = 3'd1,
     FFT_FEED_I2F_IM = 3'd2,
-    FFT_FEED_RECIP = 3'd3,
-    FFT_FEED_SQRT = 3'd4,
+    FFT_FEED_RECIP  = 3'd3,
+    FFT_FEED_SQRT   = 3'd4,
     FFT_FEED_F2I_RE = 3'd5,
     FFT_FEED_F2I_IM = 3'd6
   } rf_fft_feed_e;
@@ -115,8 +115,8 @@ package rf_fft_pkg;
   function automatic rf_fft_slot_t slot_linear(rf_fft_slot_src_e src, logic [ROW_W-1:0] base,
                                                logic single);
     rf_fft_slot_t slot;
-    slot.src = src;
-    slot.pat = FFT_PAT_LINEAR;
+    slot.src  = src;
+    slot.pat  = FFT_PAT_LINEAR;
     slot.swap = single && base[0];
     slot.base = base;
     return slot;
@@ -396,8 +396,8 @@ package rf_fft_pkg;
     for (int s = 0; s < SLOTS; s++) begin
       if (ph.kind == FFT_KIND_PIPE && ph.slot[s].src == FFT_SLOT_CONST) begin
         ph.tw_enable = 1'b1;
-        ph.tw_base = ph.slot[s].base[TW_W-1:0];
-        ph.tw_shift = '0;
+        ph.tw_base   = ph.slot[s].base[TW_W-1:0];
+        ph.tw_shift  = '0;
       end
     end
     return ph;

@@ -1,51 +1,51 @@
 module rf_fft_ports #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type leaf_req_t = rf_pkg::rf_leaf_mem_req_t,
-  parameter type region_req_t = rf_pkg::rf_region_req_t,
-  parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
-  parameter int unsigned WRITE_DEPTH = 4
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type leaf_req_t = rf_pkg::rf_leaf_mem_req_t,
+    parameter type region_req_t = rf_pkg::rf_region_req_t,
+    parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
+    parameter int unsigned WRITE_DEPTH = 4
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic flush,
-  // leaf engine
-  input  logic leaf_mem_valid,
-  output logic leaf_mem_ready,
-  input  leaf_req_t leaf_mem_req,
-  output logic leaf_mem_rsp_valid,
-  output rf_pkg::rf_cplx_t leaf_mem_rsp,
-  // key region
-  output logic region_req_valid,
-  input  logic region_req_ready,
-  output region_req_t region_req,
-  input  logic region_rsp_valid,
-  input  region_rsp_t region_rsp,
-  // leaf access to the work memory
-  output logic mem_valid,
-  output logic mem_urgent,
-  output logic mem_write,
-  output logic [rf_fft_pkg::ROW_W-1:0] mem_row,
-  output logic [rf_fft_pkg::LANES-1:0] mem_mask,
-  output rf_pkg::rf_cplx_t mem_data,
-  input  logic mem_grant,
-  input  rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] mem_rdata,
-  output logic hold_issue,
-  // pass operand reads from the region
-  input  logic read_valid,
-  input  logic [rf_pkg::RF_RADDR_W-1:0] read_row,
-  input  logic [1:0] read_slot,
-  input  logic read_half,
-  output logic read_fire,
-  // pass results to the region
-  input  logic write_push,
-  input  region_req_t write_req,
-  output logic [$clog2(WRITE_DEPTH+1)-1:0] write_count,
-  output logic port_busy,
-  // region read data for the operand buffer
-  output logic fill_valid,
-  output logic [1:0] fill_slot,
-  output logic fill_half,
-  output rf_pkg::rf_cplx_t [1:0] fill_data
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    // leaf engine
+    input logic leaf_mem_valid,
+    output logic leaf_mem_ready,
+    input leaf_req_t leaf_mem_req,
+    output logic leaf_mem_rsp_valid,
+    output rf_pkg::rf_cplx_t leaf_mem_rsp,
+    // key region
+    output logic region_req_valid,
+    input logic region_req_ready,
+    output region_req_t region_req,
+    input logic region_rsp_valid,
+    input region_rsp_t region_rsp,
+    // leaf access to the work memory
+    output logic mem_valid,
+    output logic mem_urgent,
+    output logic mem_write,
+    output logic [rf_fft_pkg::ROW_W-1:0] mem_row,
+    output logic [rf_fft_pkg::LANES-1:0] mem_mask,
+    output rf_pkg::rf_cplx_t mem_data,
+    input logic mem_grant,
+    input rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] mem_rdata,
+    output logic hold_issue,
+    // pass operand reads from the region
+    input logic read_valid,
+    input logic [rf_pkg::RF_RADDR_W-1:0] read_row,
+    input logic [1:0] read_slot,
+    input logic read_half,
+    output logic read_fire,
+    // pass results to the region
+    input logic write_push,
+    input region_req_t write_req,
+    output logic [$clog2(WRITE_DEPTH+1)-1:0] write_count,
+    output logic port_busy,
+    // region read data for the operand buffer
+    output logic fill_valid,
+    output logic [1:0] fill_slot,
+    output logic fill_half,
+    output rf_pkg::rf_cplx_t [1:0] fill_data
 );
 
   import rf_fft_pkg::*;
@@ -92,19 +92,19 @@ module rf_fft_ports #(
   logic use_rsp;
 
   rf_fifo #(
-    .data_t(region_req_t),
-    .DEPTH(WRITE_DEPTH)
+      .data_t(region_req_t),
+      .DEPTH (WRITE_DEPTH)
   ) u_writes (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(write_push),
-    .in_ready(write_room),
-    .in_data(write_req),
-    .out_valid(write_valid),
-    .out_ready(write_pop),
-    .out_data(write_head),
-    .count(write_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(write_push),
+      .in_ready(write_room),
+      .in_data(write_req),
+      .out_valid(write_valid),
+      .out_ready(write_pop),
+      .out_data(write_head),
+      .count(write_count)
   );
 
   // region port: leaf first, then pass writes, then pass reads
@@ -113,17 +113,17 @@ module rf_fft_ports #(
                           (leaf_mem_req.write || order_space);
 
   always_comb begin
-    port_req = '0;
+    port_req   = '0;
     port_valid = 1'b1;
     if (leaf_region_go) begin
       port_req.write = leaf_mem_req.write;
-      port_req.row = rf_pkg::RF_RADDR_W'(leaf_mem_req.addr >> 1);
+      port_req.row   = rf_pkg::RF_RADDR_W'(leaf_mem_req.addr >> 1);
       port_req.wdata = {leaf_mem_req.data, leaf_mem_req.data};
     end else if (write_valid) begin
       port_req = write_head;
     end else if (read_valid && order_space) begin
       port_req.write = 1'b0;
-      port_req.row = read_row;
+      port_req.row   = read_row;
     end else begin
       port_valid = 1'b0;
     end
@@ -131,45 +131,45 @@ module rf_fft_ports #(
 
   // the skid keeps a request steady until the region takes it, through a flush too
   rf_skid #(
-    .data_t(region_req_t)
+      .data_t(region_req_t)
   ) u_skid (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(port_valid),
-    .in_ready(skid_ready),
-    .in_data(port_req),
-    .out_valid(region_req_valid),
-    .out_ready(region_req_ready),
-    .out_data(region_req)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(port_valid),
+      .in_ready(skid_ready),
+      .in_data(port_req),
+      .out_valid(region_req_valid),
+      .out_ready(region_req_ready),
+      .out_data(region_req)
   );
 
   assign region_fire = port_valid && skid_ready;
-  assign port_busy = region_req_valid;
-  assign write_pop = region_fire && !leaf_region_go;
-  assign read_fire = region_fire && !leaf_region_go && !write_valid;
+  assign port_busy   = region_req_valid;
+  assign write_pop   = region_fire && !leaf_region_go;
+  assign read_fire   = region_fire && !leaf_region_go && !write_valid;
 
   always_comb begin
     order_in.leaf = leaf_region_go;
     order_in.slot = read_slot;
     order_in.half = leaf_region_go ? leaf_mem_req.addr[0] : read_half;
   end
-  assign order_push = region_fire && !port_req.write && (leaf_region_go || read_fire);
+  assign order_push  = region_fire && !port_req.write && (leaf_region_go || read_fire);
   assign order_space = 32'(order_count) < ORDER_DEPTH - 1;
 
   rf_fifo #(
-    .data_t(order_t),
-    .DEPTH(ORDER_DEPTH)
+      .data_t(order_t),
+      .DEPTH (ORDER_DEPTH)
   ) u_order (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(order_push),
-    .in_ready(order_room),
-    .in_data(order_in),
-    .out_valid(order_valid),
-    .out_ready(order_pop),
-    .out_data(order_head),
-    .count(order_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(order_push),
+      .in_ready(order_room),
+      .in_data(order_in),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data(order_head),
+      .count(order_count)
   );
 
   assign use_rsp = region_rsp_valid && drop == '0 && order_valid;
@@ -236,19 +236,28 @@ module rf_fft_ports #(
   assign leaf_mem_rsp = leaf_rsp_q;
 
 `ifndef SYNTHESIS
-  a_write_room: assert property (@(posedge clk) disable iff (!rst_n) write_push |-> write_room);
-  a_order_room: assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_room);
-  a_region_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write_push |-> write_room);
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_room);
+  a_region_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     region_rsp_valid && drop == '0 |-> order_valid);
-  a_leaf_bounded: assert property (@(posedge clk) disable iff (!rst_n || flush)
-    leaf_wait < 4'd15);
-  a_leaf_region_read_only: assert property (@(posedge clk) disable iff (!rst_n)
+  a_leaf_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) leaf_wait < 4'd15);
+  a_leaf_region_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
     leaf_mem_valid && leaf_is_region |-> !leaf_mem_req.write);
-  a_no_rsp_clash: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_rsp_clash :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !(leaf_read_q && use_rsp && order_head.leaf));
-  a_region_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    region_req_valid && !region_req_ready |=> region_req_valid && $stable(region_req));
-  a_leaf_hold: assert property (@(posedge clk) disable iff (!rst_n || flush)
+  a_region_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    region_req_valid && !region_req_ready |=> region_req_valid && $stable(
+      region_req
+  ));
+  a_leaf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     leaf_mem_valid && !leaf_mem_ready |=> leaf_mem_valid);
 `endif
 

@@ -1,11 +1,11 @@
 module rf_fp_add
   import rf_fp_pkg::*;
 (
-  input  logic        clk,
-  input  logic [63:0] a,
-  input  logic [63:0] b,
-  input  logic        sub,
-  output logic [63:0] y
+    input  logic        clk,
+    input  logic [63:0] a,
+    input  logic [63:0] b,
+    input  logic        sub,
+    output logic [63:0] y
 );
 
   // stage 1: specials, magnitude order, exponent difference

@@ -1,10 +1,10 @@
 module rf_fp_mul
   import rf_fp_pkg::*;
 (
-  input  logic        clk,
-  input  logic [63:0] a,
-  input  logic [63:0] b,
-  output logic [63:0] y
+    input  logic        clk,
+    input  logic [63:0] a,
+    input  logic [63:0] b,
+    output logic [63:0] y
 );
 
   localparam int unsigned CHUNK_W = 14;

@@ -1,28 +1,28 @@
 module rf_fpu
   import rf_pkg::*;
 #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type req_t = rf_pkg::rf_fpu_req_t,
-  parameter type rsp_t = rf_pkg::rf_fpu_rsp_t,
-  parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
-  parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type req_t = rf_pkg::rf_fpu_req_t,
+    parameter type rsp_t = rf_pkg::rf_fpu_rsp_t,
+    parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
+    parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  input  logic  [CFG.fp_pipes-1:0] pass_valid,
-  output logic  [CFG.fp_pipes-1:0] pass_ready,
-  input  req_t                     pass_req     [CFG.fp_pipes],
-  input  logic  [CFG.fp_pipes-1:0] leaf_valid,
-  output logic  [CFG.fp_pipes-1:0] leaf_ready,
-  input  req_t                     leaf_req     [CFG.fp_pipes],
-  output logic  [CFG.fp_pipes-1:0] rsp_valid,
-  output logic  [CFG.fp_pipes-1:0] rsp_leaf,
-  output rsp_t                     rsp          [CFG.fp_pipes],
-  input  logic                     div_valid,
-  output logic                     div_ready,
-  input  dreq_t                    div_req,
-  output logic                     div_rsp_valid,
-  output drsp_t                    div_rsp
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic  [CFG.fp_pipes-1:0] pass_valid,
+    output logic  [CFG.fp_pipes-1:0] pass_ready,
+    input  req_t                     pass_req     [CFG.fp_pipes],
+    input  logic  [CFG.fp_pipes-1:0] leaf_valid,
+    output logic  [CFG.fp_pipes-1:0] leaf_ready,
+    input  req_t                     leaf_req     [CFG.fp_pipes],
+    output logic  [CFG.fp_pipes-1:0] rsp_valid,
+    output logic  [CFG.fp_pipes-1:0] rsp_leaf,
+    output rsp_t                     rsp          [CFG.fp_pipes],
+    input  logic                     div_valid,
+    output logic                     div_ready,
+    input  dreq_t                    div_req,
+    output logic                     div_rsp_valid,
+    output drsp_t                    div_rsp
 );
 
   localparam int unsigned PIPES = CFG.fp_pipes;
@@ -36,31 +36,31 @@ module rf_fpu
     assign issue_valid[p] = leaf_valid[p] || pass_valid[p];
 
     rf_fpu_pipe #(
-      .req_t(req_t),
-      .rsp_t(rsp_t)
+        .req_t(req_t),
+        .rsp_t(rsp_t)
     ) u_pipe (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .issue_valid(issue_valid[p]),
-      .issue_leaf (leaf_valid[p]),
-      .issue_req  (leaf_valid[p] ? leaf_req[p] : pass_req[p]),
-      .rsp_valid  (rsp_valid[p]),
-      .rsp_leaf   (rsp_leaf[p]),
-      .rsp        (rsp[p])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .issue_valid(issue_valid[p]),
+        .issue_leaf (leaf_valid[p]),
+        .issue_req  (leaf_valid[p] ? leaf_req[p] : pass_req[p]),
+        .rsp_valid  (rsp_valid[p]),
+        .rsp_leaf   (rsp_leaf[p]),
+        .rsp        (rsp[p])
     );
   end
 
   rf_fpu_div #(
-    .dreq_t(dreq_t),
-    .drsp_t(drsp_t)
+      .dreq_t(dreq_t),
+      .drsp_t(drsp_t)
   ) u_div (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .req_valid(div_valid),
-    .req_ready(div_ready),
-    .req      (div_req),
-    .rsp_valid(div_rsp_valid),
-    .rsp      (div_rsp)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(div_valid),
+      .req_ready(div_ready),
+      .req      (div_req),
+      .rsp_valid(div_rsp_valid),
+      .rsp      (div_rsp)
   );
 
 `ifndef SYNTHESIS

@@ -2,11 +2,11 @@ module rf_fpu_cvt
   import rf_pkg::*;
   import rf_fp_pkg::*;
 (
-  input  logic               clk,
-  input  rf_fdiv_op_e        op,
-  input  logic        [63:0] a,
-  input  logic        [63:0] b,
-  output logic        [63:0] y
+    input  logic               clk,
+    input  rf_fdiv_op_e        op,
+    input  logic        [63:0] a,
+    input  logic        [63:0] b,
+    output logic        [63:0] y
 );
 
   localparam logic [63:0] INT_MAX = 64'h7fff_ffff_ffff_ffff;

@@ -1,10 +1,10 @@
 module rf_fpu_delay #(
-  parameter type data_t = logic [63:0],
-  parameter int unsigned DEPTH = 4
+    parameter type data_t = logic [63:0],
+    parameter int unsigned DEPTH = 4
 ) (
-  input  logic  clk,
-  input  data_t in_data,
-  output data_t out_data
+    input  logic  clk,
+    input  data_t in_data,
+    output data_t out_data
 );
 
   data_t stages[DEPTH];

@@ -2,16 +2,16 @@ module rf_fpu_div
   import rf_pkg::*;
   import rf_fp_pkg::*;
 #(
-  parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
-  parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t
+    parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
+    parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t
 ) (
-  input  logic  clk,
-  input  logic  rst_n,
-  input  logic  req_valid,
-  output logic  req_ready,
-  input  dreq_t req,
-  output logic  rsp_valid,
-  output drsp_t rsp
+    input  logic  clk,
+    input  logic  rst_n,
+    input  logic  req_valid,
+    output logic  req_ready,
+    input  dreq_t req,
+    output logic  rsp_valid,
+    output drsp_t rsp
 );
 
   localparam int unsigned DIV_LATENCY = RF_FP_DIV_STEPS + 3;
@@ -34,15 +34,15 @@ module rf_fpu_div
   assign iterative = (req.op == RF_FDIV_DIV) || (req.op == RF_FDIV_SQRT);
 
   rf_fpu_divsqrt u_divsqrt (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .start     (accept && iterative),
-    .start_sqrt(req.op == RF_FDIV_SQRT),
-    .start_a   (req.a),
-    .start_b   (req.b),
-    .busy      (iter_busy),
-    .done      (iter_done),
-    .result    (iter_result)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (accept && iterative),
+      .start_sqrt(req.op == RF_FDIV_SQRT),
+      .start_a   (req.a),
+      .start_b   (req.b),
+      .busy      (iter_busy),
+      .done      (iter_done),
+      .result    (iter_result)
   );
 
   always_ff @(posedge clk) begin
@@ -50,11 +50,11 @@ module rf_fpu_div
   end
 
   rf_fpu_cvt u_cvt (
-    .clk(clk),
-    .op (req.op),
-    .a  (req.a),
-    .b  (req.b),
-    .y  (cvt_result)
+      .clk(clk),
+      .op (req.op),
+      .a  (req.a),
+      .b  (req.b),
+      .y  (cvt_result)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,15 +1,15 @@
 module rf_fpu_divsqrt
   import rf_fp_pkg::*;
 (
-  input  logic        clk,
-  input  logic        rst_n,
-  input  logic        start,
-  input  logic        start_sqrt,
-  input  logic [63:0] start_a,
-  input  logic [63:0] start_b,
-  output logic        busy,
-  output logic        done,
-  output logic [63:0] result
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        start,
+    input  logic        start_sqrt,
+    input  logic [63:0] start_a,
+    input  logic [63:0] start_b,
+    output logic        busy,
+    output logic        done,
+    output logic [63:0] result
 );
 
   typedef enum logic [1:0] {

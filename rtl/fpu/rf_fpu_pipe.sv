@@ -2,17 +2,17 @@ module rf_fpu_pipe
   import rf_pkg::*;
   import rf_fp_pkg::*;
 #(
-  parameter type req_t = rf_pkg::rf_fpu_req_t,
-  parameter type rsp_t = rf_pkg::rf_fpu_rsp_t
+    parameter type req_t = rf_pkg::rf_fpu_req_t,
+    parameter type rsp_t = rf_pkg::rf_fpu_rsp_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic issue_valid,
-  input  logic issue_leaf,
-  input  req_t issue_req,
-  output logic rsp_valid,
-  output logic rsp_leaf,
-  output rsp_t rsp
+    input  logic clk,
+    input  logic rst_n,
+    input  logic issue_valid,
+    input  logic issue_leaf,
+    input  req_t issue_req,
+    output logic rsp_valid,
+    output logic rsp_leaf,
+    output rsp_t rsp
 );
 
   localparam int unsigned PRE_END = RF_FP_ADD_STAGES;
@@ -114,21 +114,21 @@ module rf_fpu_pipe
 
   for (genvar i = 0; i < 4; i++) begin : g_pre
     rf_fp_add u_add (
-      .clk(clk),
-      .a  (pre_x[i]),
-      .b  (pre_y[i]),
-      .sub(pre_sub[i]),
-      .y  (pre_sum[i])
+        .clk(clk),
+        .a  (pre_x[i]),
+        .b  (pre_y[i]),
+        .sub(pre_sub[i]),
+        .y  (pre_sum[i])
     );
   end
 
   rf_fpu_delay #(
-    .data_t(quad_t),
-    .DEPTH (RF_FP_ADD_STAGES)
+      .data_t(quad_t),
+      .DEPTH (RF_FP_ADD_STAGES)
   ) u_pre_pass (
-    .clk     (clk),
-    .in_data ({issue_req.x3, issue_req.x2, issue_req.x1, issue_req.x0}),
-    .out_data(pre_pass)
+      .clk     (clk),
+      .in_data ({issue_req.x3, issue_req.x2, issue_req.x1, issue_req.x0}),
+      .out_data(pre_pass)
   );
 
   always_comb begin
@@ -186,20 +186,20 @@ module rf_fpu_pipe
 
   for (genvar i = 0; i < 4; i++) begin : g_mul
     rf_fp_mul u_mul (
-      .clk(clk),
-      .a  (mul_x[i]),
-      .b  (mul_y[i]),
-      .y  (mul_product[i])
+        .clk(clk),
+        .a  (mul_x[i]),
+        .b  (mul_y[i]),
+        .y  (mul_product[i])
     );
   end
 
   rf_fpu_delay #(
-    .data_t(quad_t),
-    .DEPTH (RF_FP_MUL_STAGES)
+      .data_t(quad_t),
+      .DEPTH (RF_FP_MUL_STAGES)
   ) u_mul_pass (
-    .clk     (clk),
-    .in_data (stage_u),
-    .out_data(mul_pass)
+      .clk     (clk),
+      .in_data (stage_u),
+      .out_data(mul_pass)
   );
 
   always_comb begin
@@ -215,28 +215,28 @@ module rf_fpu_pipe
   quad_t   stage_w;
 
   rf_fp_add u_combine_re (
-    .clk(clk),
-    .a  (stage_v[1].re),
-    .b  (stage_v[1].im),
-    .sub(ctrl[MUL_END].op != RF_FPU_NORM2),
-    .y  (combine_re)
+      .clk(clk),
+      .a  (stage_v[1].re),
+      .b  (stage_v[1].im),
+      .sub(ctrl[MUL_END].op != RF_FPU_NORM2),
+      .y  (combine_re)
   );
 
   rf_fp_add u_combine_im (
-    .clk(clk),
-    .a  (stage_v[2].re),
-    .b  (stage_v[2].im),
-    .sub(1'b0),
-    .y  (combine_im)
+      .clk(clk),
+      .a  (stage_v[2].re),
+      .b  (stage_v[2].im),
+      .sub(1'b0),
+      .y  (combine_im)
   );
 
   rf_fpu_delay #(
-    .data_t(quad_t),
-    .DEPTH (RF_FP_ADD_STAGES)
+      .data_t(quad_t),
+      .DEPTH (RF_FP_ADD_STAGES)
   ) u_combine_pass (
-    .clk     (clk),
-    .in_data (stage_v),
-    .out_data(combine_pass)
+      .clk     (clk),
+      .in_data (stage_v),
+      .out_data(combine_pass)
   );
 
   always_comb begin
@@ -277,21 +277,21 @@ module rf_fpu_pipe
 
   for (genvar i = 0; i < 4; i++) begin : g_post
     rf_fp_add u_add (
-      .clk(clk),
-      .a  (post_x[i]),
-      .b  (post_y[i]),
-      .sub(i >= 2),
-      .y  (post_sum[i])
+        .clk(clk),
+        .a  (post_x[i]),
+        .b  (post_y[i]),
+        .sub(i >= 2),
+        .y  (post_sum[i])
     );
   end
 
   rf_fpu_delay #(
-    .data_t(triple_t),
-    .DEPTH (RF_FP_ADD_STAGES)
+      .data_t(triple_t),
+      .DEPTH (RF_FP_ADD_STAGES)
   ) u_post_pass (
-    .clk     (clk),
-    .in_data (post_in),
-    .out_data(post_pass)
+      .clk     (clk),
+      .in_data (post_in),
+      .out_data(post_pass)
   );
 
   // result selection

@@ -1,103 +1,103 @@
 module rf_hostq #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type job_t = rf_pkg::rf_job_t,
-  parameter type done_t = rf_pkg::rf_job_done_t,
-  parameter type cmd_t = rf_pkg::rf_dma_cmd_t,
-  parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
-  parameter type wbeat_t = rf_pkg::rf_dma_wbeat_t,
-  parameter type wresp_t = rf_pkg::rf_dma_wresp_t,
-  localparam int unsigned QUEUES = rf_pkg::RF_QUEUES,
-  localparam int unsigned CONTEXTS = 3,
-  localparam int unsigned LITE_ADDR_W = rf_pkg::RF_LITE_ADDR_W,
-  localparam int unsigned LITE_DATA_W = rf_pkg::RF_LITE_DATA_W,
-  localparam int unsigned CONST_ADDR_W = $clog2(2 * rf_pkg::RF_CW_FFT_TW)
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type job_t = rf_pkg::rf_job_t,
+    parameter type done_t = rf_pkg::rf_job_done_t,
+    parameter type cmd_t = rf_pkg::rf_dma_cmd_t,
+    parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
+    parameter type wbeat_t = rf_pkg::rf_dma_wbeat_t,
+    parameter type wresp_t = rf_pkg::rf_dma_wresp_t,
+    localparam int unsigned QUEUES = rf_pkg::RF_QUEUES,
+    localparam int unsigned CONTEXTS = 3,
+    localparam int unsigned LITE_ADDR_W = rf_pkg::RF_LITE_ADDR_W,
+    localparam int unsigned LITE_DATA_W = rf_pkg::RF_LITE_DATA_W,
+    localparam int unsigned CONST_ADDR_W = $clog2(2 * rf_pkg::RF_CW_FFT_TW)
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // AXI4-Lite slave
-  input  logic [LITE_ADDR_W-1:0] s_axil_awaddr,
-  // verilator lint_off UNUSEDSIGNAL
-  // protection bits and strobes are ignored, every access is a whole word
-  input  logic [2:0] s_axil_awprot,
-  input  logic [LITE_DATA_W/8-1:0] s_axil_wstrb,
-  input  logic [2:0] s_axil_arprot,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic s_axil_awvalid,
-  output logic s_axil_awready,
-  input  logic [LITE_DATA_W-1:0] s_axil_wdata,
-  input  logic s_axil_wvalid,
-  output logic s_axil_wready,
-  output logic [1:0] s_axil_bresp,
-  output logic s_axil_bvalid,
-  input  logic s_axil_bready,
-  input  logic [LITE_ADDR_W-1:0] s_axil_araddr,
-  input  logic s_axil_arvalid,
-  output logic s_axil_arready,
-  output logic [LITE_DATA_W-1:0] s_axil_rdata,
-  output logic [1:0] s_axil_rresp,
-  output logic s_axil_rvalid,
-  input  logic s_axil_rready,
+    // AXI4-Lite slave
+    input logic [LITE_ADDR_W-1:0] s_axil_awaddr,
+    // verilator lint_off UNUSEDSIGNAL
+    // protection bits and strobes are ignored, every access is a whole word
+    input logic [2:0] s_axil_awprot,
+    input logic [LITE_DATA_W/8-1:0] s_axil_wstrb,
+    input logic [2:0] s_axil_arprot,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic s_axil_awvalid,
+    output logic s_axil_awready,
+    input logic [LITE_DATA_W-1:0] s_axil_wdata,
+    input logic s_axil_wvalid,
+    output logic s_axil_wready,
+    output logic [1:0] s_axil_bresp,
+    output logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [LITE_ADDR_W-1:0] s_axil_araddr,
+    input logic s_axil_arvalid,
+    output logic s_axil_arready,
+    output logic [LITE_DATA_W-1:0] s_axil_rdata,
+    output logic [1:0] s_axil_rresp,
+    output logic s_axil_rvalid,
+    input logic s_axil_rready,
 
-  // constant store window
-  output logic const_wr_valid,
-  input  logic const_wr_ready,
-  output logic [CONST_ADDR_W-1:0] const_wr_addr,
-  output logic [31:0] const_wr_data,
-  input  logic const_wr_err,
-  output logic const_rd_valid,
-  input  logic const_rd_ready,
-  output logic [CONST_ADDR_W-1:0] const_rd_addr,
-  input  logic [31:0] const_rd_data,
-  input  logic const_rd_err,
-  output logic const_set,
-  input  logic const_valid,
-  output logic const_lock,
+    // constant store window
+    output logic const_wr_valid,
+    input logic const_wr_ready,
+    output logic [CONST_ADDR_W-1:0] const_wr_addr,
+    output logic [31:0] const_wr_data,
+    input logic const_wr_err,
+    output logic const_rd_valid,
+    input logic const_rd_ready,
+    output logic [CONST_ADDR_W-1:0] const_rd_addr,
+    input logic [31:0] const_rd_data,
+    input logic const_rd_err,
+    output logic const_set,
+    input logic const_valid,
+    output logic const_lock,
 
-  // sequencer
-  output logic [CONTEXTS-1:0] job_valid,
-  input  logic [CONTEXTS-1:0] job_ready,
-  output job_t job[CONTEXTS],
-  output logic abort_valid,
-  output logic [1:0] abort_queue,
-  output logic [5:0] abort_index,
-  input  logic done_valid,
-  output logic done_ready,
-  input  done_t done,
-  input  logic [CONTEXTS-1:0] ctx_busy,
-  input  logic engine_idle,
-  input  logic wipe_done,
-  output logic [15:0] restart_limit,
-  output logic [31:0] dma_timeout,
-  output logic dispatch_enable,
+    // sequencer
+    output logic [CONTEXTS-1:0] job_valid,
+    input logic [CONTEXTS-1:0] job_ready,
+    output job_t job[CONTEXTS],
+    output logic abort_valid,
+    output logic [1:0] abort_queue,
+    output logic [5:0] abort_index,
+    input logic done_valid,
+    output logic done_ready,
+    input done_t done,
+    input logic [CONTEXTS-1:0] ctx_busy,
+    input logic engine_idle,
+    input logic wipe_done,
+    output logic [15:0] restart_limit,
+    output logic [31:0] dma_timeout,
+    output logic dispatch_enable,
 
-  // DMA read client, descriptor fetch
-  output logic rd_cmd_valid,
-  input  logic rd_cmd_ready,
-  output cmd_t rd_cmd,
-  input  logic rd_beat_valid,
-  output logic rd_beat_ready,
-  input  rbeat_t rd_beat,
-  input  logic fetch_addr_issued,
+    // DMA read client, descriptor fetch
+    output logic   rd_cmd_valid,
+    input  logic   rd_cmd_ready,
+    output cmd_t   rd_cmd,
+    input  logic   rd_beat_valid,
+    output logic   rd_beat_ready,
+    input  rbeat_t rd_beat,
+    input  logic   fetch_addr_issued,
 
-  // DMA write client, completion ring
-  output logic wr_cmd_valid,
-  input  logic wr_cmd_ready,
-  output cmd_t wr_cmd,
-  output logic wr_beat_valid,
-  input  logic wr_beat_ready,
-  output wbeat_t wr_beat,
-  input  logic wr_resp_valid,
-  input  wresp_t wr_resp,
-  input  logic cpl_addr_issued,
+    // DMA write client, completion ring
+    output logic   wr_cmd_valid,
+    input  logic   wr_cmd_ready,
+    output cmd_t   wr_cmd,
+    output logic   wr_beat_valid,
+    input  logic   wr_beat_ready,
+    output wbeat_t wr_beat,
+    input  logic   wr_resp_valid,
+    input  wresp_t wr_resp,
+    input  logic   cpl_addr_issued,
 
-  // bus fault from the DMA
-  input  logic fault_valid,
-  input  rf_pkg::rf_axi_ch_e fault_channel,
-  input  logic [rf_pkg::RF_AXI_ADDR_W-1:0] fault_addr,
-  input  logic [1:0] fault_client,
+    // bus fault from the DMA
+    input logic fault_valid,
+    input rf_pkg::rf_axi_ch_e fault_channel,
+    input logic [rf_pkg::RF_AXI_ADDR_W-1:0] fault_addr,
+    input logic [1:0] fault_client,
 
-  output logic irq
+    output logic irq
 );
 
   import rf_pkg::*;
@@ -110,7 +110,9 @@ module rf_hostq #(
   localparam int unsigned CTX_F = 0;
   localparam int unsigned CTX_V = 1;
   localparam int unsigned CTX_Z = 2;
-  localparam logic [31:0] BUILD_VALUE = {8'(CFG.max_logn), 8'(CFG.key_slots), 8'(CFG.fp_pipes), 8'(CFG.sampler_lanes)};
+  localparam logic [31:0] BUILD_VALUE = {
+    8'(CFG.max_logn), 8'(CFG.key_slots), 8'(CFG.fp_pipes), 8'(CFG.sampler_lanes)
+  };
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -171,41 +173,41 @@ module rf_hostq #(
   logic wr_hit;
 
   rf_hostq_lite u_lite (
-    .clk(clk),
-    .rst_n(rst_n),
-    .s_axil_awaddr(s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata(s_axil_wdata),
-    .s_axil_wvalid(s_axil_wvalid),
-    .s_axil_wready(s_axil_wready),
-    .s_axil_bresp(s_axil_bresp),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_bready(s_axil_bready),
-    .s_axil_araddr(s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata(s_axil_rdata),
-    .s_axil_rresp(s_axil_rresp),
-    .s_axil_rvalid(s_axil_rvalid),
-    .s_axil_rready(s_axil_rready),
-    .const_wr_valid(const_wr_valid),
-    .const_wr_ready(const_wr_ready),
-    .const_wr_addr(const_wr_addr),
-    .const_wr_data(const_wr_data),
-    .const_wr_err(const_wr_err),
-    .const_rd_valid(const_rd_valid),
-    .const_rd_ready(const_rd_ready),
-    .const_rd_addr(const_rd_addr),
-    .const_rd_data(const_rd_data),
-    .const_rd_err(const_rd_err),
-    .reg_write(reg_write),
-    .reg_write_addr(aw_addr),
-    .reg_write_data(w_data),
-    .reg_write_hit(wr_hit),
-    .reg_read_addr(ar_addr),
-    .reg_read_data(rd_value),
-    .reg_read_hit(rd_hit)
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .const_wr_valid(const_wr_valid),
+      .const_wr_ready(const_wr_ready),
+      .const_wr_addr(const_wr_addr),
+      .const_wr_data(const_wr_data),
+      .const_wr_err(const_wr_err),
+      .const_rd_valid(const_rd_valid),
+      .const_rd_ready(const_rd_ready),
+      .const_rd_addr(const_rd_addr),
+      .const_rd_data(const_rd_data),
+      .const_rd_err(const_rd_err),
+      .reg_write(reg_write),
+      .reg_write_addr(aw_addr),
+      .reg_write_data(w_data),
+      .reg_write_hit(wr_hit),
+      .reg_read_addr(ar_addr),
+      .reg_read_data(rd_value),
+      .reg_read_hit(rd_hit)
   );
 
   // register decode
@@ -230,7 +232,7 @@ module rf_hostq #(
 
   always_comb begin
     rd_value = '0;
-    rd_hit = 1'b1;
+    rd_hit   = 1'b1;
     if (rd_in_queue) begin
       unique case (rd_offset[4:0])
         RF_REG_Q_BASE_LO[4:0]: rd_value = {q_base[rd_queue][31:6], 6'b0};
@@ -245,7 +247,8 @@ module rf_hostq #(
         RF_REG_ID: rd_value = RF_ID_VALUE;
         RF_REG_BUILD: rd_value = BUILD_VALUE;
         RF_REG_CTRL: rd_value = {30'b0, ctrl_weighted, ctrl_dispatch};
-        RF_REG_STATUS: rd_value = {27'b0, abort_dropped, cpl_error, fault_seen, wipe_done, status_idle};
+        RF_REG_STATUS:
+        rd_value = {27'b0, abort_dropped, cpl_error, fault_seen, wipe_done, status_idle};
         RF_REG_CONST_VALID: rd_value = {31'b0, const_valid};
         RF_REG_RESTART_LIMIT: rd_value = {16'b0, restart_limit};
         RF_REG_DMA_TIMEOUT: rd_value = dma_timeout;
@@ -254,7 +257,9 @@ module rf_hostq #(
         RF_REG_IRQ_ENABLE: rd_value = {28'b0, irq_enable};
         RF_REG_WEIGHTS: rd_value = weights;
         RF_REG_FAULT: begin
-          rd_value = {10'b0, fault_index_q, 6'b0, fault_queue_q, 1'b0, fault_channel_q, 3'b0, fault_seen};
+          rd_value = {
+            10'b0, fault_index_q, 6'b0, fault_queue_q, 1'b0, fault_channel_q, 3'b0, fault_seen
+          };
         end
         RF_REG_FAULT_ADDR_LO: rd_value = fault_addr_q[31:0];
         RF_REG_FAULT_ADDR_HI: rd_value = fault_addr_q[63:32];
@@ -347,13 +352,13 @@ module rf_hostq #(
   end
 
   rf_rr_arb #(
-    .N(QUEUES)
+      .N(QUEUES)
   ) u_fetch_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .request(fetch_want),
-    .advance(fetch_idle),
-    .grant(fetch_grant)
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(fetch_want),
+      .advance(fetch_idle),
+      .grant(fetch_grant)
   );
 
   always_comb begin
@@ -372,20 +377,22 @@ module rf_hostq #(
     if (!rst_n) begin
       fetch_state <= FETCH_IDLE;
       fetch_queue <= '0;
-      fetch_addr <= '0;
-      fetch_beat <= '0;
+      fetch_addr  <= '0;
+      fetch_beat  <= '0;
     end else begin
       unique case (fetch_state)
         FETCH_IDLE: begin
           if (fetch_start) begin
             fetch_queue <= fetch_pick;
-            fetch_addr <= {q_base[fetch_pick] + (RF_AXI_ADDR_W - 6)'(fetch_index[fetch_pick]), 6'b0};
+            fetch_addr <= {
+              q_base[fetch_pick] + (RF_AXI_ADDR_W - 6)'(fetch_index[fetch_pick]), 6'b0
+            };
             fetch_state <= FETCH_CMD;
           end
         end
         FETCH_CMD: begin
           if (rd_cmd_ready) begin
-            fetch_beat <= '0;
+            fetch_beat  <= '0;
             fetch_state <= FETCH_DATA;
           end
         end
@@ -444,7 +451,9 @@ module rf_hostq #(
     assign local_want[q] = head_ready[q] && local_kind[q];
 
     for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
-      assign candidate[c][q] = head_ready[q] && !local_kind[q] && gate && (context_of(desc.opcode) == c);
+      assign candidate[c][q] = head_ready[q] && !local_kind[q] && gate && (context_of(
+          desc.opcode
+      ) == c);
     end
 
     always_comb begin
@@ -452,26 +461,26 @@ module rf_hostq #(
       for (int c = 0; c < CONTEXTS; c++) if (job_fire[c] && ctx_grant[c][q]) dispatched[q] = 1'b1;
     end
 
-    assign leaves[q] = dispatched[q] || (local_fire && local_pick == QSEL_W'(q));
+    assign leaves[q]  = dispatched[q] || (local_fire && local_pick == QSEL_W'(q));
     assign waiting[q] = head_full[q] && (running[q] || !local_kind[q]);
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_dispatch
     rf_hostq_arb #(
-      .N(QUEUES)
+        .N(QUEUES)
     ) u_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(candidate[c]),
-      .weighted(ctrl_weighted),
-      .weights(weights),
-      .advance(job_fire[c]),
-      .grant(ctx_grant[c]),
-      .grant_index(ctx_pick[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(candidate[c]),
+        .weighted(ctrl_weighted),
+        .weights(weights),
+        .advance(job_fire[c]),
+        .grant(ctx_grant[c]),
+        .grant_index(ctx_pick[c])
     );
 
     assign job_valid[c] = (ctx_grant[c] != '0);
-    assign job_fire[c] = job_valid[c] && job_ready[c];
+    assign job_fire[c]  = job_valid[c] && job_ready[c];
 
     always_comb begin
       job[c] = '0;
@@ -489,7 +498,7 @@ module rf_hostq #(
   end
 
   assign local_valid = (local_want != '0);
-  assign local_fire = local_valid && cpl_in_ready;
+  assign local_fire  = local_valid && cpl_in_ready;
 
   // verilator lint_off UNUSEDSIGNAL
   // a local completion copies the tag only
@@ -531,7 +540,8 @@ module rf_hostq #(
     assign queued_here = cpl_in_valid && cpl_in_ready && cpl_in.queue_id == QSEL_W'(q);
 
     always_ff @(posedge clk) begin
-      if (fetching && rd_beat_valid) head_desc[q][fetch_beat*RF_AXI_DATA_W+:RF_AXI_DATA_W] <= rd_beat.data;
+      if (fetching && rd_beat_valid)
+        head_desc[q][fetch_beat*RF_AXI_DATA_W+:RF_AXI_DATA_W] <= rd_beat.data;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -577,37 +587,37 @@ module rf_hostq #(
 
   // completion ring
   rf_hostq_cpl #(
-    .done_t (done_t),
-    .cmd_t  (cmd_t),
-    .wbeat_t(wbeat_t),
-    .wresp_t(wresp_t)
+      .done_t (done_t),
+      .cmd_t  (cmd_t),
+      .wbeat_t(wbeat_t),
+      .wresp_t(wresp_t)
   ) u_cpl (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(cpl_in_valid),
-    .in_ready(cpl_in_ready),
-    .in_data(cpl_in),
-    .in_origin(cpl_origin),
-    .now(now),
-    .ring_base(cpl_base),
-    .ring_head(cpl_head),
-    .ring_tail(cpl_tail),
-    .stop(fault_seen),
-    .wr_cmd_valid(wr_cmd_valid),
-    .wr_cmd_ready(wr_cmd_ready),
-    .wr_cmd(wr_cmd),
-    .aw_issued(cpl_addr_issued),
-    .wr_beat_valid(wr_beat_valid),
-    .wr_beat_ready(wr_beat_ready),
-    .wr_beat(wr_beat),
-    .wr_resp_valid(wr_resp_valid),
-    .wr_resp(wr_resp),
-    .written(cpl_written),
-    .written_entry(cpl_written_entry),
-    .failed(cpl_failed),
-    .active(cpl_active),
-    .empty(cpl_empty),
-    .current(cpl_current)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cpl_in_valid),
+      .in_ready(cpl_in_ready),
+      .in_data(cpl_in),
+      .in_origin(cpl_origin),
+      .now(now),
+      .ring_base(cpl_base),
+      .ring_head(cpl_head),
+      .ring_tail(cpl_tail),
+      .stop(fault_seen),
+      .wr_cmd_valid(wr_cmd_valid),
+      .wr_cmd_ready(wr_cmd_ready),
+      .wr_cmd(wr_cmd),
+      .aw_issued(cpl_addr_issued),
+      .wr_beat_valid(wr_beat_valid),
+      .wr_beat_ready(wr_beat_ready),
+      .wr_beat(wr_beat),
+      .wr_resp_valid(wr_resp_valid),
+      .wr_resp(wr_resp),
+      .written(cpl_written),
+      .written_entry(cpl_written_entry),
+      .failed(cpl_failed),
+      .active(cpl_active),
+      .empty(cpl_empty),
+      .current(cpl_current)
   );
 
   // owners of the contexts, for the fault record
@@ -656,7 +666,9 @@ module rf_hostq #(
   assign irq_events[RF_IRQ_FAULT] = fault_valid && !fault_seen;
   assign irq_events[RF_IRQ_CPL_ERROR] = cpl_failed;
   assign irq_events[RF_IRQ_ABORT_DROPPED] = abort_drop;
-  assign irq_status_next = (irq_status & ~(writes(RF_REG_IRQ_STATUS) ? w_data[3:0] : 4'b0)) | irq_events;
+  assign irq_status_next = (irq_status & ~(writes(
+      RF_REG_IRQ_STATUS
+  ) ? w_data[3:0] : 4'b0)) | irq_events;
   assign irq_enable_next = writes(RF_REG_IRQ_ENABLE) ? w_data[3:0] : irq_enable;
   assign const_set = writes(RF_REG_CONST_VALID) && w_data[0];
   assign const_lock = ctrl_dispatch || (ctx_busy != '0) || fault_seen;
@@ -715,8 +727,8 @@ module rf_hostq #(
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        q_base[q] <= '0;
-        q_tail[q] <= '0;
+        q_base[q]   <= '0;
+        q_tail[q]   <= '0;
         q_enable[q] <= 1'b0;
       end else begin
         if (writes_queue(RF_REG_Q_BASE_LO[4:0], QSEL_W'(q))) q_base[q][31:6] <= w_data[31:6];
@@ -729,32 +741,45 @@ module rf_hostq #(
 
 `ifndef SYNTHESIS
   // completions per queue in descriptor order, each exactly once
-  a_cpl_in_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_cpl_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !cpl_written || cpl_written_entry.index == q_head[cpl_written_entry.queue_id]);
-  a_cpl_queued: assert property (@(posedge clk) disable iff (!rst_n)
+  a_cpl_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !cpl_written || unwritten[cpl_written_entry.queue_id] != '0);
-  a_done_matches: assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !(done_valid && done_ready) || (running[done.queue_id] && done.index == job_index[done.queue_id]));
-  a_one_in_flight: assert property (@(posedge clk) disable iff (!rst_n) (leaves & running) == '0);
-  a_leave_full: assert property (@(posedge clk) disable iff (!rst_n) (leaves & ~head_full) == '0);
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (leaves & running) == '0);
+  a_leave_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (leaves & ~head_full) == '0);
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_rules
-    a_head_is_next: assert property (@(posedge clk) disable iff (!rst_n)
+    a_head_is_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
       !head_full[q] || head_index[q] == q_head[q] + index_t'(unwritten[q]) + index_t'(running[q]));
-    a_fetch_is_next: assert property (@(posedge clk) disable iff (!rst_n)
+    a_fetch_is_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
       fetch_index[q] == q_head[q] + index_t'(unwritten[q]) + index_t'(running[q]) + index_t'(head_full[q]));
-    a_fetch_in_window: assert property (@(posedge clk) disable iff (!rst_n)
+    a_fetch_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
       index_t'(fetch_index[q] - q_head[q]) <= index_t'(q_tail[q] - q_head[q]));
   end
-  a_zeroize_only_aborted: assert property (@(posedge clk) disable iff (!rst_n)
-    (dispatched & local_kind) == '0);
+  a_zeroize_only_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) (dispatched & local_kind) == '0);
 
   // handshakes
-  a_ar_in_fetch: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_in_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fetch_addr_issued |-> fetch_state == FETCH_DATA);
-  a_beat_in_fetch: assert property (@(posedge clk) disable iff (!rst_n)
+  a_beat_in_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rd_beat_valid |-> fetch_state == FETCH_DATA && rd_beat.bytes == 5'd16);
-  a_rd_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(rd_cmd));
+  a_rd_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
+      rd_cmd
+  ));
 `endif
 
 endmodule

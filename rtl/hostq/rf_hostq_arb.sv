@@ -1,15 +1,15 @@
 module rf_hostq_arb #(
-  parameter int unsigned N = rf_pkg::RF_QUEUES,
-  localparam int unsigned SEL_W = $clog2(N)
+    parameter int unsigned N = rf_pkg::RF_QUEUES,
+    localparam int unsigned SEL_W = $clog2(N)
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [N-1:0] request,
-  input  logic weighted,
-  input  logic [N-1:0][7:0] weights,
-  input  logic advance,
-  output logic [N-1:0] grant,
-  output logic [SEL_W-1:0] grant_index
+    input logic clk,
+    input logic rst_n,
+    input logic [N-1:0] request,
+    input logic weighted,
+    input logic [N-1:0][7:0] weights,
+    input logic advance,
+    output logic [N-1:0] grant,
+    output logic [SEL_W-1:0] grant_index
 );
 
   logic [SEL_W-1:0] turn;
@@ -22,7 +22,7 @@ module rf_hostq_arb #(
   logic rotated_found;
 
   assign turn_weight = (weights[turn] == '0) ? 8'd1 : weights[turn];
-  assign turn_keeps = request[turn] && (used < turn_weight);
+  assign turn_keeps  = request[turn] && (used < turn_weight);
 
   // strict priority and the next waiting queue after the turn
   always_comb begin
@@ -48,7 +48,7 @@ module rf_hostq_arb #(
     grant = '0;
     grant_index = '0;
     if (!weighted) begin
-      grant_index = lowest;
+      grant_index   = lowest;
       grant[lowest] = lowest_found;
     end else if (turn_keeps) begin
       grant_index = turn;
@@ -74,9 +74,12 @@ module rf_hostq_arb #(
   end
 
 `ifndef SYNTHESIS
-  a_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
-  a_granted: assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
-  a_work_conserving: assert property (@(posedge clk) disable iff (!rst_n) (request != '0) |-> (grant != '0));
+  a_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  a_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) (request != '0) |-> (grant != '0));
 `endif
 
 endmodule

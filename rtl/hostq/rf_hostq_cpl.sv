@@ -1,46 +1,46 @@
 module rf_hostq_cpl #(
-  parameter type done_t = rf_pkg::rf_job_done_t,
-  parameter type cmd_t = rf_pkg::rf_dma_cmd_t,
-  parameter type wbeat_t = rf_pkg::rf_dma_wbeat_t,
-  parameter type wresp_t = rf_pkg::rf_dma_wresp_t,
-  parameter int unsigned DEPTH = 4,
-  parameter int unsigned STAMP_W = 48,
-  localparam int unsigned RING_W = $clog2(rf_pkg::RF_CPL_ENTRIES)
+    parameter type done_t = rf_pkg::rf_job_done_t,
+    parameter type cmd_t = rf_pkg::rf_dma_cmd_t,
+    parameter type wbeat_t = rf_pkg::rf_dma_wbeat_t,
+    parameter type wresp_t = rf_pkg::rf_dma_wresp_t,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned STAMP_W = 48,
+    localparam int unsigned RING_W = $clog2(rf_pkg::RF_CPL_ENTRIES)
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // entries in finishing order
-  input  logic in_valid,
-  output logic in_ready,
-  input  done_t in_data,
-  input  logic [STAMP_W-1:0] in_origin,
-  input  logic [STAMP_W-1:0] now,
+    // entries in finishing order
+    input logic in_valid,
+    output logic in_ready,
+    input done_t in_data,
+    input logic [STAMP_W-1:0] in_origin,
+    input logic [STAMP_W-1:0] now,
 
-  // ring state
-  input  logic [rf_pkg::RF_AXI_ADDR_W-1:4] ring_base,
-  input  logic [RING_W-1:0] ring_head,
-  output logic [RING_W-1:0] ring_tail,
-  input  logic stop,
+    // ring state
+    input logic [rf_pkg::RF_AXI_ADDR_W-1:4] ring_base,
+    input logic [RING_W-1:0] ring_head,
+    output logic [RING_W-1:0] ring_tail,
+    input logic stop,
 
-  // DMA write client
-  output logic wr_cmd_valid,
-  input  logic wr_cmd_ready,
-  output cmd_t wr_cmd,
-  input  logic aw_issued,
-  output logic wr_beat_valid,
-  input  logic wr_beat_ready,
-  output wbeat_t wr_beat,
-  input  logic wr_resp_valid,
-  input  wresp_t wr_resp,
+    // DMA write client
+    output logic   wr_cmd_valid,
+    input  logic   wr_cmd_ready,
+    output cmd_t   wr_cmd,
+    input  logic   aw_issued,
+    output logic   wr_beat_valid,
+    input  logic   wr_beat_ready,
+    output wbeat_t wr_beat,
+    input  logic   wr_resp_valid,
+    input  wresp_t wr_resp,
 
-  // results
-  output logic written,
-  output done_t written_entry,
-  output logic failed,
-  output logic active,
-  output logic empty,
-  output done_t current
+    // results
+    output logic  written,
+    output done_t written_entry,
+    output logic  failed,
+    output logic  active,
+    output logic  empty,
+    output done_t current
 );
 
   import rf_pkg::*;
@@ -72,19 +72,19 @@ module rf_hostq_cpl #(
   rf_cpl_t entry;
 
   rf_fifo #(
-    .data_t(queued_t),
-    .DEPTH (DEPTH)
+      .data_t(queued_t),
+      .DEPTH (DEPTH)
   ) u_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(1'b0),
-    .in_valid(in_valid),
-    .in_ready(in_ready),
-    .in_data(queued_in),
-    .out_valid(head_valid),
-    .out_ready(pop),
-    .out_data(queued_head),
-    .count(count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(in_valid),
+      .in_ready(in_ready),
+      .in_data(queued_in),
+      .out_valid(head_valid),
+      .out_ready(pop),
+      .out_data(queued_head),
+      .count(count)
   );
 
   assign queued_in = '{entry: in_data, origin: in_origin};
@@ -132,14 +132,14 @@ module rf_hostq_cpl #(
             state <= W_CMD;
           end
         end
-        W_CMD: if (wr_cmd_ready) state <= W_ADDR;
+        W_CMD:   if (wr_cmd_ready) state <= W_ADDR;
         W_ADDR: begin
           if (aw_issued) begin
             cycles <= (elapsed[STAMP_W-1:32] != '0) ? '1 : elapsed[31:0];
-            state <= W_DATA;
+            state  <= W_DATA;
           end
         end
-        W_DATA: if (wr_beat_ready) state <= W_RESP;
+        W_DATA:  if (wr_beat_ready) state <= W_RESP;
         W_RESP: begin
           if (wr_resp_valid) begin
             if (wr_resp.err) begin
@@ -156,14 +156,24 @@ module rf_hostq_cpl #(
   end
 
 `ifndef SYNTHESIS
-  a_aw_expected: assert property (@(posedge clk) disable iff (!rst_n) aw_issued |-> state == W_ADDR);
-  a_beat_follows: assert property (@(posedge clk) disable iff (!rst_n) aw_issued |=> wr_beat_valid);
-  a_beat_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(wr_beat));
-  a_resp_expected: assert property (@(posedge clk) disable iff (!rst_n) wr_resp_valid |-> state == W_RESP);
-  a_fifo_bound: assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
-  a_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(wr_cmd));
+  a_aw_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_issued |-> state == W_ADDR);
+  a_beat_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_issued |=> wr_beat_valid);
+  a_beat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(
+      wr_beat
+  ));
+  a_resp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_resp_valid |-> state == W_RESP);
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
+      wr_cmd
+  ));
 `endif
 
 endmodule

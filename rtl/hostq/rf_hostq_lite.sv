@@ -1,52 +1,52 @@
 module rf_hostq_lite #(
-  localparam int unsigned ADDR_W = rf_pkg::RF_LITE_ADDR_W,
-  localparam int unsigned DATA_W = rf_pkg::RF_LITE_DATA_W,
-  localparam int unsigned CONST_ADDR_W = $clog2(2 * rf_pkg::RF_CW_FFT_TW)
+    localparam int unsigned ADDR_W = rf_pkg::RF_LITE_ADDR_W,
+    localparam int unsigned DATA_W = rf_pkg::RF_LITE_DATA_W,
+    localparam int unsigned CONST_ADDR_W = $clog2(2 * rf_pkg::RF_CW_FFT_TW)
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // AXI4-Lite slave
-  // verilator lint_off UNUSEDSIGNAL
-  // bits 1:0 of an address are ignored, every access is a whole word
-  input  logic [ADDR_W-1:0] s_axil_awaddr,
-  input  logic [ADDR_W-1:0] s_axil_araddr,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic s_axil_awvalid,
-  output logic s_axil_awready,
-  input  logic [DATA_W-1:0] s_axil_wdata,
-  input  logic s_axil_wvalid,
-  output logic s_axil_wready,
-  output logic [1:0] s_axil_bresp,
-  output logic s_axil_bvalid,
-  input  logic s_axil_bready,
-  input  logic s_axil_arvalid,
-  output logic s_axil_arready,
-  output logic [DATA_W-1:0] s_axil_rdata,
-  output logic [1:0] s_axil_rresp,
-  output logic s_axil_rvalid,
-  input  logic s_axil_rready,
+    // AXI4-Lite slave
+    // verilator lint_off UNUSEDSIGNAL
+    // bits 1:0 of an address are ignored, every access is a whole word
+    input logic [ADDR_W-1:0] s_axil_awaddr,
+    input logic [ADDR_W-1:0] s_axil_araddr,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic s_axil_awvalid,
+    output logic s_axil_awready,
+    input logic [DATA_W-1:0] s_axil_wdata,
+    input logic s_axil_wvalid,
+    output logic s_axil_wready,
+    output logic [1:0] s_axil_bresp,
+    output logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic s_axil_arvalid,
+    output logic s_axil_arready,
+    output logic [DATA_W-1:0] s_axil_rdata,
+    output logic [1:0] s_axil_rresp,
+    output logic s_axil_rvalid,
+    input logic s_axil_rready,
 
-  // constant store window
-  output logic const_wr_valid,
-  input  logic const_wr_ready,
-  output logic [CONST_ADDR_W-1:0] const_wr_addr,
-  output logic [31:0] const_wr_data,
-  input  logic const_wr_err,
-  output logic const_rd_valid,
-  input  logic const_rd_ready,
-  output logic [CONST_ADDR_W-1:0] const_rd_addr,
-  input  logic [31:0] const_rd_data,
-  input  logic const_rd_err,
+    // constant store window
+    output logic const_wr_valid,
+    input logic const_wr_ready,
+    output logic [CONST_ADDR_W-1:0] const_wr_addr,
+    output logic [31:0] const_wr_data,
+    input logic const_wr_err,
+    output logic const_rd_valid,
+    input logic const_rd_ready,
+    output logic [CONST_ADDR_W-1:0] const_rd_addr,
+    input logic [31:0] const_rd_data,
+    input logic const_rd_err,
 
-  // register file, word addresses, a write strobe lasts one cycle
-  output logic reg_write,
-  output logic [ADDR_W-1:2] reg_write_addr,
-  output logic [DATA_W-1:0] reg_write_data,
-  input  logic reg_write_hit,
-  output logic [ADDR_W-1:2] reg_read_addr,
-  input  logic [DATA_W-1:0] reg_read_data,
-  input  logic reg_read_hit
+    // register file, word addresses, a write strobe lasts one cycle
+    output logic reg_write,
+    output logic [ADDR_W-1:2] reg_write_addr,
+    output logic [DATA_W-1:0] reg_write_data,
+    input logic reg_write_hit,
+    output logic [ADDR_W-1:2] reg_read_addr,
+    input logic [DATA_W-1:0] reg_read_data,
+    input logic reg_read_hit
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -144,16 +144,34 @@ module rf_hostq_lite #(
   end
 
 `ifndef SYNTHESIS
-  a_const_wr_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    const_wr_valid && !const_wr_ready |=> const_wr_valid && $stable(const_wr_addr) && $stable(const_wr_data));
-  a_const_rd_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    const_rd_valid && !const_rd_ready |=> const_rd_valid && $stable(const_rd_addr));
-  a_const_single: assert property (@(posedge clk) disable iff (!rst_n) !(const_wr_valid && const_rd_valid));
-  a_b_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
-  a_r_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
-  a_ready_low_in_reset: assert property (@(posedge clk) !alive |-> !(s_axil_awready || s_axil_wready || s_axil_arready));
+  a_const_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    const_wr_valid && !const_wr_ready |=> const_wr_valid && $stable(
+      const_wr_addr
+  ) && $stable(
+      const_wr_data
+  ));
+  a_const_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    const_rd_valid && !const_rd_ready |=> const_rd_valid && $stable(
+      const_rd_addr
+  ));
+  a_const_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(const_wr_valid && const_rd_valid));
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !alive |-> !(s_axil_awready || s_axil_wready || s_axil_arready));
 `endif
 
 endmodule

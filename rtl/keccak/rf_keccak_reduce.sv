@@ -1,14 +1,14 @@
 module rf_keccak_reduce #(
-  parameter int unsigned STEPS_PER_STAGE = 2
+    parameter int unsigned STEPS_PER_STAGE = 2
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic flush,
-  input  logic [rf_pkg::RF_Q_W-1:0] modulus,
-  input  logic in_valid,
-  input  logic [15:0] in_value,
-  output logic out_valid,
-  output logic [15:0] out_value
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic [rf_pkg::RF_Q_W-1:0] modulus,
+    input logic in_valid,
+    input logic [15:0] in_value,
+    output logic out_valid,
+    output logic [15:0] out_value
 );
 
   localparam int unsigned VALUE_W = 16;
@@ -18,13 +18,12 @@ module rf_keccak_reduce #(
   logic [STAGES:0] valid;
   logic [VALUE_W-1:0] residue[STAGES+1];
 
-  assign valid[0] = in_valid;
+  assign valid[0]   = in_valid;
   assign residue[0] = in_value;
 
   // one compare and subtract of q * 2^k per step, k from 15 down to 0
-  function automatic logic [VALUE_W-1:0] ladder(logic [VALUE_W-1:0] value,
-                                                logic [rf_pkg::RF_Q_W-1:0] q,
-                                                int unsigned first_shift);
+  function automatic logic [VALUE_W-1:0] ladder(
+      logic [VALUE_W-1:0] value, logic [rf_pkg::RF_Q_W-1:0] q, int unsigned first_shift);
     logic [WIDE_W-1:0] rest;
     logic [WIDE_W-1:0] multiple;
     rest = WIDE_W'(value);
@@ -53,7 +52,8 @@ module rf_keccak_reduce #(
   assign out_value = residue[STAGES];
 
 `ifndef SYNTHESIS
-  a_result_reduced: assert property (@(posedge clk) disable iff (!rst_n || flush)
+  a_result_reduced :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && modulus != '0 |-> out_value < 16'(modulus));
 `endif
 

@@ -1,43 +1,43 @@
 module rf_keccak_sponge #(
-  parameter type cmd_t = rf_pkg::rf_spg_cmd_t,
-  parameter type beat_t = rf_pkg::rf_byte_beat_t,
-  parameter type rec_t = rf_pkg::rf_tape_rec_t,
-  parameter bit HAS_TAPE = 1'b0
+    parameter type cmd_t = rf_pkg::rf_spg_cmd_t,
+    parameter type beat_t = rf_pkg::rf_byte_beat_t,
+    parameter type rec_t = rf_pkg::rf_tape_rec_t,
+    parameter bit HAS_TAPE = 1'b0
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic flush,
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
 
-  input  logic cmd_valid,
-  output logic cmd_ready,
-  input  cmd_t cmd,
-  output logic cmd_done,
+    input  logic cmd_valid,
+    output logic cmd_ready,
+    input  cmd_t cmd,
+    output logic cmd_done,
 
-  input  logic absorb_valid,
-  output logic absorb_ready,
-  input  beat_t absorb,
+    input  logic  absorb_valid,
+    output logic  absorb_ready,
+    input  beat_t absorb,
 
-  output logic out_valid,
-  input  logic out_ready,
-  output beat_t out,
+    output logic  out_valid,
+    input  logic  out_ready,
+    output beat_t out,
 
-  output logic coef_valid,
-  input  logic coef_ready,
-  output logic [15:0] coef,
+    output logic coef_valid,
+    input logic coef_ready,
+    output logic [15:0] coef,
 
-  output logic tape_valid,
-  input  logic tape_ready,
-  output rec_t tape,
+    output logic tape_valid,
+    input  logic tape_ready,
+    output rec_t tape,
 
-  output logic state_out_valid,
-  output logic [rf_pkg::RF_KECCAK_W-1:0] state_out,
-  output logic [7:0] state_pos,
-  input  logic [rf_pkg::RF_KECCAK_W-1:0] state_in,
+    output logic state_out_valid,
+    output logic [rf_pkg::RF_KECCAK_W-1:0] state_out,
+    output logic [7:0] state_pos,
+    input logic [rf_pkg::RF_KECCAK_W-1:0] state_in,
 
-  output logic round_request,
-  output logic [4:0] round_index,
-  input  logic round_grant,
-  input  logic [rf_pkg::RF_KECCAK_W-1:0] round_result
+    output logic round_request,
+    output logic [4:0] round_index,
+    input logic round_grant,
+    input logic [rf_pkg::RF_KECCAK_W-1:0] round_result
 );
 
   import rf_pkg::*;
@@ -95,7 +95,7 @@ module rf_keccak_sponge #(
   // command accept
 
   assign cmd_ready = (mode == MODE_IDLE) || (mode == MODE_TAPE);
-  assign cmd_fire = cmd_valid && cmd_ready;
+  assign cmd_fire  = cmd_valid && cmd_ready;
 
   // rate window at the current position
 
@@ -105,7 +105,7 @@ module rf_keccak_sponge #(
   logic [127:0] window;
   logic [4:0] window_bytes;
 
-  assign lane_index = pos[7:3];
+  assign lane_index  = pos[7:3];
   assign lane_offset = pos[2:0];
 
   always_comb begin
@@ -122,7 +122,7 @@ module rf_keccak_sponge #(
   logic fold_now;
 
   assign absorb_ready = (mode == MODE_ABSORB) && (queue_count <= count_t'(BEAT_BYTES));
-  assign absorb_fire = absorb_valid && absorb_ready;
+  assign absorb_fire  = absorb_valid && absorb_ready;
 
   always_comb begin
     drain_lanes = 2'd0;
@@ -132,7 +132,7 @@ module rf_keccak_sponge #(
     end
   end
 
-  assign pad_now = (mode == MODE_FINAL) && !squeezing && !permuting && (queue_count < count_t'(8));
+  assign pad_now  = (mode == MODE_FINAL) && !squeezing && !permuting && (queue_count < count_t'(8));
   assign fold_now = (mode == MODE_SAVE) && !squeezing && !permuting && (queue_count < count_t'(8));
 
   // squeeze side
@@ -149,8 +149,7 @@ module rf_keccak_sponge #(
 
   always_comb begin
     extract = 1'b0;
-    if (squeezing && !permuting &&
-        (32'(queue_count) + 32'(window_bytes) <= QUEUE_BYTES)) begin
+    if (squeezing && !permuting && (32'(queue_count) + 32'(window_bytes) <= QUEUE_BYTES)) begin
       unique case (mode)
         MODE_BYTES: extract = 32'(queue_count) < remaining;
         MODE_COEFS: extract = remaining != '0;
@@ -184,15 +183,15 @@ module rf_keccak_sponge #(
   logic [QUEUE_W-1:0] queue_next;
 
   always_comb begin
-    pop_bytes = '0;
+    pop_bytes  = '0;
     push_bytes = '0;
-    push_data = '0;
+    push_data  = '0;
     if (absorb_fire) begin
       push_bytes = (absorb.bytes > 5'(BEAT_BYTES)) ? count_t'(BEAT_BYTES) : count_t'(absorb.bytes);
-      push_data = absorb.data & byte_mask(5'(push_bytes));
+      push_data  = absorb.data & byte_mask(5'(push_bytes));
     end else if (extract) begin
       push_bytes = count_t'(window_bytes);
-      push_data = window;
+      push_data  = window;
     end
     if (drain_lanes != 2'd0) pop_bytes = count_t'(8 * drain_lanes);
     else if (beat_push) pop_bytes = count_t'(beat_bytes);
@@ -210,10 +209,10 @@ module rf_keccak_sponge #(
   logic [RF_KECCAK_W-1:0] xor_pattern;
 
   always_comb begin
-    low_lane = queue[LANE_W-1:0];
+    low_lane  = queue[LANE_W-1:0];
     high_lane = (drain_lanes == 2'd2) ? queue[2*LANE_W-1:LANE_W] : '0;
     if (pad_now) low_lane = low_lane | (lane_t'(8'h1F) << (8 * queue_count[2:0]));
-    xor_enable = (drain_lanes != 2'd0) || pad_now || fold_now;
+    xor_enable  = (drain_lanes != 2'd0) || pad_now || fold_now;
     xor_pattern = '0;
     for (int unsigned l = 0; l < RATE_LANES; l++) begin
       if (5'(l) == lane_index) xor_pattern[LANE_W*l+:LANE_W] = low_lane;
@@ -327,7 +326,7 @@ module rf_keccak_sponge #(
         MODE_SAVE: begin
           if (fold_now) begin
             queue <= '0;
-            mode <= MODE_SAVE_OUT;
+            mode  <= MODE_SAVE_OUT;
           end else if (squeezing && !permuting) begin
             mode <= MODE_SAVE_OUT;
           end
@@ -411,19 +410,19 @@ module rf_keccak_sponge #(
   end
 
   rf_fifo #(
-    .data_t(beat_t),
-    .DEPTH(2)
+      .data_t(beat_t),
+      .DEPTH (2)
   ) u_out_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(beat_push),
-    .in_ready(beat_ready),
-    .in_data(beat),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data(out),
-    .count(out_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(beat_push),
+      .in_ready(beat_ready),
+      .in_data(beat),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data(out),
+      .count(out_count)
   );
 
   // hash-to-point coefficients
@@ -435,30 +434,30 @@ module rf_keccak_sponge #(
   logic [$clog2(COEF_DEPTH+1)-1:0] coef_count;
 
   rf_keccak_reduce u_reduce (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .modulus(modulus),
-    .in_valid(coef_issue && coef_accept),
-    .in_value(coef_value),
-    .out_valid(reduced_valid),
-    .out_value(reduced_value)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .modulus(modulus),
+      .in_valid(coef_issue && coef_accept),
+      .in_value(coef_value),
+      .out_valid(reduced_valid),
+      .out_value(reduced_value)
   );
 
   rf_fifo #(
-    .data_t(logic [15:0]),
-    .DEPTH(COEF_DEPTH)
+      .data_t(logic [15:0]),
+      .DEPTH (COEF_DEPTH)
   ) u_coef_fifo (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(reduced_valid),
-    .in_ready(coef_room),
-    .in_data(reduced_value),
-    .out_valid(coef_valid),
-    .out_ready(coef_ready),
-    .out_data(coef),
-    .count(coef_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(reduced_valid),
+      .in_ready(coef_room),
+      .in_data(reduced_value),
+      .out_valid(coef_valid),
+      .out_ready(coef_ready),
+      .out_data(coef),
+      .count(coef_count)
   );
 
   assign coef_pop = coef_valid && coef_ready;
@@ -487,19 +486,19 @@ module rf_keccak_sponge #(
     end
 
     rf_fifo #(
-      .data_t(rec_t),
-      .DEPTH(2)
+        .data_t(rec_t),
+        .DEPTH (2)
     ) u_tape_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush || (cmd_fire && mode == MODE_TAPE)),
-      .in_valid(rec_push),
-      .in_ready(rec_ready),
-      .in_data(record),
-      .out_valid(tape_valid),
-      .out_ready(tape_ready),
-      .out_data(tape),
-      .count(tape_count)
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(flush || (cmd_fire && mode == MODE_TAPE)),
+        .in_valid(rec_push),
+        .in_ready(rec_ready),
+        .in_data(record),
+        .out_valid(tape_valid),
+        .out_ready(tape_ready),
+        .out_data(tape),
+        .count(tape_count)
     );
   end else begin : g_no_tape
     logic unused_tape;
@@ -511,30 +510,39 @@ module rf_keccak_sponge #(
   end
 
 `ifndef SYNTHESIS
-  a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(queue_count) <= QUEUE_BYTES);
-  a_pos_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(pos) < RATE_BYTES);
-  a_coef_room: assert property (@(posedge clk) disable iff (!rst_n)
-    reduced_valid |-> coef_room);
-  a_pending_covers_fifo: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(pending) >= 32'(coef_count));
-  a_beat_size: assert property (@(posedge clk) disable iff (!rst_n)
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= QUEUE_BYTES);
+  a_pos_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pos) < RATE_BYTES);
+  a_coef_room :
+  assert property (@(posedge clk) disable iff (!rst_n) reduced_valid |-> coef_room);
+  a_pending_covers_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pending) >= 32'(coef_count));
+  a_beat_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
     absorb_fire |-> 32'(absorb.bytes) <= BEAT_BYTES);
-  a_restore_pos: assert property (@(posedge clk) disable iff (!rst_n)
+  a_restore_pos :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cmd_fire && cmd.op == RF_SPG_RESTORE |-> cmd.count < RATE_BYTES);
-  a_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n || flush)
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     cmd_valid && !cmd_ready |=> cmd_valid);
-  a_absorb_hold: assert property (@(posedge clk) disable iff (!rst_n || flush)
-    absorb_valid && !absorb_ready |=> absorb_valid && $stable(absorb));
-  a_absorb_phase: assert property (@(posedge clk) disable iff (!rst_n)
+  a_absorb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    absorb_valid && !absorb_ready |=> absorb_valid && $stable(
+      absorb
+  ));
+  a_absorb_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cmd_fire && cmd.op == RF_SPG_ABSORB |-> !squeezing);
-  a_grant_requested: assert property (@(posedge clk) disable iff (!rst_n)
-    round_grant |-> permuting);
-  a_single_state_write: assert property (@(posedge clk) disable iff (!rst_n)
-    !(round_grant && xor_enable));
-  a_one_pop_source: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({drain_lanes != 2'd0, beat_push, coef_issue, rec_push}));
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) round_grant |-> permuting);
+  a_single_state_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(round_grant && xor_enable));
+  a_one_pop_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {drain_lanes != 2'd0, beat_push, coef_issue, rec_push}
+  ));
 `endif
 
 endmodule

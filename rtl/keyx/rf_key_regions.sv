@@ -1,23 +1,23 @@
 module rf_key_regions #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type req_t = rf_pkg::rf_region_req_t,
-  parameter type rsp_t = rf_pkg::rf_region_rsp_t,
-  localparam int unsigned REGIONS = rf_pkg::rf_regions(CFG),
-  localparam int unsigned REGION_W = $clog2(rf_pkg::RF_REGION_LIMIT)
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type req_t = rf_pkg::rf_region_req_t,
+    parameter type rsp_t = rf_pkg::rf_region_rsp_t,
+    localparam int unsigned REGIONS = rf_pkg::rf_regions(CFG),
+    localparam int unsigned REGION_W = $clog2(rf_pkg::RF_REGION_LIMIT)
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  rf_pkg::rf_region_owner_e [REGIONS-1:0] owner,
-  input  logic [REGIONS-1:0] wipe_start,
-  output logic [REGIONS-1:0] wipe_busy,
-  output logic [REGIONS-1:0] wipe_done,
+    input rf_pkg::rf_region_owner_e [REGIONS-1:0] owner,
+    input logic [REGIONS-1:0] wipe_start,
+    output logic [REGIONS-1:0] wipe_busy,
+    output logic [REGIONS-1:0] wipe_done,
 
-  input  logic [REGION_W-1:0] f_region,
-  input  logic f_req_valid,
-  input  req_t f_req,
-  output logic f_rsp_valid,
-  output rsp_t f_rsp
+    input logic [REGION_W-1:0] f_region,
+    input logic f_req_valid,
+    input req_t f_req,
+    output logic f_rsp_valid,
+    output rsp_t f_rsp
 );
 
   localparam int unsigned ROWS = rf_pkg::rf_region_rows(CFG);
@@ -57,7 +57,7 @@ module rf_key_regions #(
 
   // per region wipe sequencer and port multiplexer
   logic [REGIONS-1:0] f_enable;
-  logic [WIDTH-1:0] region_rdata[REGIONS];
+  logic [  WIDTH-1:0] region_rdata[REGIONS];
 
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
     logic [ROW_W-1:0] wipe_row;
@@ -92,27 +92,27 @@ module rf_key_regions #(
     always_comb begin
       if (wipe_busy[r]) begin
         ram_enable = 1'b1;
-        ram_write = 1'b1;
-        ram_addr = wipe_row;
-        ram_wdata = '0;
+        ram_write  = 1'b1;
+        ram_addr   = wipe_row;
+        ram_wdata  = '0;
       end else begin
         ram_enable = f_enable[r];
-        ram_write = req_write_q;
-        ram_addr = req_row_q;
-        ram_wdata = req_wdata_q;
+        ram_write  = req_write_q;
+        ram_addr   = req_row_q;
+        ram_wdata  = req_wdata_q;
       end
     end
 
     rf_ram_sp #(
-      .WIDTH(WIDTH),
-      .DEPTH(ROWS)
+        .WIDTH(WIDTH),
+        .DEPTH(ROWS)
     ) u_ram (
-      .clk(clk),
-      .enable(ram_enable),
-      .write(ram_write),
-      .addr(ram_addr),
-      .wdata(ram_wdata),
-      .rdata(region_rdata[r])
+        .clk(clk),
+        .enable(ram_enable),
+        .write(ram_write),
+        .addr(ram_addr),
+        .wdata(ram_wdata),
+        .rdata(region_rdata[r])
     );
   end
 
@@ -144,17 +144,21 @@ module rf_key_regions #(
 
 `ifndef SYNTHESIS
   for (genvar r = 0; r < REGIONS; r++) begin : g_check
-    a_wipe_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    a_wipe_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wipe_busy[r] |-> owner[r] == rf_pkg::RF_OWN_WIPE);
-    a_start_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    a_start_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wipe_start[r] |-> owner[r] == rf_pkg::RF_OWN_WIPE);
-    a_only_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    a_only_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
       f_enable[r] |-> owner[r] == rf_pkg::RF_OWN_F && !wipe_busy[r]);
   end
 
-  a_row_range: assert property (@(posedge clk) disable iff (!rst_n)
-    f_req_valid |-> 32'(f_req.row) < 2 * ROWS);
-  a_region_range: assert property (@(posedge clk) disable iff (!rst_n)
+  a_row_range :
+  assert property (@(posedge clk) disable iff (!rst_n) f_req_valid |-> 32'(f_req.row) < 2 * ROWS);
+  a_region_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
     f_req_valid |-> 32'(f_region) + 32'(req_span) < REGIONS);
 `endif
 

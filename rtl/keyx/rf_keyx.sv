@@ -1,87 +1,87 @@
 module rf_keyx #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type job_t = rf_pkg::rf_f_job_t,
-  parameter type done_t = rf_pkg::rf_f_done_t,
-  parameter type dma_cmd_t = rf_pkg::rf_dma_cmd_t,
-  parameter type dma_rbeat_t = rf_pkg::rf_dma_rbeat_t,
-  parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
-  parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
-  parameter type pass_cmd_t = rf_pkg::rf_pass_cmd_t,
-  parameter type coef_t = rf_pkg::rf_coef_beat_t,
-  parameter type leaf_req_t = rf_pkg::rf_leaf_mem_req_t,
-  parameter type region_req_t = rf_pkg::rf_region_req_t,
-  parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
-  parameter type ntt_done_t = rf_pkg::rf_ntt_done_t
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type job_t = rf_pkg::rf_f_job_t,
+    parameter type done_t = rf_pkg::rf_f_done_t,
+    parameter type dma_cmd_t = rf_pkg::rf_dma_cmd_t,
+    parameter type dma_rbeat_t = rf_pkg::rf_dma_rbeat_t,
+    parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
+    parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
+    parameter type pass_cmd_t = rf_pkg::rf_pass_cmd_t,
+    parameter type coef_t = rf_pkg::rf_coef_beat_t,
+    parameter type leaf_req_t = rf_pkg::rf_leaf_mem_req_t,
+    parameter type region_req_t = rf_pkg::rf_region_req_t,
+    parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
+    parameter type ntt_done_t = rf_pkg::rf_ntt_done_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // job
-  input  logic start,
-  input  job_t job,
-  input  logic job_abort,
-  output logic busy,
-  output logic done_valid,
-  output done_t done,
-  // the leaf checks use three of the scalars
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  rf_pkg::rf_scalars_t scalars,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // job
+    input logic start,
+    input job_t job,
+    input logic job_abort,
+    output logic busy,
+    output logic done_valid,
+    output done_t done,
+    // the leaf checks use three of the scalars
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rf_pkg::rf_scalars_t scalars,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // DMA read client
-  output logic dma_cmd_valid,
-  input  logic dma_cmd_ready,
-  output dma_cmd_t dma_cmd,
-  input  logic dma_beat_valid,
-  output logic dma_beat_ready,
-  input  dma_rbeat_t dma_beat,
+    // DMA read client
+    output logic dma_cmd_valid,
+    input logic dma_cmd_ready,
+    output dma_cmd_t dma_cmd,
+    input logic dma_beat_valid,
+    output logic dma_beat_ready,
+    input dma_rbeat_t dma_beat,
 
-  // sponge 2
-  output logic spg_flush,
-  output logic spg_cmd_valid,
-  input  logic spg_cmd_ready,
-  output spg_cmd_t spg_cmd,
-  input  logic spg_cmd_done,
-  output logic spg_absorb_valid,
-  input  logic spg_absorb_ready,
-  output byte_beat_t spg_absorb,
-  input  logic spg_state_valid,
-  input  logic [rf_pkg::RF_KECCAK_W-1:0] spg_state,
-  input  logic [7:0] spg_state_pos,
+    // sponge 2
+    output logic spg_flush,
+    output logic spg_cmd_valid,
+    input logic spg_cmd_ready,
+    output spg_cmd_t spg_cmd,
+    input logic spg_cmd_done,
+    output logic spg_absorb_valid,
+    input logic spg_absorb_ready,
+    output byte_beat_t spg_absorb,
+    input logic spg_state_valid,
+    input logic [rf_pkg::RF_KECCAK_W-1:0] spg_state,
+    input logic [7:0] spg_state_pos,
 
-  // rf_fft passes, coefficient stream and leaf access
-  output logic pass_valid,
-  input  logic pass_ready,
-  output pass_cmd_t pass_cmd,
-  input  logic pass_done,
-  output logic coef_valid,
-  input  logic coef_ready,
-  output coef_t coef,
-  output logic leaf_valid,
-  input  logic leaf_ready,
-  output leaf_req_t leaf_req,
-  input  logic leaf_rsp_valid,
-  input  rf_pkg::rf_cplx_t leaf_rsp,
+    // rf_fft passes, coefficient stream and leaf access
+    output logic pass_valid,
+    input logic pass_ready,
+    output pass_cmd_t pass_cmd,
+    input logic pass_done,
+    output logic coef_valid,
+    input logic coef_ready,
+    output coef_t coef,
+    output logic leaf_valid,
+    input logic leaf_ready,
+    output leaf_req_t leaf_req,
+    input logic leaf_rsp_valid,
+    input rf_pkg::rf_cplx_t leaf_rsp,
 
-  // key region rows
-  output logic region_valid,
-  output region_req_t region_req,
+    // key region rows
+    output logic region_valid,
+    output region_req_t region_req,
 
-  // F partition of rf_ntt
-  output logic ntt_cmd_valid,
-  input  logic ntt_cmd_ready,
-  output ntt_cmd_t ntt_cmd,
-  input  logic ntt_done_valid,
-  // only the flag of a check is used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  ntt_done_t ntt_done,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic ntt_load_valid,
-  input  logic ntt_load_ready,
-  output logic [15:0] ntt_load,
-  input  logic ntt_store_valid,
-  output logic ntt_store_ready,
-  input  logic [15:0] ntt_store
+    // F partition of rf_ntt
+    output logic ntt_cmd_valid,
+    input logic ntt_cmd_ready,
+    output ntt_cmd_t ntt_cmd,
+    input logic ntt_done_valid,
+    // only the flag of a check is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ntt_done_t ntt_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ntt_load_valid,
+    input logic ntt_load_ready,
+    output logic [15:0] ntt_load,
+    input logic ntt_store_valid,
+    output logic ntt_store_ready,
+    input logic [15:0] ntt_store
 );
 
   import rf_pkg::*;
@@ -185,12 +185,12 @@ module rf_keyx #(
   always_comb begin
     spg_absorb = '0;
     if (!logn_beat_sent) begin
-      spg_absorb.data = 128'(logn);
+      spg_absorb.data  = 128'(logn);
       spg_absorb.bytes = 5'd1;
     end else begin
-      spg_absorb.data = dma_beat.data;
+      spg_absorb.data  = dma_beat.data;
       spg_absorb.bytes = dma_beat.bytes;
-      spg_absorb.last = dma_beat.last;
+      spg_absorb.last  = dma_beat.last;
     end
   end
   assign spg_absorb_valid = state == ST_LOAD && absorb_started &&
@@ -264,22 +264,23 @@ module rf_keyx #(
   logic poly_issue;
 
   always_comb begin
-    pass_want = 1'b0;
+    pass_want  = 1'b0;
     pass_cmd_d = '0;
     case (state)
       ST_LOAD: begin
-        pass_want = poly_armed && !poly_pass_sent;
+        pass_want  = poly_armed && !poly_pass_sent;
         pass_cmd_d = pass_op(RF_PASS_LOAD_INT, logn, AW'(poly) * half_n, '0, AW'(poly) * half_n);
       end
       ST_BASIS: begin
-        pass_want = !stop;
+        pass_want  = !stop;
         pass_cmd_d = basis_step(step, logn, half_n, tree_entry);
       end
       ST_NODE: begin
         pass_want = !stop;
         case (step)
           5'd0: begin
-            pass_cmd_d = pass_op(RF_PASS_LDL, node.level, node.slot, node.slot + node_half, addr_d11);
+            pass_cmd_d =
+                pass_op(RF_PASS_LDL, node.level, node.slot, node.slot + node_half, addr_d11);
             pass_cmd_d.c = node.slot;
             pass_cmd_d.y1 = addr_l10;
           end
@@ -288,13 +289,25 @@ module rf_keyx #(
             pass_cmd_d.dst_sel = RF_SRC_REGION;
           end
           5'd2: begin
-            pass_cmd_d = pass_op(RF_PASS_SPLIT, node.level, node.slot, '0,
-                                 child_slot(node.level - 1'b1, 1'b0, logn, half_n));
+            pass_cmd_d = pass_op(
+              RF_PASS_SPLIT,
+              node.level,
+              node.slot,
+              '0,
+              child_slot(
+                node.level - 1'b1, 1'b0, logn, half_n)
+            );
             pass_cmd_d.y1 = child_slot(node.level - 1'b1, 1'b0, logn, half_n) + (node_half >> 1);
           end
           default: begin
-            pass_cmd_d = pass_op(RF_PASS_SPLIT, node.level, addr_d11, '0,
-                                 child_slot(node.level - 1'b1, 1'b1, logn, half_n));
+            pass_cmd_d = pass_op(
+              RF_PASS_SPLIT,
+              node.level,
+              addr_d11,
+              '0,
+              child_slot(
+                node.level - 1'b1, 1'b1, logn, half_n)
+            );
             pass_cmd_d.y1 = child_slot(node.level - 1'b1, 1'b1, logn, half_n) + (node_half >> 1);
           end
         endcase
@@ -316,7 +329,7 @@ module rf_keyx #(
         pass_cmd_d.scalar = step[0] ? scalars.sigma_max : scalars.sigma_min;
       end
       ST_CLEAR: begin
-        pass_want = !step[0];
+        pass_want  = !step[0];
         pass_cmd_d = pass_op(RF_PASS_CLEAR, LOGN_W'(CFG.max_logn + 2), '0, '0, '0);
       end
       default: ;
@@ -324,7 +337,7 @@ module rf_keyx #(
   end
 
   always_comb begin
-    ntt_want = 1'b0;
+    ntt_want  = 1'b0;
     ntt_cmd_d = '0;
     case (state)
       ST_LOAD: begin
@@ -335,7 +348,7 @@ module rf_keyx #(
         ntt_cmd_d.signed_load = 1'b1;
       end
       ST_NTT: begin
-        ntt_want = !stop;
+        ntt_want  = !stop;
         ntt_cmd_d = ntt_step(step, logn, n);
       end
       ST_CLEAR: begin
@@ -384,7 +397,9 @@ module rf_keyx #(
   logic pk_write;
   logic [AW-1:0] store_count;
 
-  assign prefix_image = {{(PREFIX_ROWS * RF_ROW_W - RF_KECCAK_W - 8) {1'b0}}, spg_state_pos, spg_state};
+  assign prefix_image = {
+    {(PREFIX_ROWS * RF_ROW_W - RF_KECCAK_W - 8) {1'b0}}, spg_state_pos, spg_state
+  };
   assign ntt_store_ready = state == ST_NTT && !pk_write;
 
   always_comb begin
@@ -457,7 +472,7 @@ module rf_keyx #(
       done_valid <= 1'b0;
       done <= '0;
     end else begin
-      spg_flush <= 1'b0;
+      spg_flush  <= 1'b0;
       done_valid <= 1'b0;
       if (job_abort && state != ST_IDLE) stop <= 1'b1;
 
@@ -471,7 +486,7 @@ module rf_keyx #(
       if (pk_write) begin
         pk_write <= 1'b0;
         pk_index <= pk_index + 1'b1;
-        pk_data <= '0;
+        pk_data  <= '0;
       end
 
       unique case (state)
@@ -566,7 +581,7 @@ module rf_keyx #(
         ST_PREFIX: begin
           prefix_row <= prefix_row + 1'b1;
           if (prefix_row == 3'(PREFIX_ROWS - 1)) begin
-            step <= '0;
+            step  <= '0;
             state <= (read_error || stop) ? ST_CLEAR : ST_BASIS;
           end
         end
@@ -588,7 +603,7 @@ module rf_keyx #(
             end
           end
           if (stop && pass_state == ISSUE_IDLE) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_CLEAR;
           end
         end
@@ -611,7 +626,7 @@ module rf_keyx #(
             end
           end
           if (stop && pass_state == ISSUE_IDLE) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_CLEAR;
           end
         end
@@ -624,7 +639,7 @@ module rf_keyx #(
             state <= ST_LEAF_READ;
           end
           if (stop && pass_state == ISSUE_IDLE) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_CLEAR;
           end
         end
@@ -632,7 +647,7 @@ module rf_keyx #(
         ST_LEAF_READ: begin
           if (leaf_valid && leaf_ready) leaf_wait <= 1'b1;
           if (leaf_wait && leaf_rsp_valid) begin
-            leaf_wait <= 1'b0;
+            leaf_wait  <= 1'b0;
             leaf_index <= leaf_index + 1'b1;
             if (leaf_index == 2'd0) begin
               leaf_g0 <= leaf_rsp.re;
@@ -670,7 +685,7 @@ module rf_keyx #(
         ST_LEAF_FETCH: begin
           if (leaf_valid && leaf_ready) leaf_wait <= 1'b1;
           if (leaf_wait && leaf_rsp_valid) begin
-            leaf_wait <= 1'b0;
+            leaf_wait  <= 1'b0;
             leaf_index <= leaf_index + 1'b1;
             case (leaf_index)
               2'd0: leaf_pair <= leaf_rsp;
@@ -678,10 +693,10 @@ module rf_keyx #(
               2'd2: leaf_min <= leaf_rsp;
               default: begin
                 if (!leaf_ok(
-                    leaf_pair.re, leaf_min.re, leaf_rsp.re
-                  ) || !leaf_ok(
-                    leaf_pair.im, leaf_min.im, leaf_rsp.im
-                  )) begin
+                        leaf_pair.re, leaf_min.re, leaf_rsp.re
+                    ) || !leaf_ok(
+                        leaf_pair.im, leaf_min.im, leaf_rsp.im
+                    )) begin
                   key_bad <= 1'b1;
                 end
                 state <= ST_LEAF_ROW;
@@ -694,7 +709,7 @@ module rf_keyx #(
 
         ST_POP: begin
           if (sp == '0) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_NTT;
           end else begin
             sp <= sp - 1'b1;
@@ -702,7 +717,7 @@ module rf_keyx #(
             state <= (stack[sp-1'b1].level == 4'd1) ? ST_LEAF_LDL : ST_NODE;
           end
           if (stop) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_CLEAR;
           end
         end
@@ -726,7 +741,7 @@ module rf_keyx #(
             if ((step == NTT_ZERO_STEP || step == NTT_INV_STEP) && ntt_done.flag) key_bad <= 1'b1;
             if (step == NTT_LAST || key_bad || stop ||
                 ((step == NTT_ZERO_STEP || step == NTT_INV_STEP) && ntt_done.flag)) begin
-              step <= '0;
+              step  <= '0;
               state <= ST_CLEAR;
             end
           end
@@ -763,16 +778,25 @@ module rf_keyx #(
   end
 
 `ifndef SYNTHESIS
-  a_start_idle: assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
-  a_pass_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    pass_valid && !pass_ready |=> pass_valid && $stable(pass_cmd));
-  a_ntt_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    ntt_cmd_valid && !ntt_cmd_ready |=> ntt_cmd_valid && $stable(ntt_cmd));
-  a_stack_bound: assert property (@(posedge clk) disable iff (!rst_n) 32'(sp) <= STACK);
-  a_leaf_region_free: assert property (@(posedge clk) disable iff (!rst_n)
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
+  a_pass_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pass_valid && !pass_ready |=> pass_valid && $stable(
+      pass_cmd
+  ));
+  a_ntt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ntt_cmd_valid && !ntt_cmd_ready |=> ntt_cmd_valid && $stable(
+      ntt_cmd
+  ));
+  a_stack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sp) <= STACK);
+  a_leaf_region_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
     region_valid |-> pass_state != ISSUE_WAIT || state == ST_NTT);
-  a_coef_pair: assert property (@(posedge clk) disable iff (!rst_n)
-    coef_fire |-> 32'(poly_coefs) < 32'(n));
+  a_coef_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_fire |-> 32'(poly_coefs) < 32'(n));
 `endif
 
 endmodule

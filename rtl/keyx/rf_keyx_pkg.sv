@@ -17,8 +17,8 @@ package rf_keyx_pkg;
     return right ? base + (AW'(1) << level) : base;
   endfunction
 
-  function automatic rf_pass_cmd_t pass_op(rf_pass_op_e op, logic [LOGN_W-1:0] size, logic [AW-1:0] a,
-                                           logic [AW-1:0] b, logic [AW-1:0] y0);
+  function automatic rf_pass_cmd_t pass_op(rf_pass_op_e op, logic [LOGN_W-1:0] size,
+                                           logic [AW-1:0] a, logic [AW-1:0] b, logic [AW-1:0] y0);
     rf_pass_cmd_t cmd;
     cmd = '0;
     cmd.op = op;
@@ -30,8 +30,8 @@ package rf_keyx_pkg;
   endfunction
 
   // basis, Gram matrix and top LDL node, with f, g, F and G loaded at 0, H, 2H and 3H
-  function automatic rf_pass_cmd_t basis_step(logic [4:0] index, logic [LOGN_W-1:0] size, logic [AW-1:0] hn,
-                                              logic [AW-1:0] tree);
+  function automatic rf_pass_cmd_t basis_step(logic [4:0] index, logic [LOGN_W-1:0] size,
+                                              logic [AW-1:0] hn, logic [AW-1:0] tree);
     rf_pass_cmd_t cmd;
     logic [AW-1:0] w0;
     logic [AW-1:0] w1;
@@ -39,18 +39,18 @@ package rf_keyx_pkg;
     logic [AW-1:0] w3;
     logic [AW-1:0] t0;
     logic [AW-1:0] t1;
-    w0 = '0;
-    w1 = hn;
-    w2 = hn << 1;
-    w3 = hn * AW'(3);
-    t0 = hn << 2;
-    t1 = hn * AW'(5);
+    w0  = '0;
+    w1  = hn;
+    w2  = hn << 1;
+    w3  = hn * AW'(3);
+    t0  = hn << 2;
+    t1  = hn * AW'(5);
     cmd = '0;
     case (index)
-      5'd0: cmd = pass_op(RF_PASS_FFT, size, w0, '0, '0);
-      5'd1: cmd = pass_op(RF_PASS_FFT, size, w1, '0, '0);
-      5'd2: cmd = pass_op(RF_PASS_FFT, size, w2, '0, '0);
-      5'd3: cmd = pass_op(RF_PASS_FFT, size, w3, '0, '0);
+      5'd0:  cmd = pass_op(RF_PASS_FFT, size, w0, '0, '0);
+      5'd1:  cmd = pass_op(RF_PASS_FFT, size, w1, '0, '0);
+      5'd2:  cmd = pass_op(RF_PASS_FFT, size, w2, '0, '0);
+      5'd3:  cmd = pass_op(RF_PASS_FFT, size, w3, '0, '0);
       5'd4: begin
         cmd = pass_op(RF_PASS_SCALE, size, w0, '0, w0);
         cmd.scalar = F64_MINUS_ONE;
@@ -106,7 +106,8 @@ package rf_keyx_pkg;
   localparam logic [4:0] BASIS_LAST = 5'd18;
 
   // NTT checks and public key, with f, g, F and G loaded at 0, n, 2n and 3n
-  function automatic rf_ntt_cmd_t ntt_step(logic [4:0] index, logic [LOGN_W-1:0] size, logic [AW-1:0] count);
+  function automatic rf_ntt_cmd_t ntt_step(logic [4:0] index, logic [LOGN_W-1:0] size,
+                                           logic [AW-1:0] count);
     rf_ntt_cmd_t cmd;
     logic [RF_NADDR_W-1:0] pf;
     logic [RF_NADDR_W-1:0] pg;
@@ -121,60 +122,60 @@ package rf_keyx_pkg;
     case (index)
       5'd0: begin
         cmd.op = RF_NTT_FWD;
-        cmd.a = pf;
-        cmd.y = pf;
+        cmd.a  = pf;
+        cmd.y  = pf;
       end
       5'd1: begin
         cmd.op = RF_NTT_FWD;
-        cmd.a = pg;
-        cmd.y = pg;
+        cmd.a  = pg;
+        cmd.y  = pg;
       end
       5'd2: begin
         cmd.op = RF_NTT_FWD;
-        cmd.a = pbig_f;
-        cmd.y = pbig_f;
+        cmd.a  = pbig_f;
+        cmd.y  = pbig_f;
       end
       5'd3: begin
         cmd.op = RF_NTT_FWD;
-        cmd.a = pbig_g;
-        cmd.y = pbig_g;
+        cmd.a  = pbig_g;
+        cmd.y  = pbig_g;
       end
       5'd4: begin
         cmd.op = RF_NTT_PMUL;
-        cmd.a = pf;
-        cmd.b = pbig_g;
-        cmd.y = pbig_g;
+        cmd.a  = pf;
+        cmd.b  = pbig_g;
+        cmd.y  = pbig_g;
       end
       5'd5: begin
         cmd.op = RF_NTT_PMUL;
-        cmd.a = pg;
-        cmd.b = pbig_f;
-        cmd.y = pbig_f;
+        cmd.a  = pg;
+        cmd.b  = pbig_f;
+        cmd.y  = pbig_f;
       end
       5'd6: begin
         cmd.op = RF_NTT_PSUB;
-        cmd.a = pbig_g;
-        cmd.b = pbig_f;
-        cmd.y = pbig_f;
+        cmd.a  = pbig_g;
+        cmd.b  = pbig_f;
+        cmd.y  = pbig_f;
       end
       5'd7: begin
         cmd.op = RF_NTT_CHECK_ZERO;
-        cmd.a = pbig_f;
+        cmd.a  = pbig_f;
       end
       5'd8: begin
         cmd.op = RF_NTT_BATCH_INV;
-        cmd.a = pf;
-        cmd.y = pbig_f;
+        cmd.a  = pf;
+        cmd.y  = pbig_f;
       end
       5'd9: begin
         cmd.op = RF_NTT_PMUL;
-        cmd.a = pg;
-        cmd.b = pbig_f;
-        cmd.y = pg;
+        cmd.a  = pg;
+        cmd.b  = pbig_f;
+        cmd.y  = pg;
       end
       default: begin
         cmd.op = RF_NTT_STORE;
-        cmd.a = pg;
+        cmd.a  = pg;
       end
     endcase
     return cmd;
@@ -191,7 +192,7 @@ package rf_keyx_pkg;
   // a normalized leaf l must satisfy l * sigma_min <= 1 <= l * sigma_max
   function automatic logic leaf_ok(rf_f64_t leaf, rf_f64_t low, rf_f64_t high);
     return positive_finite(leaf) && !low[63] && low <= F64_ONE && !high[63] && high >= F64_ONE &&
-      high <= F64_INF;
+        high <= F64_INF;
   endfunction
 
 endpackage

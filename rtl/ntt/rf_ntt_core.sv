@@ -1,37 +1,37 @@
 module rf_ntt_core #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type cmd_t = rf_pkg::rf_ntt_cmd_t,
-  parameter int unsigned ADDR_W = 12
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type cmd_t = rf_pkg::rf_ntt_cmd_t,
+    parameter int unsigned ADDR_W = 12
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [1:0] flush,
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] flush,
 
-  input  logic [1:0] start,
-  input  cmd_t [1:0] cmd,
-  output logic [1:0] finish,
-  output logic [1:0] finish_flag,
-  output logic [1:0][31:0] norm,
-  output logic [1:0][31:0] running_norm,
+    input logic [1:0] start,
+    input cmd_t [1:0] cmd,
+    output logic [1:0] finish,
+    output logic [1:0] finish_flag,
+    output logic [1:0][31:0] norm,
+    output logic [1:0][31:0] running_norm,
 
-  input  rf_pkg::rf_scalars_t [1:0] scalars,
+    input rf_pkg::rf_scalars_t [1:0] scalars,
 
-  input  logic [1:0] norm_clear,
-  input  logic [1:0] norm_add_valid,
-  input  logic [1:0][31:0] norm_add_value,
+    input logic [1:0] norm_clear,
+    input logic [1:0] norm_add_valid,
+    input logic [1:0][31:0] norm_add_value,
 
-  output logic [1:0] tw_req_valid,
-  output logic [1:0] tw_inverse,
-  output logic [1:0][9:0] tw_index,
-  input  logic [1:0][15:0] tw_data,
+    output logic [1:0] tw_req_valid,
+    output logic [1:0] tw_inverse,
+    output logic [1:0][9:0] tw_index,
+    input logic [1:0][15:0] tw_data,
 
-  output logic owner,
-  output logic [3:0] rd_valid,
-  output logic [3:0][ADDR_W-1:0] rd_addr,
-  input  logic [3:0][rf_pkg::RF_COEF_W-1:0] rd_data,
-  output logic [3:0] wr_valid,
-  output logic [3:0][ADDR_W-1:0] wr_addr,
-  output logic [3:0][rf_pkg::RF_COEF_W-1:0] wr_data
+    output logic owner,
+    output logic [3:0] rd_valid,
+    output logic [3:0][ADDR_W-1:0] rd_addr,
+    input logic [3:0][rf_pkg::RF_COEF_W-1:0] rd_data,
+    output logic [3:0] wr_valid,
+    output logic [3:0][ADDR_W-1:0] wr_addr,
+    output logic [3:0][rf_pkg::RF_COEF_W-1:0] wr_data
 );
 
   import rf_pkg::*;
@@ -188,7 +188,7 @@ module rf_ntt_core #(
   logic [9:0] second_index;
 
   always_comb begin
-    stage_bit = (kind == PASS_FWD) ? g_logn - 4'd1 - g_pass : g_pass;
+    stage_bit   = (kind == PASS_FWD) ? g_logn - 4'd1 - g_pass : g_pass;
     partner_bit = stage_bit[0] ? 4'd0 : 4'd1;
     if (stage_bit < partner_bit) spread = open_bit(open_bit(g_step[9:0], stage_bit), partner_bit);
     else spread = open_bit(open_bit(g_step[9:0], partner_bit), stage_bit);
@@ -245,16 +245,16 @@ module rf_ntt_core #(
         fresh.write = 4'b1111;
         for (int unsigned p = 0; p < 4; p++) fresh.addr[p] = first_addr[p] - source + g_y;
         tw_req_valid = {2{issue}};
-        tw_inverse = {2{kind == PASS_INV}};
-        tw_index[0] = first_index;
-        tw_index[1] = second_index;
+        tw_inverse   = {2{kind == PASS_INV}};
+        tw_index[0]  = first_index;
+        tw_index[1]  = second_index;
       end
       PASS_SCALE, PASS_NORM, PASS_CHECK: begin
         first_read = 4'b0011;
         first_addr[0] = ((kind == PASS_SCALE) ? g_y : g_a) + pair_offset;
         first_addr[1] = ((kind == PASS_SCALE) ? g_y : g_a) + pair_offset + addr_t'(1);
         if (kind == PASS_SCALE) begin
-          fresh.write = 4'b0011;
+          fresh.write   = 4'b0011;
           fresh.addr[0] = g_y + pair_offset;
           fresh.addr[1] = g_y + pair_offset + addr_t'(1);
         end
@@ -293,7 +293,7 @@ module rf_ntt_core #(
       default: ;
     endcase
     if (!issue) begin
-      first_read = '0;
+      first_read   = '0;
       tw_req_valid = '0;
     end
   end
@@ -301,9 +301,9 @@ module rf_ntt_core #(
   // memory reads: a step's own addresses, then the b operands one cycle later
   always_comb begin
     rd_valid = first_read;
-    rd_addr = first_addr;
+    rd_addr  = first_addr;
     if (second_pending) begin
-      rd_valid = second_two ? 4'b0011 : 4'b0001;
+      rd_valid   = second_two ? 4'b0011 : 4'b0001;
       rd_addr[0] = second_addr[0];
       rd_addr[1] = second_addr[1];
     end
@@ -360,7 +360,7 @@ module rf_ntt_core #(
   assign ninv = scalars[grant].ninv;
 
   always_comb begin
-    mode = LANE_MUL;
+    mode   = LANE_MUL;
     lane_u = '0;
     lane_v = '0;
     lane_w = '0;
@@ -411,31 +411,31 @@ module rf_ntt_core #(
 
   for (genvar l = 0; l < 2; l++) begin : g_lane
     rf_ntt_lane u_lane (
-      .clk(clk),
-      .q(q),
-      .barrett(barrett),
-      .mode(mode),
-      .u(lane_u[l]),
-      .v(lane_v[l]),
-      .w(lane_w[l]),
-      .out0(out0[l]),
-      .out1(out1[l]),
-      .square(square[l])
+        .clk(clk),
+        .q(q),
+        .barrett(barrett),
+        .mode(mode),
+        .u(lane_u[l]),
+        .v(lane_v[l]),
+        .w(lane_w[l]),
+        .out0(out0[l]),
+        .out1(out1[l]),
+        .square(square[l])
     );
   end
 
   // write-back
 
-  logic write_valid;
+  logic  write_valid;
   pass_e write_kind;
 
   assign write_valid = tokens[DEPTH-1].valid;
-  assign write_kind = tokens[DEPTH-1].kind;
+  assign write_kind  = tokens[DEPTH-1].kind;
 
   always_comb begin
     wr_valid = write_valid ? tokens[DEPTH-1].write : 4'b0000;
-    wr_addr = tokens[DEPTH-1].addr;
-    wr_data = '0;
+    wr_addr  = tokens[DEPTH-1].addr;
+    wr_data  = '0;
     unique case (write_kind)
       PASS_FWD, PASS_INV: wr_data = {out1[1], out0[1], out1[0], out0[0]};
       default: begin
@@ -527,7 +527,7 @@ module rf_ntt_core #(
         if (last_pass) begin
           active[grant] <= 1'b0;
           finish[grant] <= 1'b1;
-          norm[grant] <= acc[grant];
+          norm[grant]   <= acc[grant];
           unique case (g_op)
             RF_NTT_VERIFY: begin
               finish_flag[grant] <= verify_fail;
@@ -623,22 +623,28 @@ module rf_ntt_core #(
   end
 
   // a v operation waits for at most one slice of f work, the length of one ntt stage
-  a_v_wait: assert property (@(posedge clk) disable iff (!rst_n) 32'(v_wait) <= V_WAIT_LIMIT);
-  a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
-    (start & active) == '0);
-  a_slice: assert property (@(posedge clk) disable iff (!rst_n) 32'(slice_used) <= SLICE);
-  a_write_in_grant: assert property (@(posedge clk) disable iff (!rst_n)
-    write_valid |-> ex != EX_IDLE);
-  a_stage_logn: assert property (@(posedge clk) disable iff (!rst_n)
+  a_v_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(v_wait) <= V_WAIT_LIMIT);
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (start & active) == '0);
+  a_slice :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slice_used) <= SLICE);
+  a_write_in_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> ex != EX_IDLE);
+  a_stage_logn :
+  assert property (@(posedge clk) disable iff (!rst_n)
     issue && (kind == PASS_FWD || kind == PASS_INV) |-> g_logn >= 4'(RF_MIN_LOGN));
   for (genvar c = 0; c < CTX; c++) begin : g_check
     // operands start on a multiple of n, which keeps every step inside four banks
-    a_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+    a_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n)
       start[c] |-> ((cmd[c].a | cmd[c].y) & ((RF_NADDR_W'(1) << cmd[c].logn) - 1'b1)) == '0);
-    a_aligned_b: assert property (@(posedge clk) disable iff (!rst_n)
+    a_aligned_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
       start[c] && cmd[c].op inside {RF_NTT_PMUL, RF_NTT_PSUB, RF_NTT_VERIFY} |->
       (cmd[c].b & ((RF_NADDR_W'(1) << cmd[c].logn) - 1'b1)) == '0);
-    a_batch_distinct: assert property (@(posedge clk) disable iff (!rst_n)
+    a_batch_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n)
       start[c] && cmd[c].op == RF_NTT_BATCH_INV |-> cmd[c].a != cmd[c].y);
   end
 `endif

@@ -1,14 +1,14 @@
 module rf_ntt_lane (
-  input  logic clk,
-  input  logic [rf_pkg::RF_Q_W-1:0] q,
-  input  logic [31:0] barrett,
-  input  rf_ntt_pkg::lane_mode_e mode,
-  input  logic [rf_pkg::RF_Q_W-1:0] u,
-  input  logic [rf_pkg::RF_Q_W-1:0] v,
-  input  logic [rf_pkg::RF_Q_W-1:0] w,
-  output logic [rf_pkg::RF_COEF_W-1:0] out0,
-  output logic [rf_pkg::RF_COEF_W-1:0] out1,
-  output logic [2*rf_pkg::RF_Q_W-1:0] square
+    input logic clk,
+    input logic [rf_pkg::RF_Q_W-1:0] q,
+    input logic [31:0] barrett,
+    input rf_ntt_pkg::lane_mode_e mode,
+    input logic [rf_pkg::RF_Q_W-1:0] u,
+    input logic [rf_pkg::RF_Q_W-1:0] v,
+    input logic [rf_pkg::RF_Q_W-1:0] w,
+    output logic [rf_pkg::RF_COEF_W-1:0] out0,
+    output logic [rf_pkg::RF_COEF_W-1:0] out1,
+    output logic [2*rf_pkg::RF_Q_W-1:0] square
 );
 
   import rf_ntt_pkg::*;
@@ -22,7 +22,7 @@ module rf_ntt_lane (
   function automatic value_t mod_add(value_t x, value_t y, value_t m);
     logic [Q_W:0] sum;
     logic [Q_W:0] less;
-    sum = {1'b0, x} + {1'b0, y};
+    sum  = {1'b0, x} + {1'b0, y};
     less = sum - {1'b0, m};
     return less[Q_W] ? sum[Q_W-1:0] : less[Q_W-1:0];
   endfunction
@@ -53,21 +53,21 @@ module rf_ntt_lane (
   always_comb begin
     mul_a = u;
     mul_b = w;
-    keep = C_W'(u);
+    keep  = C_W'(u);
     unique case (mode)
-      LANE_CT: mul_a = v;
+      LANE_CT:  mul_a = v;
       LANE_GS: begin
         mul_a = diff;
-        keep = C_W'(sum);
+        keep  = C_W'(sum);
       end
       LANE_MUL: mul_b = v;
       LANE_SUB: keep = C_W'(diff);
       LANE_VER, LANE_NORM: begin
         mul_a = magnitude;
         mul_b = magnitude;
-        keep = centre_negative ? C_W'(-magnitude) : C_W'(magnitude);
+        keep  = centre_negative ? C_W'(-magnitude) : C_W'(magnitude);
       end
-      default: ;
+      default:  ;
     endcase
   end
 
@@ -79,8 +79,8 @@ module rf_ntt_lane (
   always_ff @(posedge clk) begin
     mode_q[0] <= mode;
     keep_q[0] <= keep;
-    mul_a_q <= mul_a;
-    mul_b_q <= mul_b;
+    mul_a_q   <= mul_a;
+    mul_b_q   <= mul_b;
     for (int unsigned s = 1; s <= MUL_STAGES; s++) begin
       mode_q[s] <= mode_q[s-1];
       keep_q[s] <= keep_q[s-1];
@@ -93,13 +93,13 @@ module rf_ntt_lane (
   value_t reduced;
 
   rf_ntt_modmul u_mul (
-    .clk(clk),
-    .q(q),
-    .barrett(barrett),
-    .a(mul_a_q),
-    .b(mul_b_q),
-    .product(product),
-    .result(reduced)
+      .clk(clk),
+      .q(q),
+      .barrett(barrett),
+      .a(mul_a_q),
+      .b(mul_b_q),
+      .product(product),
+      .result(reduced)
   );
 
   // post stage
@@ -111,8 +111,8 @@ module rf_ntt_lane (
   assign kept = keep_q[MUL_STAGES][Q_W-1:0];
 
   always_ff @(posedge clk) begin
-    out0 <= keep_q[MUL_STAGES];
-    out1 <= C_W'(reduced);
+    out0   <= keep_q[MUL_STAGES];
+    out1   <= C_W'(reduced);
     square <= product;
     unique case (post_mode)
       LANE_CT: begin
@@ -120,7 +120,7 @@ module rf_ntt_lane (
         out1 <= C_W'(mod_sub(kept, reduced, q));
       end
       LANE_MUL: out0 <= C_W'(reduced);
-      default: ;
+      default:  ;
     endcase
   end
 

@@ -1,16 +1,16 @@
 module rf_ntt_mem #(
-  parameter int unsigned COEFS = 4096
+    parameter int unsigned COEFS = 4096
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [3:0] rd_valid,
-  input  logic [3:0][$clog2(COEFS)-1:0] rd_addr,
-  output logic [3:0][rf_pkg::RF_COEF_W-1:0] rd_data,
+    input logic [3:0] rd_valid,
+    input logic [3:0][$clog2(COEFS)-1:0] rd_addr,
+    output logic [3:0][rf_pkg::RF_COEF_W-1:0] rd_data,
 
-  input  logic [3:0] wr_valid,
-  input  logic [3:0][$clog2(COEFS)-1:0] wr_addr,
-  input  logic [3:0][rf_pkg::RF_COEF_W-1:0] wr_data
+    input logic [3:0] wr_valid,
+    input logic [3:0][$clog2(COEFS)-1:0] wr_addr,
+    input logic [3:0][rf_pkg::RF_COEF_W-1:0] wr_data
 );
 
   localparam int unsigned BANKS = 4;
@@ -25,7 +25,7 @@ module rf_ntt_mem #(
   function automatic logic [1:0] bank_of(addr_t addr);
     logic odd;
     logic even;
-    odd = 1'b0;
+    odd  = 1'b0;
     even = 1'b0;
     for (int unsigned i = 0; i < ADDR_W; i++) begin
       if (i % 2 == 0) even ^= addr[i];
@@ -54,14 +54,14 @@ module rf_ntt_mem #(
     logic [C_W-1:0] wdata;
 
     always_comb begin
-      read = 1'b0;
+      read  = 1'b0;
       write = 1'b0;
       raddr = '0;
       waddr = '0;
       wdata = '0;
       for (int unsigned p = 0; p < 4; p++) begin
         if (rd_valid[p] && rd_bank[p] == 2'(k)) begin
-          read = 1'b1;
+          read  = 1'b1;
           raddr = rd_addr[p][ADDR_W-1:2];
         end
         if (wr_valid[p] && wr_bank[p] == 2'(k)) begin
@@ -73,16 +73,16 @@ module rf_ntt_mem #(
     end
 
     rf_ram_1r1w #(
-      .WIDTH(C_W),
-      .DEPTH(COEFS / BANKS)
+        .WIDTH(C_W),
+        .DEPTH(COEFS / BANKS)
     ) u_bank (
-      .clk(clk),
-      .write(write),
-      .waddr(waddr),
-      .wdata(wdata),
-      .read(read),
-      .raddr(raddr),
-      .rdata(bank_rdata[k])
+        .clk  (clk),
+        .write(write),
+        .waddr(waddr),
+        .wdata(wdata),
+        .read (read),
+        .raddr(raddr),
+        .rdata(bank_rdata[k])
     );
   end
 
@@ -95,9 +95,11 @@ module rf_ntt_mem #(
 `ifndef SYNTHESIS
   for (genvar p = 0; p < 4; p++) begin : g_check
     for (genvar o = p + 1; o < 4; o++) begin : g_pair
-      a_read_banks: assert property (@(posedge clk) disable iff (!rst_n)
+      a_read_banks :
+      assert property (@(posedge clk) disable iff (!rst_n)
         rd_valid[p] && rd_valid[o] |-> rd_bank[p] != rd_bank[o]);
-      a_write_banks: assert property (@(posedge clk) disable iff (!rst_n)
+      a_write_banks :
+      assert property (@(posedge clk) disable iff (!rst_n)
         wr_valid[p] && wr_valid[o] |-> wr_bank[p] != wr_bank[o]);
     end
   end

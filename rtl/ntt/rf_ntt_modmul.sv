@@ -1,25 +1,25 @@
 module rf_ntt_modmul #(
-  parameter int unsigned A_W = rf_pkg::RF_Q_W
+    parameter int unsigned A_W = rf_pkg::RF_Q_W
 ) (
-  input  logic clk,
-  input  logic [rf_pkg::RF_Q_W-1:0] q,
-  input  logic [31:0] barrett,
-  input  logic [A_W-1:0] a,
-  input  logic [rf_pkg::RF_Q_W-1:0] b,
-  output logic [A_W+rf_pkg::RF_Q_W-1:0] product,
-  output logic [rf_pkg::RF_Q_W-1:0] result
+    input logic clk,
+    input logic [rf_pkg::RF_Q_W-1:0] q,
+    input logic [31:0] barrett,
+    input logic [A_W-1:0] a,
+    input logic [rf_pkg::RF_Q_W-1:0] b,
+    output logic [A_W+rf_pkg::RF_Q_W-1:0] product,
+    output logic [rf_pkg::RF_Q_W-1:0] result
 );
 
   localparam int unsigned Q_W = rf_pkg::RF_Q_W;
   localparam int unsigned X_W = A_W + Q_W;
   localparam int unsigned R_W = Q_W + 1;
 
-  logic [X_W-1:0] full;
-  logic [X_W-1:0] full_late;
+  logic [ X_W-1:0] full;
+  logic [ X_W-1:0] full_late;
   logic [X_W+31:0] scaled;
-  logic [Q_W-1:0] quotient;
-  logic [R_W-1:0] rest;
-  logic [R_W-1:0] rest_less_q;
+  logic [ Q_W-1:0] quotient;
+  logic [ R_W-1:0] rest;
+  logic [ R_W-1:0] rest_less_q;
 
   // barrett with m = floor(2^32 / q): the quotient is low by at most one, so
   // the remainder lies in [0, 2q) and fits 15 bits

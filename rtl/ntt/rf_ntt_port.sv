@@ -1,38 +1,38 @@
 module rf_ntt_port #(
-  parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W = 12
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic flush,
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
 
-  input  logic start,
-  input  rf_pkg::rf_ntt_op_e op,
-  input  logic [ADDR_W-1:0] base,
-  input  logic [3:0] logn,
-  input  logic signed_load,
-  input  logic [rf_pkg::RF_Q_W-1:0] q,
-  input  logic [31:0] barrett,
-  output logic busy,
-  output logic finish,
+    input logic start,
+    input rf_pkg::rf_ntt_op_e op,
+    input logic [ADDR_W-1:0] base,
+    input logic [3:0] logn,
+    input logic signed_load,
+    input logic [rf_pkg::RF_Q_W-1:0] q,
+    input logic [31:0] barrett,
+    output logic busy,
+    output logic finish,
 
-  output logic norm_valid,
-  output logic [31:0] norm_value,
+    output logic norm_valid,
+    output logic [31:0] norm_value,
 
-  input  logic coef_in_valid,
-  output logic coef_in_ready,
-  input  logic [rf_pkg::RF_COEF_W-1:0] coef_in,
+    input logic coef_in_valid,
+    output logic coef_in_ready,
+    input logic [rf_pkg::RF_COEF_W-1:0] coef_in,
 
-  output logic coef_out_valid,
-  input  logic coef_out_ready,
-  output logic [rf_pkg::RF_COEF_W-1:0] coef_out,
+    output logic coef_out_valid,
+    input logic coef_out_ready,
+    output logic [rf_pkg::RF_COEF_W-1:0] coef_out,
 
-  output logic rd_valid,
-  output logic [ADDR_W-1:0] rd_addr,
-  input  logic [rf_pkg::RF_COEF_W-1:0] rd_data,
+    output logic rd_valid,
+    output logic [ADDR_W-1:0] rd_addr,
+    input logic [rf_pkg::RF_COEF_W-1:0] rd_data,
 
-  output logic [3:0] wr_valid,
-  output logic [3:0][ADDR_W-1:0] wr_addr,
-  output logic [3:0][rf_pkg::RF_COEF_W-1:0] wr_data
+    output logic [3:0] wr_valid,
+    output logic [3:0][ADDR_W-1:0] wr_addr,
+    output logic [3:0][rf_pkg::RF_COEF_W-1:0] wr_data
 );
 
   import rf_pkg::*;
@@ -94,15 +94,15 @@ module rf_ntt_port #(
   end
 
   rf_ntt_modmul #(
-    .A_W(C_W)
+      .A_W(C_W)
   ) u_reduce (
-    .clk(clk),
-    .q(q),
-    .barrett(barrett),
-    .a(magnitude_q),
-    .b(Q_W'(1)),
-    .product(unused_product),
-    .result(remainder)
+      .clk(clk),
+      .q(q),
+      .barrett(barrett),
+      .a(magnitude_q),
+      .b(Q_W'(1)),
+      .product(unused_product),
+      .result(remainder)
   );
 
   assign stored = (load_negative[REDUCE_STAGES-1] && remainder != '0) ? q - remainder : remainder;
@@ -136,19 +136,19 @@ module rf_ntt_port #(
   end
 
   rf_fifo #(
-    .data_t(logic [C_W-1:0]),
-    .DEPTH(OUT_DEPTH)
+      .data_t(logic [C_W-1:0]),
+      .DEPTH (OUT_DEPTH)
   ) u_out (
-    .clk(clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .in_valid(read_back),
-    .in_ready(out_push_ready),
-    .in_data(rd_data),
-    .out_valid(coef_out_valid),
-    .out_ready(coef_out_ready),
-    .out_data(coef_out),
-    .count(out_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(read_back),
+      .in_ready(out_push_ready),
+      .in_data(rd_data),
+      .out_valid(coef_out_valid),
+      .out_ready(coef_out_ready),
+      .out_data(coef_out),
+      .count(out_count)
   );
 
   // clear: four banks per cycle
@@ -161,19 +161,19 @@ module rf_ntt_port #(
 
   always_comb begin
     rd_valid = read_now;
-    rd_addr = origin + ADDR_W'(issued);
+    rd_addr  = origin + ADDR_W'(issued);
     wr_valid = '0;
-    wr_addr = '0;
-    wr_data = '0;
+    wr_addr  = '0;
+    wr_data  = '0;
     if (load_valid[REDUCE_STAGES-1]) begin
       wr_valid[0] = 1'b1;
-      wr_addr[0] = load_addr[REDUCE_STAGES-1];
-      wr_data[0] = C_W'(stored);
+      wr_addr[0]  = load_addr[REDUCE_STAGES-1];
+      wr_data[0]  = C_W'(stored);
     end
     if (clear_now) begin
       for (int unsigned p = 0; p < 4; p++) begin
         wr_valid[p] = 1'b1;
-        wr_addr[p] = origin + ADDR_W'(issued) + ADDR_W'(p);
+        wr_addr[p]  = origin + ADDR_W'(issued) + ADDR_W'(p);
       end
     end
   end
@@ -198,10 +198,10 @@ module rf_ntt_port #(
       signed_mode <= 1'b0;
       finish <= 1'b0;
     end else if (flush) begin
-      state <= PORT_IDLE;
-      issued <= '0;
+      state   <= PORT_IDLE;
+      issued  <= '0;
       retired <= '0;
-      finish <= 1'b0;
+      finish  <= 1'b0;
     end else begin
       finish <= 1'b0;
       issued <= issued + step;
@@ -224,7 +224,7 @@ module rf_ntt_port #(
         end
         default: begin
           if (retired == total) begin
-            state <= PORT_IDLE;
+            state  <= PORT_IDLE;
             finish <= 1'b1;
           end
         end
@@ -233,11 +233,14 @@ module rf_ntt_port #(
   end
 
 `ifndef SYNTHESIS
-  a_out_room: assert property (@(posedge clk) disable iff (!rst_n) read_back |-> out_push_ready);
-  a_start_idle: assert property (@(posedge clk) disable iff (!rst_n) start |-> state == PORT_IDLE);
-  a_one_retire: assert property (@(posedge clk) disable iff (!rst_n)
-    !(load_valid[REDUCE_STAGES-1] && out_pop));
-  a_in_hold: assert property (@(posedge clk) disable iff (!rst_n || flush)
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_back |-> out_push_ready);
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state == PORT_IDLE);
+  a_one_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid[REDUCE_STAGES-1] && out_pop));
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     coef_in_valid && !coef_in_ready && state == PORT_LOAD |=> coef_in_valid);
 `endif
 

@@ -1,89 +1,89 @@
 module rf_seq #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type job_t = rf_pkg::rf_job_t,
-  parameter type done_t = rf_pkg::rf_job_done_t,
-  parameter type f_job_t = rf_pkg::rf_f_job_t,
-  parameter type f_done_t = rf_pkg::rf_f_done_t,
-  parameter type dma_cmd_t = rf_pkg::rf_dma_cmd_t,
-  parameter type dma_rbeat_t = rf_pkg::rf_dma_rbeat_t,
-  parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
-  parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
-  parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
-  parameter type ntt_done_t = rf_pkg::rf_ntt_done_t,
-  localparam int unsigned CONTEXTS = 3,
-  localparam int unsigned REGIONS = rf_pkg::rf_regions(CFG),
-  localparam int unsigned REGION_W = $clog2(rf_pkg::RF_REGION_LIMIT)
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type job_t = rf_pkg::rf_job_t,
+    parameter type done_t = rf_pkg::rf_job_done_t,
+    parameter type f_job_t = rf_pkg::rf_f_job_t,
+    parameter type f_done_t = rf_pkg::rf_f_done_t,
+    parameter type dma_cmd_t = rf_pkg::rf_dma_cmd_t,
+    parameter type dma_rbeat_t = rf_pkg::rf_dma_rbeat_t,
+    parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
+    parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
+    parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
+    parameter type ntt_done_t = rf_pkg::rf_ntt_done_t,
+    localparam int unsigned CONTEXTS = 3,
+    localparam int unsigned REGIONS = rf_pkg::rf_regions(CFG),
+    localparam int unsigned REGION_W = $clog2(rf_pkg::RF_REGION_LIMIT)
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // host queues
-  input  logic [CONTEXTS-1:0] job_valid,
-  output logic [CONTEXTS-1:0] job_ready,
-  input  job_t job[CONTEXTS],
-  input  logic abort_valid,
-  input  logic [1:0] abort_queue,
-  input  logic [5:0] abort_index,
-  output logic done_valid,
-  input  logic done_ready,
-  output done_t done,
-  output logic wipe_done,
-  output logic idle,
-  output logic [CONTEXTS-1:0] ctx_busy,
+    // host queues
+    input logic [CONTEXTS-1:0] job_valid,
+    output logic [CONTEXTS-1:0] job_ready,
+    input job_t job[CONTEXTS],
+    input logic abort_valid,
+    input logic [1:0] abort_queue,
+    input logic [5:0] abort_index,
+    output logic done_valid,
+    input logic done_ready,
+    output done_t done,
+    output logic wipe_done,
+    output logic idle,
+    output logic [CONTEXTS-1:0] ctx_busy,
 
-  // constant store
-  input  logic wipe_regions,
+    // constant store
+    input logic wipe_regions,
 
-  // F context flow
-  output logic f_start,
-  input  logic f_ready,
-  output f_job_t f_job,
-  input  logic f_busy,
-  input  logic f_done_valid,
-  input  f_done_t f_done,
-  output logic f_abort,
+    // F context flow
+    output logic f_start,
+    input logic f_ready,
+    output f_job_t f_job,
+    input logic f_busy,
+    input logic f_done_valid,
+    input f_done_t f_done,
+    output logic f_abort,
 
-  // key regions
-  output rf_pkg::rf_region_owner_e [REGIONS-1:0] region_owner,
-  output logic [REGIONS-1:0] region_wipe_start,
-  input  logic [REGIONS-1:0] region_wipe_done,
-  output logic [REGION_W-1:0] f_region,
+    // key regions
+    output rf_pkg::rf_region_owner_e [REGIONS-1:0] region_owner,
+    output logic [REGIONS-1:0] region_wipe_start,
+    input logic [REGIONS-1:0] region_wipe_done,
+    output logic [REGION_W-1:0] f_region,
 
-  // constants of the VERIFY logn
-  output logic [3:0] logn_v,
-  input  logic [rf_pkg::RF_Q_W-1:0] q_v,
-  input  logic [15:0] hash_kq_v,
+    // constants of the VERIFY logn
+    output logic [3:0] logn_v,
+    input logic [rf_pkg::RF_Q_W-1:0] q_v,
+    input logic [15:0] hash_kq_v,
 
-  // VERIFY DMA read client
-  output logic v_dma_cmd_valid,
-  input  logic v_dma_cmd_ready,
-  output dma_cmd_t v_dma_cmd,
-  input  logic v_dma_beat_valid,
-  output logic v_dma_beat_ready,
-  input  dma_rbeat_t v_dma_beat,
+    // VERIFY DMA read client
+    output logic v_dma_cmd_valid,
+    input logic v_dma_cmd_ready,
+    output dma_cmd_t v_dma_cmd,
+    input logic v_dma_beat_valid,
+    output logic v_dma_beat_ready,
+    input dma_rbeat_t v_dma_beat,
 
-  // sponge 1
-  output logic v_spg_flush,
-  output logic v_spg_cmd_valid,
-  input  logic v_spg_cmd_ready,
-  output spg_cmd_t v_spg_cmd,
-  input  logic v_spg_cmd_done,
-  output logic v_spg_absorb_valid,
-  input  logic v_spg_absorb_ready,
-  output byte_beat_t v_spg_absorb,
-  input  logic v_spg_coef_valid,
-  output logic v_spg_coef_ready,
-  input  logic [15:0] v_spg_coef,
+    // sponge 1
+    output logic v_spg_flush,
+    output logic v_spg_cmd_valid,
+    input logic v_spg_cmd_ready,
+    output spg_cmd_t v_spg_cmd,
+    input logic v_spg_cmd_done,
+    output logic v_spg_absorb_valid,
+    input logic v_spg_absorb_ready,
+    output byte_beat_t v_spg_absorb,
+    input logic v_spg_coef_valid,
+    output logic v_spg_coef_ready,
+    input logic [15:0] v_spg_coef,
 
-  // V partition of rf_ntt
-  output logic v_ntt_cmd_valid,
-  input  logic v_ntt_cmd_ready,
-  output ntt_cmd_t v_ntt_cmd,
-  input  logic v_ntt_done_valid,
-  input  ntt_done_t v_ntt_done,
-  output logic v_ntt_load_valid,
-  input  logic v_ntt_load_ready,
-  output logic [15:0] v_ntt_load
+    // V partition of rf_ntt
+    output logic v_ntt_cmd_valid,
+    input logic v_ntt_cmd_ready,
+    output ntt_cmd_t v_ntt_cmd,
+    input logic v_ntt_done_valid,
+    input ntt_done_t v_ntt_done,
+    output logic v_ntt_load_valid,
+    input logic v_ntt_load_ready,
+    output logic [15:0] v_ntt_load
 );
 
   import rf_pkg::*;
@@ -106,12 +106,12 @@ module rf_seq #(
     logic names_key;
     logic checks_logn;
     logic bad;
-    names_key = desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_SIGN, RF_OP_SIGN_DET, RF_OP_ZEROIZE};
+    names_key   = desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_SIGN, RF_OP_SIGN_DET, RF_OP_ZEROIZE};
     checks_logn = desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_VERIFY};
     unique case (ctx)
       RF_CTX_F: bad = !(desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_SIGN, RF_OP_SIGN_DET});
       RF_CTX_V: bad = desc.opcode != RF_OP_VERIFY;
-      default: bad = desc.opcode != RF_OP_ZEROIZE;
+      default:  bad = desc.opcode != RF_OP_ZEROIZE;
     endcase
     if (checks_logn && (desc.logn < 8'(RF_MIN_LOGN) || desc.logn > 8'(MAX_LOGN))) bad = 1'b1;
     if (names_key && (desc.slot >= 8'(SLOTS) || desc.half > 8'd1)) bad = 1'b1;
@@ -240,15 +240,15 @@ module rf_seq #(
       f_logn = f_job_q.desc.logn[3:0];
       f_first = (f_logn == 4'(MAX_LOGN)) ? (f_named & ~INDEX_W'(1)) : f_named;
       f_key_mask = (f_logn == 4'(MAX_LOGN)) ?
-        (region_bit(f_named) | region_bit(partner_region(f_named))) : region_bit(f_named);
+          (region_bit(f_named) | region_bit(partner_region(f_named))) : region_bit(f_named);
       f_wipe_mask = f_key_mask;
       if (max_key[f_named]) f_wipe_mask = f_wipe_mask | region_bit(partner_region(f_named));
       f_sign_ok = 1'b1;
     end else begin
       f_logn = key_logn[f_named];
       f_first = f_named;
-      f_key_mask = max_key[f_named] ?
-        (region_bit(f_named) | region_bit(partner_region(f_named))) : region_bit(f_named);
+      f_key_mask = max_key[f_named] ? (region_bit(f_named) | region_bit(partner_region(f_named))) :
+          region_bit(f_named);
       f_wipe_mask = '0;
       f_sign_ok = state[f_named] == RF_REG_VALID && !(max_key[f_named] && f_job_q.desc.half[0]);
     end
@@ -262,11 +262,10 @@ module rf_seq #(
 
   always_comb begin
     z_named = named_region(z_job_q.desc);
-    z_bad = static_invalid(z_job_q.desc, RF_CTX_Z) ||
-      (max_key[z_named] && z_job_q.desc.half[0]);
+    z_bad = static_invalid(z_job_q.desc, RF_CTX_Z) || (max_key[z_named] && z_job_q.desc.half[0]);
     z_claim = z_state == Z_CHECK && !z_bad;
-    z_key_mask = max_key[z_named] ?
-      (region_bit(z_named) | region_bit(partner_region(z_named))) : region_bit(z_named);
+    z_key_mask = max_key[z_named] ? (region_bit(z_named) | region_bit(partner_region(z_named))) :
+        region_bit(z_named);
   end
 
   // background wipes after reset and constant writes
@@ -311,13 +310,13 @@ module rf_seq #(
   end
 
   rf_rr_arb #(
-    .N(CONTEXTS)
+      .N(CONTEXTS)
   ) u_done_arb (
-    .clk(clk),
-    .rst_n(rst_n),
-    .request(done_request),
-    .advance(done_load),
-    .grant(done_grant)
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(done_request),
+      .advance(done_load),
+      .grant(done_grant)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -368,10 +367,10 @@ module rf_seq #(
         F_CHECK: begin
           if (f_job_q.aborted) begin
             f_status <= RF_ST_ABORTED;
-            f_state <= F_DONE;
+            f_state  <= F_DONE;
           end else if (f_static_bad) begin
             f_status <= RF_ST_INVALID;
-            f_state <= F_DONE;
+            f_state  <= F_DONE;
           end else if (f_claim) begin
             f_job.desc <= f_job_q.desc;
             f_job.region <= REGION_W'(f_first);
@@ -379,7 +378,7 @@ module rf_seq #(
             f_region <= REGION_W'(f_first);
             if (!f_sign_ok) begin
               f_status <= RF_ST_INVALID;
-              f_state <= F_DONE;
+              f_state  <= F_DONE;
             end else if (f_load) begin
               f_state <= F_PREWIPE;
             end else begin
@@ -392,7 +391,7 @@ module rf_seq #(
           if (!f_wipes_left) begin
             if (f_cut || f_abort_req) begin
               f_status <= RF_ST_ABORTED;
-              f_state <= F_DONE;
+              f_state  <= F_DONE;
             end else begin
               f_state <= F_START;
             end
@@ -406,7 +405,7 @@ module rf_seq #(
             f_state <= F_RUN;
           end else if (f_cut && !f_start) begin
             f_status <= RF_ST_ABORTED;
-            f_state <= F_DONE;
+            f_state  <= F_DONE;
           end else if (!f_busy) begin
             f_start <= 1'b1;
           end
@@ -415,7 +414,7 @@ module rf_seq #(
         F_RUN: begin
           if (f_done_valid) begin
             f_restarts <= f_load ? '0 : f_done.restarts;
-            f_status <= f_cut_now ? RF_ST_ABORTED : f_done.status;
+            f_status   <= f_cut_now ? RF_ST_ABORTED : f_done.status;
             if (f_load && (f_cut_now || f_done.status != RF_ST_OK)) f_state <= F_POSTWIPE;
             else f_state <= F_DONE;
           end
@@ -467,10 +466,10 @@ module rf_seq #(
         V_CHECK: begin
           if (v_job_q.aborted) begin
             v_status <= RF_ST_ABORTED;
-            v_state <= V_DONE;
+            v_state  <= V_DONE;
           end else if (v_bad) begin
             v_status <= RF_ST_INVALID;
-            v_state <= V_DONE;
+            v_state  <= V_DONE;
           end else begin
             v_start <= 1'b1;
             v_state <= V_RUN;
@@ -480,7 +479,7 @@ module rf_seq #(
         V_RUN: begin
           if (v_done_valid) begin
             v_status <= v_done_status;
-            v_state <= V_DONE;
+            v_state  <= V_DONE;
           end
         end
 
@@ -496,56 +495,56 @@ module rf_seq #(
   assign v_abort = v_abort_req || (v_state == V_RUN && abort_hits(v_job_q));
 
   rf_seq_verify #(
-    .CFG(CFG),
-    .cmd_t(dma_cmd_t),
-    .rbeat_t(dma_rbeat_t),
-    .spg_cmd_t(spg_cmd_t),
-    .byte_beat_t(byte_beat_t),
-    .ntt_cmd_t(ntt_cmd_t),
-    .ntt_done_t(ntt_done_t)
+      .CFG(CFG),
+      .cmd_t(dma_cmd_t),
+      .rbeat_t(dma_rbeat_t),
+      .spg_cmd_t(spg_cmd_t),
+      .byte_beat_t(byte_beat_t),
+      .ntt_cmd_t(ntt_cmd_t),
+      .ntt_done_t(ntt_done_t)
   ) u_verify (
-    .clk(clk),
-    .rst_n(rst_n),
-    .start(v_start),
-    .desc(v_job_q.desc),
-    .abort(v_abort),
-    .done_valid(v_done_valid),
-    .done_status(v_done_status),
-    .logn_v(logn_v),
-    .q(q_v),
-    .hash_kq(hash_kq_v),
-    .dma_cmd_valid(v_dma_cmd_valid),
-    .dma_cmd_ready(v_dma_cmd_ready),
-    .dma_cmd(v_dma_cmd),
-    .dma_beat_valid(v_dma_beat_valid),
-    .dma_beat_ready(v_dma_beat_ready),
-    .dma_beat(v_dma_beat),
-    .spg_flush(v_spg_flush),
-    .spg_cmd_valid(v_spg_cmd_valid),
-    .spg_cmd_ready(v_spg_cmd_ready),
-    .spg_cmd(v_spg_cmd),
-    .spg_cmd_done(v_spg_cmd_done),
-    .spg_absorb_valid(v_spg_absorb_valid),
-    .spg_absorb_ready(v_spg_absorb_ready),
-    .spg_absorb(v_spg_absorb),
-    .spg_coef_valid(v_spg_coef_valid),
-    .spg_coef_ready(v_spg_coef_ready),
-    .spg_coef(v_spg_coef),
-    .ntt_cmd_valid(v_ntt_cmd_valid),
-    .ntt_cmd_ready(v_ntt_cmd_ready),
-    .ntt_cmd(v_ntt_cmd),
-    .ntt_done_valid(v_ntt_done_valid),
-    .ntt_done(v_ntt_done),
-    .ntt_load_valid(v_ntt_load_valid),
-    .ntt_load_ready(v_ntt_load_ready),
-    .ntt_load(v_ntt_load)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(v_start),
+      .desc(v_job_q.desc),
+      .abort(v_abort),
+      .done_valid(v_done_valid),
+      .done_status(v_done_status),
+      .logn_v(logn_v),
+      .q(q_v),
+      .hash_kq(hash_kq_v),
+      .dma_cmd_valid(v_dma_cmd_valid),
+      .dma_cmd_ready(v_dma_cmd_ready),
+      .dma_cmd(v_dma_cmd),
+      .dma_beat_valid(v_dma_beat_valid),
+      .dma_beat_ready(v_dma_beat_ready),
+      .dma_beat(v_dma_beat),
+      .spg_flush(v_spg_flush),
+      .spg_cmd_valid(v_spg_cmd_valid),
+      .spg_cmd_ready(v_spg_cmd_ready),
+      .spg_cmd(v_spg_cmd),
+      .spg_cmd_done(v_spg_cmd_done),
+      .spg_absorb_valid(v_spg_absorb_valid),
+      .spg_absorb_ready(v_spg_absorb_ready),
+      .spg_absorb(v_spg_absorb),
+      .spg_coef_valid(v_spg_coef_valid),
+      .spg_coef_ready(v_spg_coef_ready),
+      .spg_coef(v_spg_coef),
+      .ntt_cmd_valid(v_ntt_cmd_valid),
+      .ntt_cmd_ready(v_ntt_cmd_ready),
+      .ntt_cmd(v_ntt_cmd),
+      .ntt_done_valid(v_ntt_done_valid),
+      .ntt_done(v_ntt_done),
+      .ntt_load_valid(v_ntt_load_valid),
+      .ntt_load_ready(v_ntt_load_ready),
+      .ntt_load(v_ntt_load)
   );
 
   // Z context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      z_state <= Z_IDLE;
-      z_job_q <= '0;
+      z_state  <= Z_IDLE;
+      z_job_q  <= '0;
       z_status <= RF_ST_OK;
       z_wait_f <= 1'b0;
     end else begin
@@ -562,11 +561,11 @@ module rf_seq #(
         Z_CHECK: begin
           if (z_bad) begin
             z_status <= RF_ST_INVALID;
-            z_state <= Z_DONE;
+            z_state  <= Z_DONE;
           end else begin
             z_status <= RF_ST_OK;
             z_wait_f <= |(z_key_mask & f_own);
-            z_state <= Z_WIPE;
+            z_state  <= Z_WIPE;
           end
         end
 
@@ -613,10 +612,10 @@ module rf_seq #(
           if (f_own[r] && f_state == F_PREWIPE && f_key[r]) begin
             owner[r] <= RF_OWN_F;
           end else begin
-            owner[r] <= RF_OWN_NONE;
-            state[r] <= RF_REG_EMPTY;
-            f_own[r] <= 1'b0;
-            f_key[r] <= 1'b0;
+            owner[r]  <= RF_OWN_NONE;
+            state[r]  <= RF_REG_EMPTY;
+            f_own[r]  <= 1'b0;
+            f_key[r]  <= 1'b0;
             z_mask[r] <= 1'b0;
           end
         end
@@ -728,28 +727,38 @@ module rf_seq #(
     assign owner_f[r] = owner[r] == RF_OWN_F;
   end
 
-  a_done_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid && !done_ready |=> done_valid && $stable(done));
-  a_f_owner_in_use: assert property (@(posedge clk) disable iff (!rst_n)
-    (owner_f & ~f_own) == '0);
-  a_z_excludes_f: assert property (@(posedge clk) disable iff (!rst_n)
-    (z_mask & f_own) == '0);
-  a_no_dispatch_before_wipe: assert property (@(posedge clk) disable iff (!rst_n)
-    |take |-> wipe_done);
-  a_f_start_owned: assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && !done_ready |=> done_valid && $stable(
+      done
+  ));
+  a_f_owner_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) (owner_f & ~f_own) == '0);
+  a_z_excludes_f :
+  assert property (@(posedge clk) disable iff (!rst_n) (z_mask & f_own) == '0);
+  a_no_dispatch_before_wipe :
+  assert property (@(posedge clk) disable iff (!rst_n) |take |-> wipe_done);
+  a_f_start_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
     f_start && !f_cut |-> (f_own != '0) && ((f_own & ~owner_f) == '0));
-  a_f_start_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    f_start && !f_ready |=> f_start && $stable(f_job));
+  a_f_start_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) f_start && !f_ready |=> f_start && $stable(
+      f_job
+  ));
 
   // region state and owner agree
   for (genvar r = 0; r < REGIONS; r++) begin : g_table_check
-    a_in_use_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    a_in_use_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
       state[r] == RF_REG_IN_USE |-> owner[r] == RF_OWN_F);
-    a_valid_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    a_valid_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
       state[r] == RF_REG_VALID |-> owner[r] == RF_OWN_NONE);
-    a_zeroizing_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    a_zeroizing_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
       state[r] == RF_REG_ZEROIZING |-> owner[r] == RF_OWN_WIPE);
-    a_expanding_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    a_expanding_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
       state[r] == RF_REG_EXPANDING |-> owner[r] inside {RF_OWN_F, RF_OWN_WIPE});
   end
 `endif

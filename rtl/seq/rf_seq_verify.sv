@@ -1,60 +1,60 @@
 module rf_seq_verify #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type cmd_t = rf_pkg::rf_dma_cmd_t,
-  parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
-  parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
-  parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
-  parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
-  parameter type ntt_done_t = rf_pkg::rf_ntt_done_t
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type cmd_t = rf_pkg::rf_dma_cmd_t,
+    parameter type rbeat_t = rf_pkg::rf_dma_rbeat_t,
+    parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
+    parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
+    parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
+    parameter type ntt_done_t = rf_pkg::rf_ntt_done_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // sequencer
-  input  logic start,
-  input  rf_pkg::rf_desc_t desc,
-  input  logic abort,
-  output logic done_valid,
-  output rf_pkg::rf_status_e done_status,
+    // sequencer
+    input logic start,
+    input rf_pkg::rf_desc_t desc,
+    input logic abort,
+    output logic done_valid,
+    output rf_pkg::rf_status_e done_status,
 
-  // constants of the descriptor logn
-  output logic [3:0] logn_v,
-  input  logic [rf_pkg::RF_Q_W-1:0] q,
-  input  logic [15:0] hash_kq,
+    // constants of the descriptor logn
+    output logic [3:0] logn_v,
+    input logic [rf_pkg::RF_Q_W-1:0] q,
+    input logic [15:0] hash_kq,
 
-  // DMA read client
-  output logic dma_cmd_valid,
-  input  logic dma_cmd_ready,
-  output cmd_t dma_cmd,
-  input  logic dma_beat_valid,
-  output logic dma_beat_ready,
-  input  rbeat_t dma_beat,
+    // DMA read client
+    output logic   dma_cmd_valid,
+    input  logic   dma_cmd_ready,
+    output cmd_t   dma_cmd,
+    input  logic   dma_beat_valid,
+    output logic   dma_beat_ready,
+    input  rbeat_t dma_beat,
 
-  // sponge 1
-  output logic spg_flush,
-  output logic spg_cmd_valid,
-  input  logic spg_cmd_ready,
-  output spg_cmd_t spg_cmd,
-  input  logic spg_cmd_done,
-  output logic spg_absorb_valid,
-  input  logic spg_absorb_ready,
-  output byte_beat_t spg_absorb,
-  input  logic spg_coef_valid,
-  output logic spg_coef_ready,
-  input  logic [15:0] spg_coef,
+    // sponge 1
+    output logic spg_flush,
+    output logic spg_cmd_valid,
+    input logic spg_cmd_ready,
+    output spg_cmd_t spg_cmd,
+    input logic spg_cmd_done,
+    output logic spg_absorb_valid,
+    input logic spg_absorb_ready,
+    output byte_beat_t spg_absorb,
+    input logic spg_coef_valid,
+    output logic spg_coef_ready,
+    input logic [15:0] spg_coef,
 
-  // V partition of rf_ntt
-  output logic ntt_cmd_valid,
-  input  logic ntt_cmd_ready,
-  output ntt_cmd_t ntt_cmd,
-  input  logic ntt_done_valid,
-  // rf_ntt compares the norm with the bound, only its flag is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  ntt_done_t ntt_done,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic ntt_load_valid,
-  input  logic ntt_load_ready,
-  output logic [15:0] ntt_load
+    // V partition of rf_ntt
+    output logic ntt_cmd_valid,
+    input logic ntt_cmd_ready,
+    output ntt_cmd_t ntt_cmd,
+    input logic ntt_done_valid,
+    // rf_ntt compares the norm with the bound, only its flag is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ntt_done_t ntt_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ntt_load_valid,
+    input logic ntt_load_ready,
+    output logic [15:0] ntt_load
 );
 
   import rf_pkg::*;
@@ -143,15 +143,15 @@ module rf_seq_verify #(
     unique case (cmds_issued)
       2'd0: begin
         dma_cmd.addr = job.key_addr;
-        dma_cmd.len = 32'(n) << 1;
+        dma_cmd.len  = 32'(n) << 1;
       end
       2'd1: begin
         dma_cmd.addr = job.sig_addr;
-        dma_cmd.len = 32'(SALT_BYTES) + (32'(n) << 1);
+        dma_cmd.len  = 32'(SALT_BYTES) + (32'(n) << 1);
       end
       default: begin
         dma_cmd.addr = job.msg_addr;
-        dma_cmd.len = job.msg_len;
+        dma_cmd.len  = job.msg_len;
       end
     endcase
   end
@@ -188,10 +188,10 @@ module rf_seq_verify #(
     spg_absorb.data = dma_beat.data;
     if (phase == B_SALT) begin
       spg_absorb.bytes = split_beat ? 5'd8 : 5'd16;
-      spg_absorb.last = split_beat;
+      spg_absorb.last  = split_beat;
     end else begin
       spg_absorb.bytes = dma_beat.bytes;
-      spg_absorb.last = dma_beat.last;
+      spg_absorb.last  = dma_beat.last;
     end
   end
 
@@ -205,8 +205,9 @@ module rf_seq_verify #(
   logic range_bad;
 
   assign gear_coef = gear_data[RF_COEF_W*gear_lane+:RF_COEF_W];
-  assign coef_abs = gear_coef[RF_COEF_W-1] ? (RF_COEF_W + 1)'(-$signed(gear_coef)) :
-    (RF_COEF_W + 1)'(gear_coef);
+  assign coef_abs = gear_coef[RF_COEF_W-1] ? (RF_COEF_W + 1)'(-$signed(
+      gear_coef
+  )) : (RF_COEF_W + 1)'(gear_coef);
   assign range_bad = gear_signed ? ({coef_abs, 1'b0} >= (RF_COEF_W + 2)'(q)) :
     (gear_coef >= RF_COEF_W'(q));
 
@@ -283,7 +284,7 @@ module rf_seq_verify #(
     spg_cmd.q = q;
     spg_cmd.kq = hash_kq;
     unique case (k_step)
-      K_INIT: spg_cmd.op = RF_SPG_INIT;
+      K_INIT:  spg_cmd.op = RF_SPG_INIT;
       K_SALT: begin
         spg_cmd.op = RF_SPG_ABSORB;
         spg_cmd.count = 32'(SALT_BYTES);
@@ -309,7 +310,7 @@ module rf_seq_verify #(
     unique case (n_step)
       N_LOAD_H: begin
         ntt_cmd.op = RF_NTT_LOAD;
-        ntt_cmd.a = ADDR_H;
+        ntt_cmd.a  = ADDR_H;
       end
       N_LOAD_S2: begin
         ntt_cmd.op = RF_NTT_LOAD;
@@ -318,34 +319,34 @@ module rf_seq_verify #(
       end
       N_FWD_S2: begin
         ntt_cmd.op = RF_NTT_FWD;
-        ntt_cmd.a = ADDR_S2;
-        ntt_cmd.y = ADDR_T;
+        ntt_cmd.a  = ADDR_S2;
+        ntt_cmd.y  = ADDR_T;
       end
       N_FWD_H: begin
         ntt_cmd.op = RF_NTT_FWD;
-        ntt_cmd.a = ADDR_H;
-        ntt_cmd.y = ADDR_H;
+        ntt_cmd.a  = ADDR_H;
+        ntt_cmd.y  = ADDR_H;
       end
       N_PMUL: begin
         ntt_cmd.op = RF_NTT_PMUL;
-        ntt_cmd.a = ADDR_T;
-        ntt_cmd.b = ADDR_H;
-        ntt_cmd.y = ADDR_T;
+        ntt_cmd.a  = ADDR_T;
+        ntt_cmd.b  = ADDR_H;
+        ntt_cmd.y  = ADDR_T;
       end
       N_INV: begin
         ntt_cmd.op = RF_NTT_INV;
-        ntt_cmd.a = ADDR_T;
-        ntt_cmd.y = ADDR_T;
+        ntt_cmd.a  = ADDR_T;
+        ntt_cmd.y  = ADDR_T;
       end
       N_LOAD_C: begin
         ntt_cmd.op = RF_NTT_LOAD;
-        ntt_cmd.a = ADDR_C;
+        ntt_cmd.a  = ADDR_C;
       end
       default: begin
         ntt_cmd.op = RF_NTT_VERIFY;
-        ntt_cmd.a = ADDR_T;
-        ntt_cmd.b = ADDR_C;
-        ntt_cmd.y = ADDR_S2;
+        ntt_cmd.a  = ADDR_T;
+        ntt_cmd.b  = ADDR_C;
+        ntt_cmd.y  = ADDR_S2;
       end
     endcase
     if (run == RUN_CLEAN) begin
@@ -382,7 +383,7 @@ module rf_seq_verify #(
       done_valid <= 1'b0;
       done_status <= RF_ST_OK;
     end else begin
-      spg_flush <= 1'b0;
+      spg_flush  <= 1'b0;
       done_valid <= 1'b0;
 
       unique case (run)
@@ -408,7 +409,7 @@ module rf_seq_verify #(
           if (abort) stop <= 1'b1;
 
           if (dma_cmd_valid && dma_cmd_ready) begin
-            cmds_left <= cmds_left - 1'b1;
+            cmds_left   <= cmds_left - 1'b1;
             cmds_issued <= cmds_issued + 1'b1;
           end
 
@@ -421,9 +422,9 @@ module rf_seq_verify #(
           if (k_issued && spg_cmd_done) begin
             k_issued <= 1'b0;
             unique case (k_step)
-              K_INIT: k_step <= K_SALT;
-              K_SALT: k_step <= has_msg ? K_MSG : K_FINAL;
-              K_MSG: k_step <= K_FINAL;
+              K_INIT:  k_step <= K_SALT;
+              K_SALT:  k_step <= has_msg ? K_MSG : K_FINAL;
+              K_MSG:   k_step <= K_FINAL;
               K_FINAL: k_step <= K_SQUEEZE;
               default: k_step <= K_END;
             endcase
@@ -465,14 +466,25 @@ module rf_seq_verify #(
   end
 
 `ifndef SYNTHESIS
-  a_one_job: assert property (@(posedge clk) disable iff (!rst_n) start |-> run == RUN_IDLE);
-  a_dma_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(dma_cmd));
-  a_ntt_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    ntt_cmd_valid && !ntt_cmd_ready |=> ntt_cmd_valid && $stable(ntt_cmd));
-  a_spg_cmd_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    spg_cmd_valid && !spg_cmd_ready |=> spg_cmd_valid && $stable(spg_cmd));
-  a_load_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> run == RUN_IDLE);
+  a_dma_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(
+      dma_cmd
+  ));
+  a_ntt_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ntt_cmd_valid && !ntt_cmd_ready |=> ntt_cmd_valid && $stable(
+      ntt_cmd
+  ));
+  a_spg_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spg_cmd_valid && !spg_cmd_ready |=> spg_cmd_valid && $stable(
+      spg_cmd
+  ));
+  a_load_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ntt_load_valid && !ntt_load_ready |=> ntt_load_valid);
 `endif
 

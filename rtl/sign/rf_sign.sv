@@ -1,129 +1,129 @@
 module rf_sign #(
-  parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
-  parameter type job_t = rf_pkg::rf_f_job_t,
-  parameter type done_t = rf_pkg::rf_f_done_t,
-  parameter type dma_cmd_t = rf_pkg::rf_dma_cmd_t,
-  parameter type dma_rbeat_t = rf_pkg::rf_dma_rbeat_t,
-  parameter type dma_wbeat_t = rf_pkg::rf_dma_wbeat_t,
-  parameter type dma_wresp_t = rf_pkg::rf_dma_wresp_t,
-  parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
-  parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
-  parameter type pass_cmd_t = rf_pkg::rf_pass_cmd_t,
-  parameter type coef_t = rf_pkg::rf_coef_beat_t,
-  parameter type region_req_t = rf_pkg::rf_region_req_t,
-  parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
-  parameter type tree_cmd_t = rf_pkg::rf_tree_cmd_t,
-  parameter type tree_done_t = rf_pkg::rf_tree_done_t,
-  parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
-  parameter type ntt_done_t = rf_pkg::rf_ntt_done_t
+    parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
+    parameter type job_t = rf_pkg::rf_f_job_t,
+    parameter type done_t = rf_pkg::rf_f_done_t,
+    parameter type dma_cmd_t = rf_pkg::rf_dma_cmd_t,
+    parameter type dma_rbeat_t = rf_pkg::rf_dma_rbeat_t,
+    parameter type dma_wbeat_t = rf_pkg::rf_dma_wbeat_t,
+    parameter type dma_wresp_t = rf_pkg::rf_dma_wresp_t,
+    parameter type spg_cmd_t = rf_pkg::rf_spg_cmd_t,
+    parameter type byte_beat_t = rf_pkg::rf_byte_beat_t,
+    parameter type pass_cmd_t = rf_pkg::rf_pass_cmd_t,
+    parameter type coef_t = rf_pkg::rf_coef_beat_t,
+    parameter type region_req_t = rf_pkg::rf_region_req_t,
+    parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
+    parameter type tree_cmd_t = rf_pkg::rf_tree_cmd_t,
+    parameter type tree_done_t = rf_pkg::rf_tree_done_t,
+    parameter type ntt_cmd_t = rf_pkg::rf_ntt_cmd_t,
+    parameter type ntt_done_t = rf_pkg::rf_ntt_done_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // job
-  input  logic start,
-  input  job_t job,
-  input  logic job_abort,
-  output logic busy,
-  output logic done_valid,
-  output done_t done,
-  // the target and the norm use a few of the scalars
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  rf_pkg::rf_scalars_t scalars,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [15:0] restart_limit,
+    // job
+    input logic start,
+    input job_t job,
+    input logic job_abort,
+    output logic busy,
+    output logic done_valid,
+    output done_t done,
+    // the target and the norm use a few of the scalars
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rf_pkg::rf_scalars_t scalars,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [15:0] restart_limit,
 
-  // TRNG
-  input  logic trng_valid,
-  output logic trng_ready,
-  input  logic [63:0] trng_data,
+    // TRNG
+    input logic trng_valid,
+    output logic trng_ready,
+    input logic [63:0] trng_data,
 
-  // DMA read and write clients
-  output logic rd_cmd_valid,
-  input  logic rd_cmd_ready,
-  output dma_cmd_t rd_cmd,
-  input  logic rd_beat_valid,
-  output logic rd_beat_ready,
-  input  dma_rbeat_t rd_beat,
-  output logic wr_cmd_valid,
-  input  logic wr_cmd_ready,
-  output dma_cmd_t wr_cmd,
-  output logic wr_beat_valid,
-  input  logic wr_beat_ready,
-  output dma_wbeat_t wr_beat,
-  input  logic wr_resp_valid,
-  input  dma_wresp_t wr_resp,
+    // DMA read and write clients
+    output logic rd_cmd_valid,
+    input logic rd_cmd_ready,
+    output dma_cmd_t rd_cmd,
+    input logic rd_beat_valid,
+    output logic rd_beat_ready,
+    input dma_rbeat_t rd_beat,
+    output logic wr_cmd_valid,
+    input logic wr_cmd_ready,
+    output dma_cmd_t wr_cmd,
+    output logic wr_beat_valid,
+    input logic wr_beat_ready,
+    output dma_wbeat_t wr_beat,
+    input logic wr_resp_valid,
+    input dma_wresp_t wr_resp,
 
-  // sponge 0, target and tape
-  output logic t_flush,
-  output logic t_cmd_valid,
-  input  logic t_cmd_ready,
-  output spg_cmd_t t_cmd,
-  input  logic t_cmd_done,
-  output logic t_absorb_valid,
-  input  logic t_absorb_ready,
-  output byte_beat_t t_absorb,
-  input  logic t_coef_valid,
-  output logic t_coef_ready,
-  input  logic [15:0] t_coef,
+    // sponge 0, target and tape
+    output logic t_flush,
+    output logic t_cmd_valid,
+    input logic t_cmd_ready,
+    output spg_cmd_t t_cmd,
+    input logic t_cmd_done,
+    output logic t_absorb_valid,
+    input logic t_absorb_ready,
+    output byte_beat_t t_absorb,
+    input logic t_coef_valid,
+    output logic t_coef_ready,
+    input logic [15:0] t_coef,
 
-  // sponge 2, seed of SIGN_DET
-  output logic s_flush,
-  output logic s_cmd_valid,
-  input  logic s_cmd_ready,
-  output spg_cmd_t s_cmd,
-  input  logic s_cmd_done,
-  output logic s_absorb_valid,
-  input  logic s_absorb_ready,
-  output byte_beat_t s_absorb,
-  input  logic s_out_valid,
-  output logic s_out_ready,
-  // a seed squeeze always ends on its count
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  byte_beat_t s_out,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic [rf_pkg::RF_KECCAK_W-1:0] s_state,
+    // sponge 2, seed of SIGN_DET
+    output logic s_flush,
+    output logic s_cmd_valid,
+    input logic s_cmd_ready,
+    output spg_cmd_t s_cmd,
+    input logic s_cmd_done,
+    output logic s_absorb_valid,
+    input logic s_absorb_ready,
+    output byte_beat_t s_absorb,
+    input logic s_out_valid,
+    output logic s_out_ready,
+    // a seed squeeze always ends on its count
+    /* verilator lint_off UNUSEDSIGNAL */
+    input byte_beat_t s_out,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [rf_pkg::RF_KECCAK_W-1:0] s_state,
 
-  // rf_fft passes and coefficient streams
-  output logic pass_valid,
-  input  logic pass_ready,
-  output pass_cmd_t pass_cmd,
-  input  logic pass_done,
-  output logic coef_in_valid,
-  input  logic coef_in_ready,
-  output coef_t coef_in,
-  input  logic coef_out_valid,
-  output logic coef_out_ready,
-  // the rounded stream is counted, its last flag is redundant
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  coef_t coef_out,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // rf_fft passes and coefficient streams
+    output logic pass_valid,
+    input logic pass_ready,
+    output pass_cmd_t pass_cmd,
+    input logic pass_done,
+    output logic coef_in_valid,
+    input logic coef_in_ready,
+    output coef_t coef_in,
+    input logic coef_out_valid,
+    output logic coef_out_ready,
+    // the rounded stream is counted, its last flag is redundant
+    /* verilator lint_off UNUSEDSIGNAL */
+    input coef_t coef_out,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // key region reads
-  output logic region_valid,
-  output region_req_t region_req,
-  input  logic region_rsp_valid,
-  input  region_rsp_t region_rsp,
+    // key region reads
+    output logic region_valid,
+    output region_req_t region_req,
+    input logic region_rsp_valid,
+    input region_rsp_t region_rsp,
 
-  // ffSampling
-  output logic tree_valid,
-  input  logic tree_ready,
-  output tree_cmd_t tree_cmd,
-  input  logic tree_done_valid,
-  input  tree_done_t tree_done,
+    // ffSampling
+    output logic tree_valid,
+    input logic tree_ready,
+    output tree_cmd_t tree_cmd,
+    input logic tree_done_valid,
+    input tree_done_t tree_done,
 
-  // F partition of rf_ntt
-  output logic ntt_cmd_valid,
-  input  logic ntt_cmd_ready,
-  output ntt_cmd_t ntt_cmd,
-  input  logic ntt_done_valid,
-  // only the flag of the verify is used here, raised when the check fails
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  ntt_done_t ntt_done,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic ntt_load_valid,
-  input  logic ntt_load_ready,
-  output logic [15:0] ntt_load
+    // F partition of rf_ntt
+    output logic ntt_cmd_valid,
+    input logic ntt_cmd_ready,
+    output ntt_cmd_t ntt_cmd,
+    input logic ntt_done_valid,
+    // only the flag of the verify is used here, raised when the check fails
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ntt_done_t ntt_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ntt_load_valid,
+    input logic ntt_load_ready,
+    output logic [15:0] ntt_load
 );
 
   import rf_pkg::*;
@@ -199,13 +199,13 @@ module rf_sign #(
   logic [AW-1:0] addr_z1;
   logic [AW-1:0] addr_a;
 
-  assign addr_t0 = '0;
-  assign addr_t1 = half_n;
+  assign addr_t0  = '0;
+  assign addr_t1  = half_n;
   assign addr_tt0 = half_n << 1;
   assign addr_tt1 = half_n * AW'(3);
-  assign addr_z0 = half_n << 2;
-  assign addr_z1 = half_n * AW'(5);
-  assign addr_a = half_n * AW'(6);
+  assign addr_z0  = half_n << 2;
+  assign addr_z1  = half_n * AW'(5);
+  assign addr_a   = half_n * AW'(6);
 
   // NTT partition slots
   logic [NW-1:0] ntt_c;
@@ -213,45 +213,45 @@ module rf_sign #(
   logic [NW-1:0] ntt_h;
 
   assign s_state = s_state_q;
-  assign ntt_c = '0;
-  assign ntt_s2 = NW'(n);
-  assign ntt_h = NW'(n) << 1;
+  assign ntt_c   = '0;
+  assign ntt_s2  = NW'(n);
+  assign ntt_h   = NW'(n) << 1;
 
   // pass programs
   pass_cmd_t pass_cmd_d;
   logic pass_want;
 
   always_comb begin
-    pass_want = 1'b0;
+    pass_want  = 1'b0;
     pass_cmd_d = '0;
     unique case (state)
       ST_COEFS: begin
-        pass_want = 1'b1;
+        pass_want  = 1'b1;
         pass_cmd_d = pass_op(RF_PASS_LOAD_INT, logn, addr_a, '0, addr_a);
       end
       ST_TARGET: begin
-        pass_want = !stop;
+        pass_want  = !stop;
         pass_cmd_d = target_pass(step, logn, half_n, scalars.inv_q);
       end
       ST_SAMPLE: begin
         pass_want = !stop && step < SAMPLE_TREE;
         pass_cmd_d = step[0] ? pass_op(RF_PASS_COPY, logn, addr_t1, '0, addr_tt1) :
-                               pass_op(RF_PASS_COPY, logn, addr_t0, '0, addr_tt0);
+            pass_op(RF_PASS_COPY, logn, addr_t0, '0, addr_tt0);
       end
       ST_BACK: begin
-        pass_want = !stop;
+        pass_want  = !stop;
         pass_cmd_d = back_pass(step, logn, half_n);
       end
       ST_ROUND: begin
-        pass_want = step[1:0] == 2'd0 || step[1:0] == 2'd2;
+        pass_want  = step[1:0] == 2'd0 || step[1:0] == 2'd2;
         pass_cmd_d = pass_op(RF_PASS_STORE_RND, logn, step[1] ? addr_z1 : addr_z0, '0, '0);
       end
       ST_WRITE: begin
-        pass_want = step == '0;
+        pass_want  = step == '0;
         pass_cmd_d = pass_op(RF_PASS_STORE_RND, logn, addr_z1, '0, '0);
       end
       ST_CLEAR: begin
-        pass_want = !step[0];
+        pass_want  = !step[0];
         pass_cmd_d = pass_op(RF_PASS_CLEAR, LOGN_W'(CFG.max_logn + 2), '0, '0, '0);
       end
       default: ;
@@ -259,7 +259,7 @@ module rf_sign #(
   end
 
   assign pass_valid = pass_state == ISSUE_IDLE && pass_want;
-  assign pass_cmd = pass_cmd_d;
+  assign pass_cmd   = pass_cmd_d;
 
   // NTT commands
   ntt_cmd_t ntt_cmd_d;
@@ -287,7 +287,7 @@ module rf_sign #(
         ntt_cmd_d.a = ntt_h;
       end
       ST_VERIFY: begin
-        ntt_want = !stop;
+        ntt_want  = !stop;
         ntt_cmd_d = verify_ntt(step, logn, n);
       end
       ST_CLEAR: begin
@@ -336,16 +336,16 @@ module rf_sign #(
   always_comb begin
     t_absorb = '0;
     if (state == ST_TAPE) begin
-      t_absorb.data = seed[128*seed_beat[1:0]+:128];
+      t_absorb.data  = seed[128*seed_beat[1:0]+:128];
       t_absorb.bytes = 5'd16;
-      t_absorb.last = seed_beat == 3'd3;
+      t_absorb.last  = seed_beat == 3'd3;
     end else if (!salt_sent) begin
       t_absorb.data = (salt_beat == 2'd2) ? 128'(salt[8*SALT_BYTES-1:256]) : salt[128*salt_beat+:128];
       t_absorb.bytes = (salt_beat == 2'd2) ? 5'd8 : 5'd16;
     end else begin
-      t_absorb.data = rd_beat.data;
+      t_absorb.data  = rd_beat.data;
       t_absorb.bytes = rd_beat.bytes;
-      t_absorb.last = rd_beat.last;
+      t_absorb.last  = rd_beat.last;
     end
   end
 
@@ -438,19 +438,19 @@ module rf_sign #(
   assign norm_clear = state == ST_BACK && pass_state == ISSUE_DONE && step == BACK_LAST;
 
   rf_sign_norm #(
-    .NORM_W(NORM_W)
+      .NORM_W(NORM_W)
   ) u_norm (
-    .clk(clk),
-    .rst_n(rst_n),
-    .clear(norm_clear),
-    .take(round_take),
-    .s2(round_s2),
-    .value($signed(coef_out.value)),
-    .half_q(16'(scalars.q >> 1)),
-    .busy(norm_busy),
-    .sum(norm_sum),
-    .over(norm_over),
-    .s2_bad(s2_range_bad)
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(norm_clear),
+      .take(round_take),
+      .s2(round_s2),
+      .value($signed(coef_out.value)),
+      .half_q(16'(scalars.q >> 1)),
+      .busy(norm_busy),
+      .sum(norm_sum),
+      .over(norm_over),
+      .s2_bad(s2_range_bad)
   );
 
   // signature bytes, salt then s2, zero padded to whole beats
@@ -461,21 +461,21 @@ module rf_sign #(
   assign pack_clear = state == ST_VERIFY && ntt_state == ISSUE_DONE && step == VERIFY_LAST;
 
   rf_sign_pack #(
-    .wbeat_t(dma_wbeat_t)
+      .wbeat_t(dma_wbeat_t)
   ) u_pack (
-    .clk(clk),
-    .rst_n(rst_n),
-    .clear(pack_clear),
-    .fill(state == ST_WRITE),
-    .send(state == ST_WRITE && wr_sent),
-    .salt(salt),
-    .count(n),
-    .coef_valid(coef_out_valid && pass_state == ISSUE_WAIT),
-    .coef_ready(pack_coef_ready),
-    .coef(coef_out.value[15:0]),
-    .beat_valid(wr_beat_valid),
-    .beat_ready(wr_beat_ready),
-    .beat(wr_beat)
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(pack_clear),
+      .fill(state == ST_WRITE),
+      .send(state == ST_WRITE && wr_sent),
+      .salt(salt),
+      .count(n),
+      .coef_valid(coef_out_valid && pass_state == ISSUE_WAIT),
+      .coef_ready(pack_coef_ready),
+      .coef(coef_out.value[15:0]),
+      .beat_valid(wr_beat_valid),
+      .beat_ready(wr_beat_ready),
+      .beat(wr_beat)
   );
 
   assign wr_cmd_valid = state == ST_WRITE && !wr_sent;
@@ -497,7 +497,7 @@ module rf_sign #(
     coef_in.last = c_count == (AW + 1)'(n - 1'b1);
   end
   assign coef_in_valid = c_flow && t_coef_valid && ntt_load_ready;
-  assign t_coef_ready = c_flow && coef_in_ready && ntt_load_ready;
+  assign t_coef_ready  = c_flow && coef_in_ready && ntt_load_ready;
 
   // public key rows into the NTT partition
   logic [RF_ROW_W-1:0] pk_row_data;
@@ -530,13 +530,13 @@ module rf_sign #(
 
   always_comb begin
     region_valid = 1'b0;
-    region_req = '0;
+    region_req   = '0;
     if (state == ST_PREFIX && 32'(prefix_read) < PREFIX_ROWS) begin
-      region_valid = 1'b1;
+      region_valid   = 1'b1;
       region_req.row = RF_RADDR_W'(rf_key_prefix_row(32'(logn))) + RF_RADDR_W'(prefix_read);
     end else if (state == ST_PK && step == 5'd1 && !pk_pending && pk_left == '0 &&
                  pk_sent != (AW + 1)'(n)) begin
-      region_valid = 1'b1;
+      region_valid   = 1'b1;
       region_req.row = RF_RADDR_W'(rf_key_pk_row(32'(logn))) + RF_RADDR_W'(pk_read);
     end
   end
@@ -686,7 +686,7 @@ module rf_sign #(
           // the absorb commands stay open while the beats flow
           if ((step == '0 && t_sent && !t_wait && (!det || (s_sent && !s_wait))) ||
               (step == 5'd1 && t_sent && (!det || s_sent))) begin
-            step <= step + 1'b1;
+            step   <= step + 1'b1;
             t_sent <= 1'b0;
             s_sent <= 1'b0;
           end
@@ -710,7 +710,7 @@ module rf_sign #(
         // final, then squeeze c into both memories
         ST_COEFS: begin
           if (step == '0 && t_sent && !t_wait) begin
-            step <= 5'd1;
+            step   <= 5'd1;
             t_sent <= 1'b0;
           end
           if (c_flow && t_coef_valid && t_coef_ready) c_count <= c_count + 1'b1;
@@ -730,7 +730,7 @@ module rf_sign #(
         // seed of SIGN_DET from sponge 2
         ST_SEED: begin
           if (step == '0 && s_sent && !s_wait) begin
-            step <= 5'd1;
+            step   <= 5'd1;
             s_sent <= 1'b0;
           end
           if (s_out_valid && s_out_ready) begin
@@ -751,7 +751,7 @@ module rf_sign #(
           unique case (step)
             5'd0, 5'd3: begin
               if (t_sent && !t_wait) begin
-                step <= step + 1'b1;
+                step   <= step + 1'b1;
                 t_sent <= 1'b0;
               end
             end
@@ -760,13 +760,13 @@ module rf_sign #(
             end
             5'd2: begin
               if (seed_beat == 3'd4 && !t_wait) begin
-                step <= 5'd3;
+                step   <= 5'd3;
                 t_sent <= 1'b0;
               end
             end
             default: begin
               if (t_sent && !t_wait) begin
-                step <= '0;
+                step  <= '0;
                 state <= ST_TARGET;
               end
             end
@@ -779,12 +779,12 @@ module rf_sign #(
             pass_state <= ISSUE_IDLE;
             step <= step + 1'b1;
             if (step == TARGET_LAST) begin
-              step <= '0;
+              step  <= '0;
               state <= ST_SAMPLE;
             end
           end
           if (stop && pass_state == ISSUE_IDLE) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_CLEAR;
           end
         end
@@ -800,13 +800,13 @@ module rf_sign #(
             step <= '0;
             if (tree_done.limit) begin
               status <= RF_ST_LIMIT;
-              state <= ST_CLEAR;
+              state  <= ST_CLEAR;
             end else begin
               state <= ST_BACK;
             end
           end
           if (stop && pass_state == ISSUE_IDLE && tree_state == ISSUE_IDLE) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_CLEAR;
           end
         end
@@ -817,12 +817,12 @@ module rf_sign #(
             pass_state <= ISSUE_IDLE;
             step <= step + 1'b1;
             if (step == BACK_LAST) begin
-              step <= '0;
+              step  <= '0;
               state <= ST_ROUND;
             end
           end
           if (stop && pass_state == ISSUE_IDLE) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_CLEAR;
           end
         end
@@ -880,8 +880,11 @@ module rf_sign #(
           if (region_rsp_valid && pk_pending) begin
             pk_pending <= 1'b0;
             pk_row_data <= region_rsp.rdata;
-            pk_left <= ((pk_sent + (AW + 1)'(PK_COEFS)) > (AW + 1)'(n)) ?
-                       $bits(pk_left)'(n) : $bits(pk_left)'(PK_COEFS);
+            pk_left <= ((pk_sent + (AW + 1)'(PK_COEFS)) > (AW + 1)'(n)) ? $bits(
+                pk_left
+            )'(n) : $bits(
+                pk_left
+            )'(PK_COEFS);
           end
           if (pk_flow && ntt_load_ready) begin
             pk_row_data <= pk_row_data >> RF_COEF_W;
@@ -906,14 +909,14 @@ module rf_sign #(
               wr_got <= 1'b0;
               if (ntt_done.flag || s2_range_bad) begin
                 status <= RF_ST_VERIFY_FAIL;
-                state <= ST_CLEAR;
+                state  <= ST_CLEAR;
               end else begin
                 state <= stop ? ST_CLEAR : ST_WRITE;
               end
             end
           end
           if (stop && ntt_state == ISSUE_IDLE) begin
-            step <= '0;
+            step  <= '0;
             state <= ST_CLEAR;
           end
         end
@@ -967,12 +970,20 @@ module rf_sign #(
   end
 
 `ifndef SYNTHESIS
-  a_start_idle: assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
-  a_pass_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    pass_valid && !pass_ready |=> pass_valid && $stable(pass_cmd));
-  a_ntt_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    ntt_cmd_valid && !ntt_cmd_ready |=> ntt_cmd_valid && $stable(ntt_cmd));
-  a_trng_only_sign: assert property (@(posedge clk) disable iff (!rst_n) trng_ready |-> !det);
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
+  a_pass_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pass_valid && !pass_ready |=> pass_valid && $stable(
+      pass_cmd
+  ));
+  a_ntt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ntt_cmd_valid && !ntt_cmd_ready |=> ntt_cmd_valid && $stable(
+      ntt_cmd
+  ));
+  a_trng_only_sign :
+  assert property (@(posedge clk) disable iff (!rst_n) trng_ready |-> !det);
 `endif
 
 endmodule

@@ -1,17 +1,17 @@
 module rf_sign_norm #(
-  parameter int unsigned NORM_W = 48
+    parameter int unsigned NORM_W = 48
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic clear,
-  input  logic take,
-  input  logic s2,
-  input  logic signed [31:0] value,
-  input  logic [15:0] half_q,
-  output logic busy,
-  output logic [NORM_W-1:0] sum,
-  output logic over,
-  output logic s2_bad
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic take,
+    input logic s2,
+    input logic signed [31:0] value,
+    input logic [15:0] half_q,
+    output logic busy,
+    output logic [NORM_W-1:0] sum,
+    output logic over,
+    output logic s2_bad
 );
 
   logic wide;
@@ -53,7 +53,8 @@ module rf_sign_norm #(
   end
 
 `ifndef SYNTHESIS
-  a_clear_idle: assert property (@(posedge clk) disable iff (!rst_n) clear |-> !busy && !take);
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !busy && !take);
 `endif
 
 endmodule

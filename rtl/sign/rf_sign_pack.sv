@@ -1,21 +1,21 @@
 module rf_sign_pack #(
-  parameter type wbeat_t = rf_pkg::rf_dma_wbeat_t,
-  localparam int unsigned SALT_BYTES = 40,
-  localparam int unsigned AW = rf_pkg::RF_WADDR_W
+    parameter type wbeat_t = rf_pkg::rf_dma_wbeat_t,
+    localparam int unsigned SALT_BYTES = 40,
+    localparam int unsigned AW = rf_pkg::RF_WADDR_W
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic clear,
-  input  logic fill,
-  input  logic send,
-  input  logic [8*SALT_BYTES-1:0] salt,
-  input  logic [AW-1:0] count,
-  input  logic coef_valid,
-  output logic coef_ready,
-  input  logic [15:0] coef,
-  output logic beat_valid,
-  input  logic beat_ready,
-  output wbeat_t beat
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic fill,
+    input logic send,
+    input logic [8*SALT_BYTES-1:0] salt,
+    input logic [AW-1:0] count,
+    input logic coef_valid,
+    output logic coef_ready,
+    input logic [15:0] coef,
+    output logic beat_valid,
+    input logic beat_ready,
+    output wbeat_t beat
 );
 
   localparam int unsigned SALT_WORDS = SALT_BYTES / 8;
@@ -58,18 +58,18 @@ module rf_sign_pack #(
     end else begin
       logic [8*HOLD_BYTES-1:0] data_next;
       logic [HOLD_W-1:0] bytes_next;
-      data_next = held;
+      data_next  = held;
       bytes_next = held_bytes;
       if (beat_valid && beat_ready) begin
-        data_next = data_next >> (8 * BEAT_BYTES);
+        data_next  = data_next >> (8 * BEAT_BYTES);
         bytes_next = (bytes_next > HOLD_W'(BEAT_BYTES)) ? bytes_next - HOLD_W'(BEAT_BYTES) : '0;
       end
       if (push_salt) begin
-        data_next = data_next | ((8 * HOLD_BYTES)'(salt[64*salt_words+:64]) << (8 * bytes_next));
+        data_next  = data_next | ((8 * HOLD_BYTES)'(salt[64*salt_words+:64]) << (8 * bytes_next));
         bytes_next = bytes_next + HOLD_W'(8);
         salt_words <= salt_words + 1'b1;
       end else if (coef_valid && coef_ready) begin
-        data_next = data_next | ((8 * HOLD_BYTES)'(coef) << (8 * bytes_next));
+        data_next  = data_next | ((8 * HOLD_BYTES)'(coef) << (8 * bytes_next));
         bytes_next = bytes_next + HOLD_W'(2);
         coefs <= coefs + 1'b1;
       end
@@ -79,9 +79,13 @@ module rf_sign_pack #(
   end
 
 `ifndef SYNTHESIS
-  a_hold_bound: assert property (@(posedge clk) disable iff (!rst_n) 32'(held_bytes) <= HOLD_BYTES);
-  a_beat_hold: assert property (@(posedge clk) disable iff (!rst_n || clear)
-    beat_valid && !beat_ready |=> beat_valid && $stable(beat));
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_bytes) <= HOLD_BYTES);
+  a_beat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat
+  ));
 `endif
 
 endmodule

@@ -11,8 +11,8 @@ package rf_sign_pkg;
   localparam logic [4:0] BACK_LAST = 5'd9;
   localparam logic [4:0] VERIFY_LAST = 5'd3;
 
-  function automatic rf_pass_cmd_t pass_op(rf_pass_op_e op, logic [LOGN_W-1:0] size, logic [AW-1:0] a,
-                                           logic [AW-1:0] b, logic [AW-1:0] y0);
+  function automatic rf_pass_cmd_t pass_op(rf_pass_op_e op, logic [LOGN_W-1:0] size,
+                                           logic [AW-1:0] a, logic [AW-1:0] b, logic [AW-1:0] y0);
     rf_pass_cmd_t cmd;
     cmd = '0;
     cmd.op = op;
@@ -32,8 +32,8 @@ package rf_sign_pkg;
 
   // work memory in entries of H: t0 at 0, t1 at H, walker copies at 2H and 3H, z0 at 4H,
   // z1 at 5H, c and the products at 6H and 7H; the basis rows hold b00, b01, b10, b11 at 0, H, 2H, 3H
-  function automatic rf_pass_cmd_t target_pass(logic [4:0] step, logic [LOGN_W-1:0] size, logic [AW-1:0] hn,
-                                               rf_f64_t inv_q);
+  function automatic rf_pass_cmd_t target_pass(logic [4:0] step, logic [LOGN_W-1:0] size,
+                                               logic [AW-1:0] hn, rf_f64_t inv_q);
     rf_pass_cmd_t cmd;
     logic [AW-1:0] c_fft;
     c_fft = hn * AW'(6);
@@ -54,7 +54,8 @@ package rf_sign_pkg;
   endfunction
 
   // d = t - z, v0 = d0 b00 + d1 b10, v1 = d0 b01 + d1 b11, both transformed back in place of z
-  function automatic rf_pass_cmd_t back_pass(logic [4:0] step, logic [LOGN_W-1:0] size, logic [AW-1:0] hn);
+  function automatic rf_pass_cmd_t back_pass(logic [4:0] step, logic [LOGN_W-1:0] size,
+                                             logic [AW-1:0] hn);
     rf_pass_cmd_t cmd;
     logic [AW-1:0] d0;
     logic [AW-1:0] d1;
@@ -84,7 +85,8 @@ package rf_sign_pkg;
   endfunction
 
   // verify-after-sign with s2 at n, NTT(h) at 2n and the product at 3n, c at 0
-  function automatic rf_ntt_cmd_t verify_ntt(logic [4:0] step, logic [LOGN_W-1:0] size, logic [AW-1:0] count);
+  function automatic rf_ntt_cmd_t verify_ntt(logic [4:0] step, logic [LOGN_W-1:0] size,
+                                             logic [AW-1:0] count);
     rf_ntt_cmd_t cmd;
     logic [NW-1:0] s2;
     logic [NW-1:0] h;
@@ -97,25 +99,25 @@ package rf_sign_pkg;
     case (step)
       5'd0: begin
         cmd.op = RF_NTT_FWD;
-        cmd.a = s2;
-        cmd.y = product;
+        cmd.a  = s2;
+        cmd.y  = product;
       end
       5'd1: begin
         cmd.op = RF_NTT_PMUL;
-        cmd.a = product;
-        cmd.b = h;
-        cmd.y = product;
+        cmd.a  = product;
+        cmd.b  = h;
+        cmd.y  = product;
       end
       5'd2: begin
         cmd.op = RF_NTT_INV;
-        cmd.a = product;
-        cmd.y = product;
+        cmd.a  = product;
+        cmd.y  = product;
       end
       default: begin
         cmd.op = RF_NTT_VERIFY;
-        cmd.a = product;
-        cmd.b = '0;
-        cmd.y = s2;
+        cmd.a  = product;
+        cmd.b  = '0;
+        cmd.y  = s2;
       end
     endcase
     return cmd;
