@@ -22,4 +22,4 @@ test-fctx-small: fctx-vectors
 perf-fctx:
 	mkdir -p $(BUILD)/fctx_perf/vectors
 	$(PYTHON) $(ROOT)/dv/unit/fctx/gen_cases.py --out $(BUILD)/fctx_perf/vectors --seed 7 --logn 9 10 --no-limit-case
-	$(call rf_verilate,fctx_perf,-f $(ROOT)/dv/unit/fctx/tb.f,tb_rf_fctx,,+vectors=$(BUILD)/fctx_perf/vectors +watchdog=50000000)
+	$(call rf_verilate,fctx_perf,-f $(ROOT)/dv/unit/fctx/tb.f,tb_rf_fctx,,+vectors=$(BUILD)/fctx_perf/vectors +watchdog=50000000 +timeout=2000000)
