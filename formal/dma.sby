@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 24
+cover: mode cover
+cover: depth 24
+timeout 170
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -f rtl/dma.f formal/dma/rf_formal_dma.sv --top rf_formal_dma
+prep -top rf_formal_dma
+memory_map
+opt -fast
+
+[files]
+rtl/common.f rtl/common.f
+rtl/dma.f rtl/dma.f
+rtl/common rtl/common
+rtl/dma rtl/dma
+formal/dma/rf_formal_dma.sv formal/dma/rf_formal_dma.sv

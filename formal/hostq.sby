@@ -1,0 +1,34 @@
+[tasks]
+prove
+cover
+wrap cover
+
+[options]
+prove: mode bmc
+prove: depth 28
+cover: mode cover
+cover: depth 40
+prove: timeout 170
+cover: timeout 600
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+~wrap: read_slang -D SYNTHESIS -f rtl/hostq.f formal/hostq/rf_formal_hostq.sv --top rf_formal_hostq
+wrap: read_slang -D SYNTHESIS -D RF_FORMAL_WRAP -f rtl/hostq.f formal/hostq/rf_formal_hostq.sv --top rf_formal_hostq
+hierarchy -top rf_formal_hostq
+proc
+# cycle stamps feed the entry count field only
+cutpoint w:u_hostq.now w:u_hostq.head_origin w:u_hostq.job_origin w:u_hostq.u_cpl.cycles
+prep -top rf_formal_hostq
+memory_map
+opt -fast
+
+[files]
+rtl/common.f rtl/common.f
+rtl/hostq.f rtl/hostq.f
+rtl/common rtl/common
+rtl/hostq rtl/hostq
+formal/hostq/rf_formal_hostq.sv formal/hostq/rf_formal_hostq.sv

@@ -1,0 +1,34 @@
+[tasks]
+logn2 prove
+logn3 prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 32
+cover: mode cover
+cover: depth 32
+timeout 170
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+logn2: read_slang -D SYNTHESIS -f rtl/seq.f formal/seq/rf_formal_seq.sv --top rf_formal_seq -G LOGN=2
+logn3: read_slang -D SYNTHESIS -f rtl/seq.f formal/seq/rf_formal_seq.sv --top rf_formal_seq -G LOGN=3
+cover: read_slang -D SYNTHESIS -f rtl/seq.f formal/seq/rf_formal_seq.sv --top rf_formal_seq -G LOGN=2
+hierarchy -top rf_formal_seq
+proc
+# a wipe may end after any number of rows, and the VERIFY flow answers freely
+cutpoint w:u_regions.g_region[*].wipe_row w:u_seq.u_verify.*
+prep -top rf_formal_seq
+memory_map
+opt -fast
+
+[files]
+rtl/common.f rtl/common.f
+rtl/seq.f rtl/seq.f
+rtl/common rtl/common
+rtl/seq rtl/seq
+rtl/keyx rtl/keyx
+formal/seq/rf_formal_seq.sv formal/seq/rf_formal_seq.sv

@@ -1,0 +1,43 @@
+[tasks]
+logn2 prove
+logn3 prove
+stack4 prove
+cover2 cover
+cover3 cover
+cover4 cover
+
+[options]
+prove: mode bmc
+logn2: depth 40
+logn3: depth 100
+stack4: depth 40
+cover: mode cover
+cover2: depth 40
+cover3: depth 100
+cover4: depth 40
+timeout 170
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+logn2: read_slang -D SYNTHESIS -f rtl/tree.f formal/tree/rf_formal_tree.sv --top rf_formal_tree -G LOGN=2 -G BOUND=24
+cover2: read_slang -D SYNTHESIS -f rtl/tree.f formal/tree/rf_formal_tree.sv --top rf_formal_tree -G LOGN=2 -G BOUND=24
+logn3: read_slang -D SYNTHESIS -f rtl/tree.f formal/tree/rf_formal_tree.sv --top rf_formal_tree -G LOGN=3 -G BOUND=80
+cover3: read_slang -D SYNTHESIS -f rtl/tree.f formal/tree/rf_formal_tree.sv --top rf_formal_tree -G LOGN=3 -G BOUND=80
+stack4: read_slang -D SYNTHESIS -f rtl/tree.f formal/tree/rf_formal_tree.sv --top rf_formal_tree -G LOGN=4 -G BOUND=200
+cover4: read_slang -D SYNTHESIS -f rtl/tree.f formal/tree/rf_formal_tree.sv --top rf_formal_tree -G LOGN=4 -G BOUND=200
+hierarchy -top rf_formal_tree
+proc
+# every net of the leaf engine is left free, the harness bounds its handshakes
+cutpoint w:u_tree.u_leaf.*
+prep -top rf_formal_tree
+memory_map
+opt -fast
+
+[files]
+rtl/common.f rtl/common.f
+rtl/tree.f rtl/tree.f
+rtl/common rtl/common
+rtl/tree rtl/tree
+formal/tree/rf_formal_tree.sv formal/tree/rf_formal_tree.sv
