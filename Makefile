@@ -22,7 +22,7 @@ include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/unit.mk))
 
 all: lint test elab
 
-ci: lint test elab docs
+ci: lint test elab docs formal mutants
 
 .PHONY: all ci docs lint test elab model-test formal mutants coverage synth pnr model clean
 

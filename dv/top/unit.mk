@@ -5,8 +5,12 @@ TOP_BINARY := $(TOP_BUILD)/obj/Vtb_rf_falcon
 TOP_TESTS := verify_good_and_tampered zeroize_then_sign_invalid invalid_descriptors load_key_regions \
   sign_det_messages sign_trng bad_key_invalid restart_limit_one two_degrees reset_mid_traffic abort_cases \
   const_write_wipes_keys slave_error_on_signature_write full_completion_ring bus_timeout
+# the proof properties run here too, bound into the units as concurrent assertions
+TOP_SVA := $(foreach u,common dma hostq seq tree sampz,$(filter-out %/rf_formal_fifo.sv %/rf_formal_skid.sv \
+  %/rf_formal_dma.sv %/rf_formal_hostq.sv %/rf_formal_seq.sv %/rf_formal_tree.sv %/rf_formal_sampz.sv,\
+  $(wildcard $(ROOT)/formal/$(u)/*.sv)))
 TOP_TB := -f $(ROOT)/rtl/rf_falcon.f $(ROOT)/dv/common_tb/rf_tb_axi_mem.sv $(ROOT)/dv/common_tb/rf_tb_axil_master.sv \
-  +incdir+$(ROOT)/dv/top $(ROOT)/dv/top/tb_rf_falcon.sv
+  $(TOP_SVA) +incdir+$(ROOT)/dv/top $(ROOT)/dv/top/tb_rf_falcon.sv
 TOP_RUN := $(PYTHON) $(ROOT)/dv/top/run_tests.py --binary $(TOP_BINARY) --build-log $(TOP_BUILD)/build.log \
   --cases $(TOP_BUILD)/cases
 
