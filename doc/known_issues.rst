@@ -26,7 +26,7 @@ Targets and measurements
        the F context (109,920 and 110,617 cycles at logn 9). The 1,000-message
        mean from descriptor fetch to completion write has not been run.
    * - LOAD_KEY at logn 10 is over its budget
-     - One LOAD_KEY at logn 10 takes about 515,000 cycles inside the F context
+     - One LOAD_KEY at logn 10 takes 515,181 cycles inside the F context
        (``make perf-fctx``). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst. The batch
        inversion runs as a serial chain of about 12,500 cycles at n = 1,024.

@@ -92,9 +92,10 @@ the target that printed it.
 | VERIFY logn 9 | 7,138 cycles, descriptor fetch to completion write | `make top_smoke` | at most 9,000 |
 | VERIFY logn 10 | 14,510 cycles, descriptor fetch to completion write | `make top_smoke` | at most 18,000 |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
-| LOAD_KEY logn 10 | 515,000 cycles inside the F context, one key | `make perf-fctx` | at most 600,000 from fetch to completion |
-| SIGN logn 9 | 110,000 cycles inside the F context, one message | `make perf-fctx` | mean at most 150,000 over 1,000 messages |
-| SIGN logn 10 | 218,000 cycles inside the F context, one message | `make perf-fctx` | mean at most 320,000 over 1,000 messages |
+| LOAD_KEY logn 10 | 515,181 cycles inside the F context, one key | `make perf-fctx` | at most 600,000 from fetch to completion |
+| SIGN logn 9 | 110,617 cycles inside the F context, one message (SIGN_DET 109,920) | `make perf-fctx` | mean at most 150,000 over 1,000 messages |
+| SIGN logn 10 | 218,495 cycles inside the F context, one message (SIGN_DET 218,334) | `make perf-fctx` | mean at most 320,000 over 1,000 messages |
+| LOAD_KEY, SIGN_DET, SIGN, VERIFY, ZEROIZE at logn 2 and 3 | 4,737 to 6,429, 2,082 to 5,266, 2,124 to 5,142, 479 to 576 and 2,072 to 2,105 cycles, descriptor fetch to completion write | `make test-top` | none at these degrees |
 
 The SIGN and LOAD_KEY figures are single jobs measured at the F-context
 cluster, not the 1,000-message mean from descriptor fetch to completion write
