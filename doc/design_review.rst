@@ -6,8 +6,9 @@ started, by working concrete cases through it and recomputing its budgets. Each
 finding below is a case that the plan got wrong, with the fix now in
 doc/architecture.rst and doc/interface.rst and the test or run that covers it.
 DR-10 to DR-12 record three interface rules that were settled afterwards in the
-same way. A covering test marked "not written yet" is planned in
-doc/test_plan.rst.
+same way. Each covering test is named with the make target that runs it, and
+its result on the current tree is recorded in doc/test_plan.rst. A case marked
+"not written yet" is planned there and has no test.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +28,13 @@ doc/test_plan.rst.
      - The constant store keeps one row per logn (1/sigma, sigma_min, squared
        bound, 1/n mod q) beside the shared items, and each job selects the row
        of its own logn.
-     - Top-level test ``verify_bound_between_degrees``, not written yet.
+     - Top-level test ``two_degrees`` (``make test-top``) at logn 2 and 3. A
+       logn 3 SIGN_DET runs while a logn 2 VERIFY is in flight, and signatures
+       whose squared norms lie between the two bounds return VERIFY_FAIL at
+       logn 2 and OK at logn 3. ``test-const`` reads the rows of two logn at
+       once on the F and V sides. Coverage is partial, because the case as
+       stated, with a logn 10 key and a logn 9 VERIFY, is not run at the top
+       level (``verify_bound_between_degrees``, not written yet).
    * - DR-2
      - A SIGN at four lanes ends with speculative tape records still buffered,
        and the next SIGN_DET consumes them. Its signature then depends on the
@@ -36,7 +43,15 @@ doc/test_plan.rst.
      - The tape buffer, read-ahead records, leaf registers and walker stack are
        flushed at the start and end of every job, on abort and on reset.
        Read-ahead records carry only between pairs of one job.
-     - Top-level test ``tape_flush_between_jobs``, not written yet.
+     - Unit tests ``test-sampz``, ``test-tree``, ``test-tree-sys-p1`` and
+       ``test-tree-sys-p2`` give equal results and equal record use at 1, 2
+       and 4 lanes, and a flush in mid-pair or mid-walk leaves nothing for the
+       next job. ``test-fctx`` checks a SIGN_DET after an aborted SIGN_DET
+       against the model and checks that every F job leaves its sponges
+       cleared. Top-level tests ``sign_trng`` and ``abort_cases`` (``make
+       test-top``) run a SIGN_DET after SIGN jobs and after an aborted
+       SIGN_DET, but the top level runs only the default build of two lanes
+       (``tape_flush_between_jobs``, not written yet).
    * - DR-3
      - A LOAD_KEY of f with a zero NTT coefficient, of an all-zero image, or of
        a wrong F and G completes OK. A SIGN on that key restarts forever or
@@ -47,8 +62,17 @@ doc/test_plan.rst.
        sigma_max], and returns INVALID with the region wiped otherwise. A SIGN
        ends with LIMIT at the restart limit or at 64 rounds in one pair. A
        failed verify-after-sign returns VERIFY_FAIL and releases nothing.
-     - Top-level tests ``load_key_bad_keys`` and ``sign_restart_limit``, not
-       written yet. Formal property F3 (bounded completion), not written yet.
+     - Top-level tests ``bad_key_invalid`` and ``restart_limit_one`` (``make
+       test-top``). The first loads f with a zero NTT coefficient, a wrong F,
+       swapped F and G, and all-zero images at logn 2 and 3. Each returns
+       INVALID, and a later SIGN or SIGN_DET on the region returns INVALID. The
+       second returns LIMIT at ``RESTART_LIMIT`` 0, 1 and 2 and writes no
+       signature. ``test-fctx`` repeats a wrong-G key and the LIMIT case,
+       ``test-sampz`` reaches the 64-round limit and ``test-tree`` ends a walk
+       there. A key with a leaf outside [sigma_min, sigma_max] is not covered
+       (``load_key_bad_keys``, not written yet), and no test reaches a failed
+       verify-after-sign. Formal property F3 (bounded walk in ``rf_tree``) is
+       written, result not recorded here.
    * - DR-4
      - A slave stops answering a signature write after its address. AXI still
        owes the remaining beats, so the completion write behind them never
@@ -60,8 +84,15 @@ doc/test_plan.rst.
        memories and sponges without the master and waits for reset. ``rst_n``
        must be asserted with the reset of the connected AXI port, and firmware
        quiesces before a planned reset. Slave errors stay per job.
-     - Top-level tests ``bus_timeout_read``, ``bus_timeout_write`` and
-       ``reset_mid_traffic``, not written yet.
+     - Top-level tests ``bus_timeout`` and ``reset_mid_traffic`` (``make
+       test-top``). ``bus_timeout`` stalls AR and R of a key read and AW, W and
+       B of a signature write and of a completion write, and checks the fault
+       time, the ``FAULT`` record, that dispatch stops and that no new address
+       is issued. ``reset_mid_traffic`` resets the engine and the memory model
+       with bursts in flight. ``test-dma`` and ``test-hostq`` check the
+       timeout at unit level, and ``top_smoke`` resets during a logn 9 VERIFY.
+       No test checks the wipe of the internal memories after a fault, and
+       doc/known_issues.rst records that the F context is not wiped.
    * - DR-5
      - A pair waits 2.25 rounds on average at an acceptance of about 0.58 per
        trial. A 78-cycle trial without speculation gives about 183 cycles per
@@ -70,9 +101,13 @@ doc/test_plan.rst.
      - Speculative trial issue, a binary64 adder and multiplier per lane, a
        trial latency of at most 80 cycles and a trial start at most every 13
        cycles per lane, for about 105 cycles per pair.
-     - Formal property F5 (fixed trial latency), ``rf_sampz`` unit test
-       ``sampz_trial_latency`` and the performance run ``perf_sign``, not
-       written yet.
+     - Unit test ``test-sampz`` times every trial of lane 0 at exactly 78
+       cycles and fails if the mean random pair at two lanes exceeds 105
+       cycles. The start interval of 13 cycles is not checked. The performance
+       run ``perf_sign`` over 1,000 messages is not written yet, and ``make
+       perf-fctx`` measures single jobs in the F context outside ``make
+       test``. Formal property F5 (fixed trial latency) is written, result not
+       recorded here.
    * - DR-6
      - A ZEROIZE of a region that a LOAD_KEY is expanding waits for the aborted
        LOAD_KEY, whose abort needs the one zeroizer the ZEROIZE holds. A
@@ -83,9 +118,16 @@ doc/test_plan.rst.
        of a region in use takes ownership, and the aborted F job skips its own
        wipe. A ZEROIZE wipes every region of the key. Half 1 of a MAX_LOGN key
        is INVALID.
-     - Top-level tests ``zeroize_during_load_key``, ``zeroize_mid_sampling``
-       and ``zeroize_max_logn_key``, not written yet. Formal property F2
-       (region exclusion), not written yet.
+     - Unit test ``seq_unit``, with stand-ins for the F flow, zeroizes a
+       region during LOAD_KEY expansion, during the LOAD_KEY pre-wipe and
+       under a running SIGN of a MAX_LOGN key. The F job completes ABORTED
+       before the ZEROIZE completes OK, both regions of the MAX_LOGN key are
+       wiped, and a ZEROIZE naming half 1 of it returns INVALID. At the top
+       level only idle keys are zeroized (``zeroize_then_sign_invalid`` and
+       ``abort_cases``), and ``zeroize_during_load_key``,
+       ``zeroize_mid_sampling`` and ``zeroize_max_logn_key`` are not written
+       yet. Formal property F2 (region exclusion) is written, result not
+       recorded here.
    * - DR-7
      - An abort that names only a ring index arrives while its descriptor is
        being fetched and matches nothing, or arrives in the cycle its job
@@ -95,9 +137,13 @@ doc/test_plan.rst.
      - A pending-abort mask per queue over the indices between HEAD and TAIL.
        Aborts outside it are dropped and flagged, a bit clears when its
        completion entry is written, and a formed completion is never changed.
-     - Top-level test ``abort_windows`` and ``rf_hostq`` unit test, not written
-       yet. Formal property F1 (ordered, exactly-once completions), not
-       written yet.
+     - Top-level test ``abort_cases`` (``make test-top``) aborts a
+       descriptor before its fetch, in the head buffer, in flight, and outside
+       the window (an empty queue and a completed index). ``test-hostq`` adds
+       an abort during the fetch, one in the completion cycle, and 48 aborts
+       swept across their own completion write, none of which changes a
+       formed entry. Formal property F1 (ordered, exactly-once completions) is
+       written, result not recorded here.
    * - DR-8
      - A logn 9 VERIFY arrives as a logn 10 SIGN starts its verify-after-sign
        (about 7,600 cycles of NTT work) or during the inversion of a logn 10
@@ -107,16 +153,29 @@ doc/test_plan.rst.
      - ``rf_ntt`` is granted per NTT stage or pointwise pass with the V job
        first, and LOAD_KEY inverts by Montgomery's batch trick with one
        exponentiation.
-     - Top-level test ``verify_during_f_ntt``, not written yet.
+     - Unit test ``test-ntt`` runs logn 10 work on the F partition beside
+       VERIFY checks at logn 9 and 10 on the V partition, with the wait bound
+       of the V job asserted inside ``rf_ntt``, and checks the batch inversion
+       and its zero flag. Coverage is partial, because a VERIFY during a logn
+       10 SIGN or LOAD_KEY at the top level is not run
+       (``verify_during_f_ntt``, not written yet).
    * - DR-9
      - Two queues each hold a VERIFY. The second waits about 10,000 cycles in
        its head buffer and reports about 20,000 against an 18,000 target. The
        count also ended when the entry was formed, not when it was written.
      - Medium
-     - The count runs from the AR handshake of the descriptor read to the AW
-       handshake of the completion write, less the cycles the descriptor
-       waited in the head buffer.
-     - Top-level test ``cycle_count_queued``, not written yet.
+     - The count runs from the first cycle of ``m_axi_arvalid`` for the
+       descriptor read to the first cycle of ``m_axi_awvalid`` for the
+       completion write, less the cycles the descriptor waited in the head
+       buffer.
+     - Unit test ``test-hostq`` checks every count exactly against the port
+       interval less the head-buffer wait, with jobs in four queues and a full
+       completion ring.
+       The top-level testbench (``make test-top``) checks every count exactly
+       for a job that did not wait and within the port interval otherwise, and
+       ``full_completion_ring`` checks that time behind a full ring is
+       counted. An exact top-level check of queued VERIFY jobs is not written
+       yet (``cycle_count_queued``).
    * - DR-10
      - A SIGN_DET that read its message twice, once for the target and once
        for the seed, pairs one message's target with another's tape if the
@@ -126,7 +185,12 @@ doc/test_plan.rst.
      - The message is read once. Each block is absorbed into sponge 0 (after
        the salt) and into sponge 2 (after the restored key prefix) as it
        arrives, so one target always comes with one tape.
-     - Top-level test ``sign_det_single_read``, not written yet.
+     - The bus monitor of the top-level testbench (``make test-top``) fails a
+       test when a SIGN or SIGN_DET that completes OK reads a different number
+       of message beats than its message spans. It runs in every top-level
+       test that signs, among them ``sign_det_messages`` (lengths 0 to 200
+       bytes, one across a 4 KB boundary) and ``restart_limit_one`` (one and
+       two norm restarts).
    * - DR-11
      - Firmware aborts every pending index of a queue while a ZEROIZE waits in
        the head buffer. The ZEROIZE completes ABORTED without running and the
@@ -134,8 +198,10 @@ doc/test_plan.rst.
      - High
      - A ZEROIZE ignores abort at every stage, also before dispatch. Its
        pending bit is cleared when its completion entry is written.
-     - Top-level test ``zeroize_ignores_abort`` and ``rf_hostq`` unit test,
-       not written yet.
+     - Top-level test ``abort_cases`` (``make test-top``) aborts a ZEROIZE
+       twice in the head buffer and once in flight. Each completes OK, its key
+       is wiped and no abort is flagged as dropped. ``test-hostq`` dispatches
+       a ZEROIZE whose abort was written before dispatch.
    * - DR-12
      - Firmware rewrites the constant store while keys are valid. A later SIGN
        uses a tree normalized with the old 1/sigma against the new sigma_min
@@ -145,4 +211,9 @@ doc/test_plan.rst.
        and marks every key region for wiping. Valid keys are lost, a SIGN on
        them returns INVALID, and dispatch waits for the wipe and for
        ``CONST_VALID`` to be set again.
-     - Top-level test ``const_write_wipes_keys``, not written yet.
+     - Top-level test ``const_write_wipes_keys`` (``make test-top``). A
+       window write with keys resident clears ``CONST_VALID`` and
+       ``WIPE_DONE``, nothing is dispatched until the constants are reloaded,
+       and a SIGN or SIGN_DET on an old key returns INVALID. ``test-const``
+       checks that every accepted write clears ``CONST_VALID`` and requests the
+       wipe, and ``seq_unit`` that the wipe empties every region.

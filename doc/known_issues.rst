@@ -88,7 +88,7 @@ Verification gaps
        (the wait bound is asserted in rf_ntt's own test), a norm restart while
        another queue's VERIFY is in flight, crafted centers near an integer at
        the first two and last two SamplerZ calls (run only on rf_sampz alone),
-       half 1 of a MAX_LOGN key, a key with a leaf outside
+       a SIGN or ZEROIZE naming half 1 of a MAX_LOGN key (a LOAD_KEY naming it is run), a key with a leaf outside
        [sigma_min, sigma_max], descriptor-fetch and completion-write errors
        (run only on rf_hostq alone), and simultaneous AXI4-Lite reads and
        writes.
