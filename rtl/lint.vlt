@@ -9,5 +9,3 @@ lint_off -rule UNUSEDPARAM -file "*/rf_fp_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/rf_fp_pkg.sv"
 // unit file lists nest the lists they depend on, so a top-level list names some files more than once
 lint_off -rule MODDUP
-// the corner-build wrappers of rf_falcon share one file, one short module per build
-lint_off -rule DECLFILENAME -file "*rtl/top/rf_falcon_builds.sv"

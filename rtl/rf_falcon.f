@@ -6,4 +6,4 @@
 -f rtl/ntt.f
 -f rtl/seq.f
 rtl/top/rf_falcon.sv
-rtl/top/rf_falcon_builds.sv
+rtl/top/rf_falcon_build.sv

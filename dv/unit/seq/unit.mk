@@ -1,7 +1,8 @@
-# rf_falcon_builds.sv holds one wrapper per corner build, because the struct
-# parameter cannot be set from the command line
+# rf_falcon_build sets the configuration struct from integer parameters, which the command line can reach
 LINT_BUILDS += rtl/seq.f:rf_seq rtl/seq.f:rf_key_regions rtl/rf_falcon.f:rf_falcon
-LINT_BUILDS += $(foreach b,lanes1 lanes4 pipes1 slots1 slots4 logn9,rtl/rf_falcon.f:rf_falcon_$(b))
+LINT_BUILDS += rtl/rf_falcon.f:rf_falcon_build:LANES=1 rtl/rf_falcon.f:rf_falcon_build:LANES=4
+LINT_BUILDS += rtl/rf_falcon.f:rf_falcon_build:PIPES=1 rtl/rf_falcon.f:rf_falcon_build:SLOTS=1
+LINT_BUILDS += rtl/rf_falcon.f:rf_falcon_build:SLOTS=4 rtl/rf_falcon.f:rf_falcon_build:MAX_LOGN=9
 TEST_TARGETS += seq_unit top_smoke
 ELAB_TOPS += rtl/seq.f:rf_seq rtl/rf_falcon.f:rf_falcon
 
