@@ -22,7 +22,11 @@ include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/unit.mk))
 
 all: lint test elab
 
-ci: lint test elab docs formal mutants
+# the proofs and the mutant run come after the tests, so the solvers do not compete with the simulator builds
+ci:
+	$(MAKE) --no-print-directory lint elab docs test
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory mutants
 
 .PHONY: all ci docs lint test elab model-test formal mutants coverage synth pnr model clean
 

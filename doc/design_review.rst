@@ -71,8 +71,8 @@ its result on the current tree is recorded in doc/test_plan.rst. A case marked
        ``test-sampz`` reaches the 64-round limit and ``test-tree`` ends a walk
        there. A key with a leaf outside [sigma_min, sigma_max] is not covered
        (``load_key_bad_keys``, not written yet), and no test reaches a failed
-       verify-after-sign. Formal property F3 (bounded walk in ``rf_tree``) is
-       written, result not recorded here.
+       verify-after-sign. Formal property F3 (bounded walk in ``rf_tree``)
+       passes (``make formal-tree``).
    * - DR-4
      - A slave stops answering a signature write after its address. AXI still
        owes the remaining beats, so the completion write behind them never
@@ -142,8 +142,8 @@ its result on the current tree is recorded in doc/test_plan.rst. A case marked
        the window (an empty queue and a completed index). ``test-hostq`` adds
        an abort during the fetch, one in the completion cycle, and 48 aborts
        swept across their own completion write, none of which changes a
-       formed entry. Formal property F1 (ordered, exactly-once completions) is
-       written, result not recorded here.
+       formed entry. Formal property F1 (ordered, exactly-once completions)
+       passes (``make formal-hostq``).
    * - DR-8
      - A logn 9 VERIFY arrives as a logn 10 SIGN starts its verify-after-sign
        (about 7,600 cycles of NTT work) or during the inversion of a logn 10

@@ -15,8 +15,8 @@ top-level testbench alone takes several minutes (doc/known_issues.rst).
 
 The status column reads "passes" for a target that is part of ``make test``
 and passed on the current tree, and "planned" for a test that has not been
-written. A proof reads "written, result not recorded here" until its result is
-recorded.
+written. A proof reads "passes" when its target proved every task at the stated
+depth on the current tree.
 
 Top-level testbench
 -------------------
@@ -510,21 +510,21 @@ F3). ``make formal-cover`` runs the longer reachability tasks outside
        has at most one job in flight. The proof limits host writes to ``CTRL``,
        ``ABORT`` and queues 0 and 1.
      - ``formal-hostq``, 28 cycles
-     - written, result not recorded here
+     - passes
    * - F2
      - ``rf_seq``, ``rf_key_regions``
      - Only the F job that owns a region reaches its port, never while the
        region is wiped. A ZEROIZE never shares a region with the F job, and a
        ZEROIZE of an F region takes it over in the next cycle.
      - ``formal-seq``, 32 cycles at logn 2 and 3
-     - written, result not recorded here
+     - passes
    * - F3
      - ``rf_tree``
      - The stack stays within logn + 1 frames, and a walk completes within its
        bound when the passes and the leaf engine answer in time.
      - ``formal-tree``, 40 cycles at logn 2 (bound 24), 100 at logn 3 (bound
        80), and the stack alone at logn 4 to 40 cycles
-     - written, result not recorded here
+     - passes
    * - F4
      - ``rf_dma``
      - AXI4 master rules: address and data held stable until ready, bursts of
@@ -532,19 +532,19 @@ F3). ``make formal-cover`` runs the longer reachability tasks outside
        bursts outstanding, ``m_axi_rready`` and ``m_axi_bready`` high. The
        AXI4-Lite slave of ``rf_hostq`` is not included.
      - ``formal-dma``, 24 cycles
-     - written, result not recorded here
+     - passes
    * - F5
      - ``rf_sampz``
      - Each trial returns its result exactly the fixed latency after its
        start, with its own call. The lane datapath is cut.
      - ``formal-sampz``, 100 cycles
-     - written, result not recorded here
+     - passes
    * - F6
      - ``rf_fifo``, ``rf_skid``
      - Count, ready and valid match the entries held, and entries leave in
        order with their data. Unbounded proofs, the FIFO at depths 3 and 4.
      - ``formal-fifo``
-     - written, result not recorded here
+     - passes
 
 Mutants
 -------

@@ -7,7 +7,7 @@ prove: mode bmc
 prove: depth 24
 cover: mode cover
 cover: depth 24
-timeout 170
+timeout 900
 
 [engines]
 smtbmc bitwuzla

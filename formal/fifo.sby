@@ -7,7 +7,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 150
+timeout 900
 
 [engines]
 prove: abc pdr

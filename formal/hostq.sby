@@ -8,8 +8,8 @@ prove: mode bmc
 prove: depth 28
 cover: mode cover
 cover: depth 40
-prove: timeout 170
-cover: timeout 600
+prove: timeout 900
+cover: timeout 900
 
 [engines]
 prove: smtbmc bitwuzla

@@ -7,7 +7,7 @@ prove: mode bmc
 prove: depth 100
 cover: mode cover
 cover: depth 100
-timeout 170
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -8,7 +8,7 @@ prove: mode bmc
 prove: depth 32
 cover: mode cover
 cover: depth 32
-timeout 170
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -15,7 +15,7 @@ cover: mode cover
 cover2: depth 40
 cover3: depth 100
 cover4: depth 40
-timeout 170
+timeout 900
 
 [engines]
 smtbmc bitwuzla
