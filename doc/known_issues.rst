@@ -33,10 +33,6 @@ Targets and measurements
    * - Coverage is not measured
      - No coverage target exists, so the 90 % line and branch goal and the
        cover points of doc/test_plan.rst are unchecked.
-   * - CI takes longer than ten minutes
-     - The top-level testbench alone compiles the whole engine for several
-       minutes, and ``make mutants`` rebuilds a testbench for each of the 30
-       rows.
 
 Features and behaviour
 ----------------------

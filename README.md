@@ -67,7 +67,7 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
 
 ## Build and test
 
-The test command is `make ci`. It runs, in order:
+The test command is `make ci`. It runs lint, elaboration, the document check and the tests first, then the proofs, then the mutants:
 
 | Target | What it does |
 |---|---|
@@ -75,11 +75,12 @@ The test command is `make ci`. It runs, in order:
 | `make test` | the model self-test, every unit testbench and the top-level tests, on fixed seeds with assertions on |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test |
-| `make formal` | the SymbiYosys proofs |
+| `make formal` | the SymbiYosys proofs at logn 2 and 3, each bounded proof at the depth its `.sby` file states |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test; the rows are deliberate test bugs |
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
-`dv/requirements.txt` in a private environment) and then runs `make ci`. It
+`dv/requirements.txt` in a private environment) and then runs `make -j6 ci`,
+which took 21 minutes on an eight-core machine. It
 expects Verilator, slang and Yosys with `read_slang` on the PATH.
 
 ## Measured results
