@@ -18,7 +18,7 @@ MUTANT_UNITS :=
 .DEFAULT_GOAL := all
 
 include $(ROOT)/dv/common.mk
-include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/unit.mk))
+include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/*.mk $(ROOT)/syn/*.mk))
 
 all: lint test elab
 

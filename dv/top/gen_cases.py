@@ -25,6 +25,7 @@ Everything is reproducible from the test name and --seed.
 
 import argparse
 import hashlib
+import importlib
 import os
 import random
 import sys
@@ -636,6 +637,21 @@ TESTS = {
 }
 
 
+def group_tests():
+    # each cases_<group>.py beside this file adds its own TESTS
+    found = {}
+    here = os.path.dirname(os.path.abspath(__file__))
+    sys.path.insert(0, here)
+    for file in sorted(os.listdir(here)):
+        if file.startswith("cases_") and file.endswith(".py"):
+            module = importlib.import_module(file[:-3])
+            for name in module.TESTS:
+                if name in TESTS or name in found:
+                    raise SystemExit("test %s is defined twice" % name)
+            found.update(module.TESTS)
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--out", required=True)
@@ -643,7 +659,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the test names and stop")
     args = parser.parse_args()
     if args.list:
-        print("\n".join(TESTS))
+        print("\n".join(list(TESTS) + list(group_tests())))
         return
     os.makedirs(args.out, exist_ok=True)
 
@@ -652,11 +668,13 @@ def main():
         for word in sorted(image):
             out.write("%x %08x\n" % (word, image[word]))
 
-    for name, build in TESTS.items():
+    tests = dict(TESTS)
+    tests.update(group_tests())
+    for name, build in tests.items():
         case = Case(name, args.seed)
         build(case)
         case.write(args.out)
-    print("wrote %d tests to %s" % (len(TESTS), args.out))
+    print("wrote %d tests to %s" % (len(tests), args.out))
 
 
 if __name__ == "__main__":

@@ -25,11 +25,11 @@ def read_known(path):
     return known
 
 
-def run_one(binary, name, cases, log_dir, seed):
+def run_one(binary, name, cases, log_dir, seed, extra):
     log_path = os.path.join(log_dir, name + ".log")
     with open(log_path, "w") as log:
         result = subprocess.run([os.path.abspath(binary), "+test=" + name, "+cases=" + os.path.abspath(cases),
-                                 "+verilator+seed+%d" % seed],
+                                 "+verilator+seed+%d" % seed] + extra,
                                 stdout=log, stderr=subprocess.STDOUT, cwd=log_dir)
     with open(log_path, errors="replace") as log:
         text = log.read().splitlines()
@@ -48,6 +48,7 @@ def main():
     parser.add_argument("--known", help="known-failure list")
     parser.add_argument("--strict", action="store_true", help="every failure counts")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--plusarg", action="append", default=[], help="extra simulator argument, repeatable")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -71,7 +72,8 @@ def main():
     for name in args.tests:
         reason = known.get(name)
         if built:
-            passed, summary, detail, log_path = run_one(args.binary, name, args.cases, log_dir, args.seed)
+            passed, summary, detail, log_path = run_one(args.binary, name, args.cases, log_dir, args.seed,
+                                                               args.plusarg)
             listed = reason is not None and not reason.startswith("build:")
         else:
             passed, summary, detail, log_path = False, [], ["testbench did not build"], args.build_log

@@ -1123,6 +1123,7 @@ module tb_rf_falcon;
 
   // tests
 
+  `include "group_tests.svh"
   `include "top_tests.svh"
 
   task automatic finish_test();

@@ -489,8 +489,12 @@ task automatic run_test();
     "full_completion_ring": test_full_completion_ring();
     "bus_timeout": test_bus_timeout();
     default: begin
-      $display("TEST FAILED %s: no such test", test_name);
-      $fatal(1, "unknown test");
+      bit found;
+      run_group_test(found);
+      if (!found) begin
+        $display("TEST FAILED %s: no such test", test_name);
+        $fatal(1, "unknown test");
+      end
     end
   endcase
 endtask

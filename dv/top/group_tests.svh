@@ -1,0 +1,15 @@
+`include "random_tests.svh"
+`include "degree_tests.svh"
+`include "corner_tests.svh"
+`include "abort_tests.svh"
+`include "perf_tests.svh"
+
+task automatic run_group_test(output bit found);
+  found = 1'b1;
+  if (random_test_known(test_name)) run_random_test();
+  else if (degree_test_known(test_name)) run_degree_test();
+  else if (corner_test_known(test_name)) run_corner_test();
+  else if (abort_test_known(test_name)) run_abort_test();
+  else if (perf_test_known(test_name)) run_perf_test();
+  else found = 1'b0;
+endtask
