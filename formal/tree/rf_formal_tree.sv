@@ -88,37 +88,41 @@ module rf_formal_tree #(
     if (cmd_valid) assume (cmd.logn == 4'(LOGN));
   end
 
-  // pass engine: takes a pass and answers it within ANSWER cycles each, with the pass tag
-  logic pass_open;
-  logic [7:0] pass_tag;
-  logic [WAIT_W-1:0] pass_wait;
+  // pass engine: takes passes back to back and answers them in order, each
+  // within ANSWER cycles of the one before, with the tag of the oldest
+  logic [2:0] passes_open;
+  logic [7:0] oldest_tag;
+  logic [WAIT_W-1:0] take_wait;
+  logic [WAIT_W-1:0] answer_wait;
 
-  assign pass_done = '{tag: pass_tag, flag: pass_done_flag};
+  assign pass_done = '{tag: oldest_tag, flag: pass_done_flag};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_open <= 1'b0;
-      pass_tag <= '0;
-      pass_wait <= '0;
+      passes_open <= '0;
+      oldest_tag <= '0;
+      take_wait <= '0;
+      answer_wait <= '0;
     end else if (flush) begin
-      pass_open <= 1'b0;
-      pass_wait <= '0;
+      passes_open <= '0;
+      oldest_tag <= '0;
+      take_wait <= '0;
+      answer_wait <= '0;
     end else begin
-      if (pass_valid && pass_ready) begin
-        pass_open <= 1'b1;
-        pass_tag <= pass_cmd.tag;
-      end else if (pass_done_valid) begin
-        pass_open <= 1'b0;
-      end
-      if ((pass_valid && !pass_ready) || (pass_open && !pass_done_valid)) pass_wait <= pass_wait + 1'b1;
-      else pass_wait <= '0;
+      passes_open <= passes_open + 3'(pass_valid && pass_ready) - 3'(pass_done_valid);
+      if (pass_done_valid) oldest_tag <= oldest_tag + 1'b1;
+      if (pass_valid && !pass_ready) take_wait <= take_wait + 1'b1;
+      else take_wait <= '0;
+      if (passes_open != '0 && !pass_done_valid) answer_wait <= answer_wait + 1'b1;
+      else answer_wait <= '0;
     end
   end
 
   always_comb begin
-    if (pass_done_valid) assume (pass_open && !flush);
-    if (pass_valid && pass_wait >= WAIT_W'(ANSWER)) assume (pass_ready);
-    if (pass_open && pass_wait >= WAIT_W'(ANSWER)) assume (pass_done_valid);
+    if (pass_done_valid) assume (passes_open != '0 && !flush);
+    if (passes_open == '1) assume (!pass_ready);
+    if (pass_valid && take_wait >= WAIT_W'(ANSWER)) assume (pass_ready);
+    if (passes_open != '0 && answer_wait >= WAIT_W'(ANSWER)) assume (pass_done_valid);
   end
 
   // leaf engine, a cut point in the proof: takes a leaf job and finishes it within ANSWER cycles each
@@ -176,10 +180,11 @@ module rf_formal_tree #(
     end
   end
 
-  // a leaf under the deepest stack, only where the walk pushes frames
+  // a leaf under the deepest stack, only where the walk pushes frames, and two passes in flight
   if (LOGN > 3) begin : g_stack_cover
     always_ff @(posedge clk) begin
       if (started && rst_n) cover (32'(u_tree.depth) + 3 == LOGN && u_tree.state == WALK_LEAF);
+      if (started && rst_n) cover (passes_open == 3'd2);
     end
   end
 

@@ -1,7 +1,6 @@
 module rf_formal_tree_sva #(
   parameter int unsigned FRAMES = 11,
-  parameter int unsigned DEPTH_W = 4,
-  parameter int unsigned BOUND = 20000
+  parameter int unsigned DEPTH_W = 4
 ) (
   input logic clk,
   input logic rst_n,
@@ -13,7 +12,22 @@ module rf_formal_tree_sva #(
   input logic [DEPTH_W-1:0] depth
 );
 
-  localparam int unsigned WAIT_W = $clog2(BOUND + 1);
+  // Worst-case walk of a job of logn L, with 2^(L-2) leaves and 5 passes at
+  // each of the 2^(L-2) - 1 nodes above them. A pair ends after at most
+  // RF_SAMPZ_MAX_ROUNDS rounds, counted at 256 cycles each (a trial latency of
+  // 80, two issue intervals of 13 and a slow tape with margin). A leaf adds 512
+  // cycles of FP chain and port reads, and a pass at most 2^L + 64 cycles.
+  localparam int unsigned WAIT_W = 32;
+  localparam int unsigned ROUND_CYCLES = 256;
+  localparam int unsigned LEAF_CYCLES = 512;
+  localparam int unsigned PASS_CYCLES = 64;
+
+  function automatic logic [WAIT_W-1:0] walk_limit(logic [3:0] logn);
+    logic [WAIT_W-1:0] leaves;
+    leaves = WAIT_W'(1) << (logn - 4'd2);
+    return leaves * WAIT_W'(4 * rf_pkg::RF_SAMPZ_MAX_ROUNDS * ROUND_CYCLES + LEAF_CYCLES) +
+        WAIT_W'(5) * (leaves - 1'b1) * ((WAIT_W'(1) << logn) + WAIT_W'(PASS_CYCLES));
+  endfunction
 
   // logn and age of the walk in progress
   logic walking;
@@ -34,7 +48,7 @@ module rf_formal_tree_sva #(
       walk_cycles <= '0;
     end else if (done_valid) begin
       walking <= 1'b0;
-    end else if (walking && walk_cycles != WAIT_W'(BOUND)) begin
+    end else if (walking && walk_cycles != '1) begin
       walk_cycles <= walk_cycles + 1'b1;
     end
   end
@@ -42,7 +56,7 @@ module rf_formal_tree_sva #(
   a_stack_frames: assert property (@(posedge clk) disable iff (!rst_n)
     walking |-> 32'(depth) + 1 <= 32'(walk_logn) + 1 && 32'(depth) < FRAMES);
   a_walk_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    walking |-> 32'(walk_cycles) < BOUND);
+    walking |-> walk_cycles < walk_limit(walk_logn));
   a_done_walking: assert property (@(posedge clk) disable iff (!rst_n || flush)
     done_valid |-> walking);
 

@@ -62,93 +62,49 @@ module rf_fft #(
 
   localparam int unsigned P = CFG.fp_pipes;
   localparam int unsigned LP = (P == 2) ? 1 : 0;
-  localparam int unsigned BUF = 4;
-  localparam int unsigned BUF_W = 2;
-  localparam int unsigned DESC_DEPTH = 32;
+  localparam int unsigned DESC_DEPTH = rf_pkg::RF_FPU_LATENCY + 5;
   localparam int unsigned REGION_WRITES = 4;
+  localparam int unsigned QUERIES = SLOTS + 1;
+  // pipe results drain within a pipe latency of a flush, the divider within two operations
+  localparam int unsigned FLUSH_CYCLES = 2 * (rf_fp_pkg::RF_FP_DIV_STEPS + 3) + 4;
 
   typedef rf_pkg::rf_cplx_t [LANES-1:0] row_t;
 
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_PLAN,
-    ST_START,
-    ST_RUN
-  } state_e;
-
-  typedef struct packed {
-    logic [1:0] enable;
-    logic [1:0][ROW_W-1:0] row;
-    logic [1:0][1:0] bank;
-    logic delay;
-  } desc_t;
-
   // sequencer
-  state_e state;
-  cmd_t cmd_q;
-  logic [STEP_W-1:0] step;
   rf_fft_phase_t phase;
+  logic load;
   logic start;
+  logic [7:0] phase_tag;
+  logic phase_mark;
+  logic seq_queued;
+  logic seq_live;
+  logic live_hit;
+  logic seq_done_valid;
+  logic [7:0] seq_done_tag;
+  logic front_done;
   logic drained;
-  logic pass_back;
-  logic [4:0] pass_inflight;
-  logic [4:0] pass_drop;
   logic cycle_odd;
 
-  // item stream
-  logic item_valid;
-  logic item_ready;
-  // the last flag serves the generator only
+  // read stage and operand buffer, the item's write-back fields travel in the buffer
   /* verilator lint_off UNUSEDSIGNAL */
   rf_fft_item_t item;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic items_busy;
-
-  // read stage
+  logic front_busy;
   logic pipe_phase;
   logic clear_phase;
-  logic [SLOTS-1:0] need_work;
-  logic [SLOTS-1:0] need_region;
-  logic [SLOTS-1:0] pend_work_q;
-  logic [SLOTS-1:0] pend_region_q;
-  logic [SLOTS-1:0] pend_work;
-  logic [SLOTS-1:0] pend_region;
-  logic started_q;
-  logic begin_item;
-  logic active_item;
   logic [SLOTS-1:0] slot_valid;
+  logic [SLOTS-1:0] slot_hit;
   logic [SLOTS-1:0] slot_grant;
   row_t [SLOTS-1:0] slot_rdata;
-  logic [SLOTS-1:0] ret_valid;
-  logic [1:0] tw_valid_q;
   logic [1:0] region_slot;
-  logic [LANES-1:0] lane_on;
+  logic [P-1:0] lane_on;
   logic [LANES-1:0] clear_mask;
-
-  // operand buffer
-  typedef struct packed {
-    logic [1:0][ROW_W-1:0] dest_row;
-    logic [1:0][1:0] dest_bank;
-    logic set;
-  } meta_t;
-
-  logic [SLOTS-1:0] slot_push;
-  row_t [SLOTS-1:0] slot_in;
   logic [SLOTS-1:0] slot_ready;
   row_t [SLOTS-1:0] slot_head;
   logic tw_ready;
-  row_t tw_in;
   row_t tw_head;
   logic meta_valid;
-  meta_t meta_in;
-  meta_t meta_head;
-  logic [BUF_W:0] buf_count;
-  logic [SLOTS-1:0] slot_room;
-  logic [SLOTS-1:0][BUF_W:0] slot_count;
-  logic tw_room;
-  logic [BUF_W:0] tw_count;
-  logic meta_room;
-  logic [BUF_W:0] meta_count;
+  rf_fft_meta_t meta_head;
 
   // issue
   logic head_ready;
@@ -157,40 +113,42 @@ module rf_fft #(
   logic issue_parity;
   logic pipes_ready;
   logic delay_w1;
+  logic late_q;
+  logic [1:0] late_bank_q;
+  logic late_clash;
   logic region_room;
   logic [3:0] region_held;
   row_t feed_row;
   logic feed_row_valid;
-  desc_t desc_in;
+  rf_fft_desc_t desc_in;
 
-  // write back
+  // pending writes and write back
   logic desc_valid;
   logic desc_room;
-  desc_t desc_head;
+  rf_fft_desc_t desc_head;
+  logic desc_older;
   logic [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  logic [QUERIES-1:0] query_all;
+  logic [QUERIES-1:0][ROW_W-1:0] query_row;
+  logic [QUERIES-1:0] query_hit;
   logic rsp_take;
-  logic wb_valid;
-  desc_t wb_desc;
-  rf_pkg::rf_cplx_t [LANES-1:0] wb_y0;
-  rf_pkg::rf_cplx_t [LANES-1:0] wb_y1;
-  row_t [1:0] wb_row;
-  logic [1:0][LANES-1:0] wb_mask;
-  logic dly_valid;
-  logic [ROW_W-1:0] dly_row;
-  logic [1:0] dly_bank;
-  row_t dly_data;
-  logic [LANES-1:0] dly_mask;
   logic [2:0] wr_valid;
   logic [2:0][ROW_W-1:0] wr_row;
   logic [2:0][1:0] wr_bank;
   logic [2:0][LANES-1:0] wr_mask;
   row_t [2:0] wr_data;
+  logic [2:0] wb_pend_valid;
+  logic [2:0] wb_pend_older;
+  logic [2:0][ROW_W-1:0] wb_pend_row;
+  logic wb_busy;
+  logic wb_dropping;
+  logic wb_done_valid;
+  logic [7:0] wb_done_tag;
 
   // region
-  logic half_valid;
-  rf_pkg::rf_cplx_t half_data;
   logic rwr_push;
   region_req_t rwr_in;
+  logic region_back;
   logic [$clog2(REGION_WRITES+1)-1:0] rwr_count;
   logic region_read_want;
   logic region_port_busy;
@@ -210,6 +168,7 @@ module rf_fft #(
   logic leaf_grant;
   row_t leaf_rdata;
   logic leaf_hold_issue;
+  logic leaf_block;
 
   // feeder
   logic feed_mem_valid;
@@ -217,221 +176,90 @@ module rf_fft #(
   logic feed_mem_grant;
   row_t feed_mem_rdata;
   logic feed_busy;
+  logic feed_dropping;
 
   // sequencer
-  // one pass at a time, a command waits for the last write of the previous pass
-  assign cmd_ready = state == ST_IDLE && !flush;
-  assign start = state == ST_START && phase.kind != FFT_KIND_SKIP;
+  rf_fft_seq #(
+      .LP(LP),
+      .cmd_t(cmd_t)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .cmd_valid(cmd_valid),
+      .cmd_ready(cmd_ready),
+      .cmd(cmd),
+      .front_done(front_done),
+      .drained(drained),
+      .phase(phase),
+      .load(load),
+      .start(start),
+      .tag(phase_tag),
+      .mark(phase_mark),
+      .queued(seq_queued),
+      .busy(seq_live),
+      .done_valid(seq_done_valid),
+      .done_tag(seq_done_tag)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state <= ST_IDLE;
-      step <= '0;
-      done_valid <= 1'b0;
-      cycle_odd <= 1'b0;
-      phase <= '0;
-    end else begin
-      if (state == ST_PLAN) phase <= rf_fft_plan(cmd_q, step, LP);
-      cycle_odd  <= !cycle_odd;
-      done_valid <= 1'b0;
-      if (flush) begin
-        state <= ST_IDLE;
-        step  <= '0;
-      end else begin
-        case (state)
-          ST_IDLE: begin
-            if (cmd_valid) begin
-              state <= ST_PLAN;
-              step  <= '0;
-            end
-          end
-          ST_PLAN: state <= ST_START;
-          ST_START: begin
-            if (phase.kind == FFT_KIND_SKIP) begin
-              state <= ST_IDLE;
-              done_valid <= 1'b1;
-            end else begin
-              state <= ST_RUN;
-            end
-          end
-          default: begin
-            if (drained) begin
-              if (phase.last) begin
-                state <= ST_IDLE;
-                done_valid <= 1'b1;
-              end else begin
-                state <= ST_PLAN;
-                step  <= step + 1'b1;
-              end
-            end
-          end
-        endcase
-      end
-    end
+    if (!rst_n) cycle_odd <= 1'b0;
+    else cycle_odd <= !cycle_odd;
   end
 
-  always_ff @(posedge clk) begin
-    if (cmd_valid && cmd_ready) cmd_q <= cmd;
-  end
+  // passes complete in issue order, from the sequencer or from their last write
+  assign done_valid = seq_done_valid || wb_done_valid;
 
   always_comb begin
     done = '0;
-    done.tag = cmd_q.tag;
+    done.tag = seq_done_valid ? seq_done_tag : wb_done_tag;
   end
 
-  assign drained = !items_busy && !started_q && buf_count == '0 && desc_count == '0 &&
-                   !wb_valid && !dly_valid && !feed_busy && !feed_row_valid &&
-                   rwr_count == '0 && !half_valid && region_held == '0 && !region_port_busy;
+  assign front_done = !front_busy && !feed_busy && !feed_row_valid;
 
-  // items
-  rf_fft_items #(
-      .LP(LP)
-  ) u_items (
+  assign pipe_phase  = phase.kind == FFT_KIND_PIPE;
+  assign clear_phase = phase.kind == FFT_KIND_CLEAR;
+
+  for (genvar p = 0; p < P; p++) begin : g_lane_on
+    assign lane_on[p] = p == 0 || !phase.one_lane;
+  end
+  assign drained = front_done && desc_count == '0 && !wb_busy && rwr_count == '0 &&
+                   region_held == '0 && !region_port_busy;
+
+  rf_fft_front #(
+      .CFG(CFG)
+  ) u_front (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
       .start(start),
       .phase(phase),
-      .out_valid(item_valid),
-      .out_ready(item_ready),
-      .out_item(item),
-      .busy(items_busy)
-  );
-
-  // read stage
-  assign pipe_phase  = phase.kind == FFT_KIND_PIPE;
-  assign clear_phase = phase.kind == FFT_KIND_CLEAR;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      need_work[s]   = item.slot_on[s] && (clear_phase || phase.slot[s].src == FFT_SLOT_WORK);
-      need_region[s] = item.slot_on[s] && pipe_phase && phase.slot[s].src == FFT_SLOT_REGION;
-    end
-  end
-
-  for (genvar p = 0; p < LANES; p++) begin : g_lane_on
-    assign lane_on[p] = (p < P) && (p == 0 || !phase.one_lane);
-  end
-
-  // a butterfly item starts only in its own cycle parity, see rf_fft_mem
-  assign begin_item = item_valid && !started_q && !leaf_urgent &&
-                      (clear_phase || 32'(buf_count) < BUF) &&
-                      (!phase.parity || (cycle_odd == item.set));
-  assign active_item = started_q || begin_item;
-  assign pend_work = started_q ? pend_work_q : (begin_item ? need_work : '0);
-  assign pend_region = started_q ? pend_region_q : (begin_item ? need_region : '0);
-  assign slot_valid = pend_work;
-
-  always_comb begin
-    region_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (pend_region[s]) region_slot = 2'(s);
-    end
-  end
-  assign region_read_want = pend_region != '0;
-
-  assign item_ready = active_item && (pend_work & ~slot_grant) == '0 &&
-                      (pend_region & ~(SLOTS'(region_read_fire) << region_slot)) == '0;
-
-  assign clear_mask = phase.one_lane ? (phase.slot[0].swap ? LANES'(2) : LANES'(1)) : lane_on;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started_q <= 1'b0;
-      pend_work_q <= '0;
-      pend_region_q <= '0;
-      ret_valid <= '0;
-      tw_valid_q <= '0;
-    end else if (flush) begin
-      started_q <= 1'b0;
-      pend_work_q <= '0;
-      pend_region_q <= '0;
-      ret_valid <= '0;
-      tw_valid_q <= '0;
-    end else begin
-      started_q <= active_item && !item_ready;
-      pend_work_q <= pend_work & ~slot_grant;
-      pend_region_q <= pend_region & ~(SLOTS'(region_read_fire) << region_slot);
-      ret_valid <= slot_grant & {SLOTS{pipe_phase}};
-      tw_valid_q <= {tw_valid_q[0], begin_item && pipe_phase && phase.tw_enable};
-    end
-  end
-
-  for (genvar p = 0; p < P; p++) begin : g_tw
-    assign tw_req_valid[p] = begin_item && pipe_phase && phase.tw_enable && lane_on[p];
-    assign tw_index[p] = item.tw[p];
-  end
-
-  // operand buffer, one fifo per operand: every source returns its rows in item order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) buf_count <= '0;
-    else if (flush) buf_count <= '0;
-    else buf_count <= buf_count + (BUF_W + 1)'(begin_item && pipe_phase) - (BUF_W + 1)'(issue);
-  end
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_push[s] = ret_valid[s] || (fill_valid && fill_slot == 2'(s));
-      slot_in[s]   = slot_rdata[s];
-      if (phase.slot[s].src == FFT_SLOT_REGION) begin
-        slot_in[s] = fill_data;
-        if (P == 1) slot_in[s][0] = fill_data[fill_half];
-      end
-    end
-    for (int p = 0; p < LANES; p++) tw_in[p] = (p < P) ? tw_data[(P==2)?p : 0] : '0;
-    meta_in.dest_row = item.dest_row;
-    meta_in.dest_bank = item.dest_bank;
-    meta_in.set = item.set;
-  end
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    rf_fifo #(
-        .data_t(row_t),
-        .DEPTH (BUF)
-    ) u_operand (
-        .clk(clk),
-        .rst_n(rst_n),
-        .flush(flush),
-        .in_valid(slot_push[s]),
-        .in_ready(slot_room[s]),
-        .in_data(slot_in[s]),
-        .out_valid(slot_ready[s]),
-        .out_ready(issue && phase.slot[s].src inside {FFT_SLOT_WORK, FFT_SLOT_REGION}),
-        .out_data(slot_head[s]),
-        .count(slot_count[s])
-    );
-  end
-
-  rf_fifo #(
-      .data_t(row_t),
-      .DEPTH (BUF)
-  ) u_twiddle (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .in_valid(tw_valid_q[1]),
-      .in_ready(tw_room),
-      .in_data(tw_in),
-      .out_valid(tw_ready),
-      .out_ready(issue && phase.tw_enable),
-      .out_data(tw_head),
-      .count(tw_count)
-  );
-
-  rf_fifo #(
-      .data_t(meta_t),
-      .DEPTH (BUF)
-  ) u_meta (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .in_valid(begin_item && pipe_phase),
-      .in_ready(meta_room),
-      .in_data(meta_in),
-      .out_valid(meta_valid),
-      .out_ready(issue),
-      .out_data(meta_head),
-      .count(meta_count)
+      .cycle_odd(cycle_odd),
+      .busy(front_busy),
+      .item(item),
+      .slot_valid(slot_valid),
+      .slot_hit(slot_hit),
+      .slot_grant(slot_grant),
+      .slot_rdata(slot_rdata),
+      .clear_mask(clear_mask),
+      .leaf_urgent(leaf_urgent),
+      .region_read_want(region_read_want),
+      .region_slot(region_slot),
+      .region_read_fire(region_read_fire),
+      .fill_valid(fill_valid),
+      .fill_slot(fill_slot),
+      .fill_half(fill_half),
+      .fill_data(fill_data),
+      .tw_req_valid(tw_req_valid),
+      .tw_index(tw_index),
+      .tw_data(tw_data),
+      .issue(issue),
+      .slot_ready(slot_ready),
+      .slot_head(slot_head),
+      .tw_ready(tw_ready),
+      .tw_head(tw_head),
+      .meta_valid(meta_valid),
+      .meta_head(meta_head)
   );
 
   // issue
@@ -447,14 +275,31 @@ module rf_fft #(
     end
   end
   assign issue_parity = !phase.parity || (cycle_odd != meta_head.set);
-  assign pipes_ready = &(pass_ready | ~lane_on[P-1:0]);
+  assign pipes_ready = &(pass_ready | ~lane_on);
 
   assign delay_w1 = phase.dest[0].enable && phase.dest[1].enable && !phase.dest[0].region &&
                     meta_head.dest_bank[0] == meta_head.dest_bank[1];
   assign region_room = !phase.dest[0].region || (32'(region_held) + 32'(rwr_count) < REGION_WRITES);
 
+  // A late second-row write of the item issued last cycle lands together with
+  // this item's writes. Within a phase aligned bases keep them apart, across
+  // phases the item waits a cycle when they share a bank.
+  assign late_clash = late_q &&
+      ((phase.dest[0].enable && !phase.dest[0].region && meta_head.dest_bank[0] == late_bank_q) ||
+       (phase.dest[1].enable && !delay_w1 && meta_head.dest_bank[1] == late_bank_q));
+
   assign issue = head_ready && (!feed_needed || feed_row_valid) && pipes_ready && issue_parity &&
-                 region_room && !leaf_hold_issue;
+                 region_room && !leaf_hold_issue && !late_clash && desc_room && !flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+      late_bank_q <= '0;
+    end else begin
+      late_q <= issue && delay_w1;
+      late_bank_q <= meta_head.dest_bank[1];
+    end
+  end
 
   // only the source and swap fields of a slot matter here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -495,98 +340,112 @@ module rf_fft #(
     assign pass_valid[p] = issue && lane_on[p];
   end
 
+  // every issued item carries its write-back fields, so the next phase can start behind it
   always_comb begin
     desc_in.enable = {phase.dest[1].enable, phase.dest[0].enable};
     desc_in.row = meta_head.dest_row;
     desc_in.bank = meta_head.dest_bank;
     desc_in.delay = delay_w1;
+    desc_in.region = phase.dest[0].region;
+    desc_in.pair_out = phase.pair_out;
+    desc_in.one_lane = phase.one_lane;
+    desc_in.take_y1 = {phase.dest[1].take_y1, phase.dest[0].take_y1};
+    desc_in.swap = {phase.dest[1].swap, phase.dest[0].swap};
+    desc_in.mark = meta_head.last && phase_mark;
+    desc_in.tag = phase_tag;
   end
 
-  rf_fifo #(
-      .data_t(desc_t),
-      .DEPTH (DESC_DEPTH)
-  ) u_desc (
+  // pending writes, row checks for the operand slots and the leaf port
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      query_all[s] = 1'b0;
+      query_row[s] = item.row[s];
+    end
+    query_all[SLOTS] = 1'b1;
+    query_row[SLOTS] = leaf_row;
+    slot_hit = query_hit[SLOTS-1:0];
+  end
+
+  rf_fft_track #(
+      .DEPTH  (DESC_DEPTH),
+      .QUERIES(QUERIES),
+      .EXTRA  (3)
+  ) u_track (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .in_valid(issue),
-      .in_ready(desc_room),
-      .in_data(desc_in),
-      .out_valid(desc_valid),
-      .out_ready(rsp_take),
-      .out_data(desc_head),
-      .count(desc_count)
+      .push(issue),
+      .room(desc_room),
+      .push_desc(desc_in),
+      .head_valid(desc_valid),
+      .pop(rsp_take),
+      .head(desc_head),
+      .head_older(desc_older),
+      .count(desc_count),
+      .age(load),
+      .extra_valid(wb_pend_valid),
+      .extra_older(wb_pend_older),
+      .extra_row(wb_pend_row),
+      .query_all(query_all),
+      .query_row(query_row),
+      .query_hit(query_hit)
   );
 
-  // write back, one cycle after the response
-  assign pass_back = rsp_valid[0] && !rsp_leaf[0];
-  assign rsp_take  = pass_back && pass_drop == '0 && desc_valid;
-
-  // results of operations issued before a flush are dropped by count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_inflight <= '0;
-      pass_drop <= '0;
-    end else begin
-      pass_inflight <= pass_inflight + 5'(issue) - 5'(pass_back);
-      if (flush) pass_drop <= pass_inflight + 5'(issue) - 5'(pass_back);
-      else if (pass_back && pass_drop != '0) pass_drop <= pass_drop - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid  <= 1'b0;
-      dly_valid <= 1'b0;
-    end else if (flush) begin
-      wb_valid  <= 1'b0;
-      dly_valid <= 1'b0;
-    end else begin
-      wb_valid  <= rsp_take;
-      dly_valid <= wb_valid && wb_desc.enable[1] && wb_desc.delay;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_take) begin
-      wb_desc <= desc_head;
-      for (int p = 0; p < LANES; p++) begin
-        wb_y0[p] <= (p < P) ? rsp[(P==2)?p : 0].y0 : '0;
-        wb_y1[p] <= (p < P) ? rsp[(P==2)?p : 0].y1 : '0;
-      end
-    end
-    if (wb_valid) begin
-      dly_row  <= wb_desc.row[1];
-      dly_bank <= wb_desc.bank[1];
-      dly_data <= wb_row[1];
-      dly_mask <= wb_mask[1];
-    end
-  end
+  // rows the current phase may still write, the issued ones are also tracked
+  function automatic logic in_rows(logic [ROW_W-1:0] row, logic [ROW_W-1:0] base,
+                                   logic [COUNT_W:0] rows);
+    return row >= (base >> LP) && (COUNT_W + 1)'(row) < (COUNT_W + 1)'(base >> LP) + rows;
+  endfunction
 
   always_comb begin
-    for (int d = 0; d < 2; d++) begin
-      if (phase.pair_out) begin
-        wb_row[d] = '0;
-        wb_row[d][0] = wb_y0[d];
-        wb_row[d][LANES-1] = wb_y1[d];
-        wb_mask[d] = '1;
-      end else begin
-        for (int p = 0; p < LANES; p++) begin
-          wb_row[d][p] = phase.dest[d].take_y1 ? wb_y1[1'(p) ^ phase.dest[d].swap] :
-                                                 wb_y0[1'(p) ^ phase.dest[d].swap];
-        end
-        wb_mask[d] = phase.one_lane ? (phase.dest[d].swap ? LANES'(2) : LANES'(1)) : lane_on;
-      end
+    live_hit = 1'b0;
+    if (phase.dest[0].enable && !phase.dest[0].region &&
+        in_rows(leaf_row, phase.dest[0].base, {phase.count, 1'b0})) begin
+      live_hit = 1'b1;
     end
+    if (phase.dest[1].enable && in_rows(leaf_row, phase.dest[1].base, {phase.count, 1'b0})) begin
+      live_hit = 1'b1;
+    end
+    if (clear_phase && in_rows(leaf_row, phase.slot[0].base, {1'b0, phase.count})) live_hit = 1'b1;
   end
 
-  assign wr_valid[0] = wb_valid && wb_desc.enable[0] && !phase.dest[0].region;
-  assign wr_valid[1] = wb_valid && wb_desc.enable[1] && !wb_desc.delay;
-  assign wr_valid[2] = dly_valid;
-  assign wr_row = {dly_row, wb_desc.row[1], wb_desc.row[0]};
-  assign wr_bank = {dly_bank, wb_desc.bank[1], wb_desc.bank[0]};
-  assign wr_mask = {dly_mask, wb_mask[1], wb_mask[0]};
-  assign wr_data = {dly_data, wb_row[1], wb_row[0]};
+  // the leaf port waits for queued passes and for rows with a pending write, and
+  // a leaf write also waits for the running phase, which may still read the row
+  assign leaf_block = seq_queued || (seq_live && (live_hit || leaf_write)) || query_hit[SLOTS];
+
+  rf_fft_wb #(
+      .CFG(CFG),
+      .rsp_t(rsp_t),
+      .region_req_t(region_req_t)
+  ) u_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .age(load),
+      .issue(issue),
+      .rsp_valid(rsp_valid),
+      .rsp_leaf(rsp_leaf),
+      .rsp(rsp),
+      .desc_valid(desc_valid),
+      .desc_head(desc_head),
+      .desc_older(desc_older),
+      .take(rsp_take),
+      .wr_valid(wr_valid),
+      .wr_row(wr_row),
+      .wr_bank(wr_bank),
+      .wr_mask(wr_mask),
+      .wr_data(wr_data),
+      .pend_valid(wb_pend_valid),
+      .pend_older(wb_pend_older),
+      .pend_row(wb_pend_row),
+      .region_push(rwr_push),
+      .region_write(rwr_in),
+      .region_back(region_back),
+      .busy(wb_busy),
+      .dropping(wb_dropping),
+      .done_valid(wb_done_valid),
+      .done_tag(wb_done_tag)
+  );
 
   // work memory
   rf_fft_mem #(
@@ -633,6 +492,7 @@ module rf_fft #(
       .start(start),
       .phase(phase),
       .busy(feed_busy),
+      .dropping(feed_dropping),
       .mem_valid(feed_mem_valid),
       .mem_row(feed_mem_row),
       .mem_grant(feed_mem_grant),
@@ -653,37 +513,11 @@ module rf_fft #(
       .row_data(feed_row)
   );
 
-  // region writes: whole 256-bit rows, two entries
-  always_comb begin
-    rwr_in = '0;
-    rwr_in.write = 1'b1;
-    if (P == 2) begin
-      rwr_in.row   = rf_pkg::RF_RADDR_W'(wb_desc.row[0]);
-      rwr_in.wdata = wb_row[0];
-    end else begin
-      rwr_in.row   = rf_pkg::RF_RADDR_W'(wb_desc.row[0] >> 1);
-      rwr_in.wdata = {wb_row[0][0], half_data};
-    end
-  end
-  assign rwr_push = wb_valid && wb_desc.enable[0] && phase.dest[0].region &&
-                    (P == 2 || wb_desc.row[0][0]);
-
+  // region results counted from issue until they leave for the region port
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      half_valid  <= 1'b0;
-      region_held <= '0;
-    end else if (flush) begin
-      half_valid  <= 1'b0;
-      region_held <= '0;
-    end else begin
-      if (wb_valid && phase.dest[0].region && P == 1) half_valid <= !wb_desc.row[0][0];
-      region_held <= region_held + 4'(issue && phase.dest[0].region) -
-                     4'(wb_valid && phase.dest[0].region);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_valid && !wb_desc.row[0][0]) half_data <= wb_row[0][0];
+    if (!rst_n) region_held <= '0;
+    else if (flush) region_held <= '0;
+    else region_held <= region_held + 4'(issue && phase.dest[0].region) - 4'(region_back);
   end
 
   rf_fft_ports #(
@@ -715,6 +549,7 @@ module rf_fft #(
       .mem_grant(leaf_grant),
       .mem_rdata(leaf_rdata),
       .hold_issue(leaf_hold_issue),
+      .mem_block(leaf_block),
       .read_valid(region_read_want),
       .read_row(rf_pkg::RF_RADDR_W'(item.row[region_slot] >> (1 - LP))),
       .read_slot(region_slot),
@@ -731,56 +566,68 @@ module rf_fft #(
   );
 
 `ifndef SYNTHESIS
-  // A second result row that shares a bank with the first is written a cycle
-  // late. The next item's rows then have the other low row bit, so they never
-  // meet the late write. Aligned bases guarantee it, checked here.
-  logic delay_prev_q;
-  logic [1:0] delay_bank_q;
+  // completions against a record of accepted tags
+  localparam int unsigned TAGS = 8;
+  logic [TAGS-1:0][7:0] accepted_tag;
+  logic [$clog2(TAGS)-1:0] accept_index;
+  logic [$clog2(TAGS)-1:0] done_index;
+  logic [$clog2(TAGS):0] open_passes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delay_prev_q <= 1'b0;
-      delay_bank_q <= '0;
+      accept_index <= '0;
+      done_index <= '0;
+      open_passes <= '0;
+    end else if (flush) begin
+      accept_index <= '0;
+      done_index <= '0;
+      open_passes <= '0;
     end else begin
-      delay_prev_q <= issue && delay_w1 && !flush;
-      delay_bank_q <= meta_head.dest_bank[1];
+      if (cmd_valid && cmd_ready) begin
+        accepted_tag[accept_index] <= cmd.tag;
+        accept_index <= accept_index + 1'b1;
+      end
+      if (done_valid) done_index <= done_index + 1'b1;
+      open_passes <= open_passes + $bits(open_passes)'(cmd_valid && cmd_ready) -
+                     $bits(open_passes)'(done_valid);
     end
   end
 
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    done_valid |-> open_passes != '0 && done.tag == accepted_tag[done_index]);
+  a_one_done_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_done_valid && wb_done_valid));
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(open_passes) < TAGS);
+  a_no_pending_leaf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    leaf_grant |-> !query_hit[SLOTS] && !seq_queued && !(seq_live && (live_hit || leaf_write)));
   a_late_write_clear :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    issue && delay_prev_q |->
+    issue && late_q |->
       (!phase.dest[0].enable || phase.dest[0].region ||
-       meta_head.dest_bank[0] != delay_bank_q) &&
-      (!phase.dest[1].enable || delay_w1 || meta_head.dest_bank[1] != delay_bank_q));
-  a_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    cmd_valid && !cmd_ready |=> cmd_valid);
-  a_buf_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(buf_count) <= BUF && meta_count == buf_count && tw_count <= buf_count);
-  a_meta_room :
-  assert property (@(posedge clk) disable iff (!rst_n) begin_item && pipe_phase |-> meta_room);
-  a_tw_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tw_valid_q[1] |-> tw_room);
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
-    a_slot_room :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_push[s] |-> slot_room[s]);
-    a_slot_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_count[s] <= buf_count);
-  end
+       meta_head.dest_bank[0] != late_bank_q) &&
+      (!phase.dest[1].enable || delay_w1 || meta_head.dest_bank[1] != late_bank_q));
   a_desc_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(desc_count) < DESC_DEPTH);
-  a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    pass_back && pass_drop == '0 |-> desc_valid);
-  a_desc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> desc_room);
-  for (genvar p = 1; p < P; p++) begin : g_rsp_check
-    a_pipes_together :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid[p] && !rsp_leaf[p] |-> rsp_valid[0] && !rsp_leaf[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(desc_count) <= rf_pkg::RF_FPU_LATENCY + 1);
+  a_front_before_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> front_done);
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush |=> !done_valid && pass_valid == '0 && !front_busy && desc_count == '0);
+  logic [6:0] since_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_flush <= '1;
+    else if (flush) since_flush <= '0;
+    else if (since_flush != '1) since_flush <= since_flush + 1'b1;
   end
+
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(since_flush) >= FLUSH_CYCLES |-> !wb_dropping && !feed_dropping);
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module rf_fft_feed #(
     input rf_fft_pkg::rf_fft_phase_t phase,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic busy,
+    output logic dropping,
     // work memory reads
     output logic mem_valid,
     output logic [rf_fft_pkg::ROW_W-1:0] mem_row,
@@ -187,6 +188,7 @@ module rf_fft_feed #(
 
   // results: rows for the pipe or beats for the coefficient stream
   assign take = div_rsp_valid && div_drop == '0;
+  assign dropping = div_drop != '0 || hold_valid;
 
   // results of operations issued before a flush are dropped by count
   always_ff @(posedge clk or negedge rst_n) begin

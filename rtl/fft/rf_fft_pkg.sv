@@ -97,7 +97,39 @@ package rf_fft_pkg;
     logic last;
   } rf_fft_item_t;
 
+  // write-back fields of an item waiting in the operand buffer
+  typedef struct packed {
+    logic [1:0][ROW_W-1:0] dest_row;
+    logic [1:0][1:0] dest_bank;
+    logic set;
+    logic last;
+  } rf_fft_meta_t;
+
+  // one issued item on its way to the write port, its rows count as pending writes
+  typedef struct packed {
+    logic [1:0] enable;
+    logic [1:0][ROW_W-1:0] row;
+    logic [1:0][1:0] bank;
+    logic delay;
+    logic region;
+    logic pair_out;
+    logic one_lane;
+    logic [1:0] take_y1;
+    logic [1:0] swap;
+    logic mark;
+    logic [7:0] tag;
+  } rf_fft_desc_t;
+
   localparam rf_pkg::rf_f64_t FFT_ONE = 64'h3ff0_0000_0000_0000;
+
+  // A phase that only moves work-memory rows through the pipes may start while
+  // the phase before it still writes. Feeder, clear and region-result phases
+  // start and end on an empty engine.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic rf_fft_chainable(rf_fft_phase_t ph);
+    return ph.kind == FFT_KIND_PIPE && ph.feed == FFT_FEED_NONE && !ph.dest[0].region;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // bank of a row: parity of the row index and its low bit
   function automatic logic [1:0] rf_fft_bank(logic [ROW_W-1:0] row);

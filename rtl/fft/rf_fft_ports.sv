@@ -30,6 +30,7 @@ module rf_fft_ports #(
     input logic mem_grant,
     input rf_pkg::rf_cplx_t [rf_fft_pkg::LANES-1:0] mem_rdata,
     output logic hold_issue,
+    input logic mem_block,
     // pass operand reads from the region
     input logic read_valid,
     input logic [rf_pkg::RF_RADDR_W-1:0] read_row,
@@ -192,7 +193,8 @@ module rf_fft_ports #(
   end
 
   // leaf reads of the work memory wait for leaf region reads, so responses stay in order
-  assign mem_valid = leaf_mem_valid && !leaf_is_region && leaf_region_out == '0;
+  // and work-memory accesses wait for pending pass writes of their row
+  assign mem_valid = leaf_mem_valid && !leaf_is_region && leaf_region_out == '0 && !mem_block;
   assign mem_urgent = leaf_wait >= 4'(URGENT_WAIT);
   assign mem_write = leaf_mem_req.write;
   assign mem_row = ROW_W'(leaf_mem_req.addr >> LP);

@@ -60,7 +60,7 @@ module rf_tree
     W_IDLE,
     W_RUN,
     W_PASS,
-    W_PASS_WAIT,
+    W_FINISH,
     W_LEAF,
     W_LEAF_WAIT,
     W_POP
@@ -71,13 +71,18 @@ module rf_tree
   logic [DEPTH_W-1:0] depth;
   logic [3:0] job_logn;
   logic [7:0] pass_tag;
+  logic [7:0] done_tag;
+  logic [3:0] passes_open;
+  logic finish_limit;
+  logic wipe;
+  logic [$clog2(FRAMES)-1:0] wipe_index;
   step_e step_after;
   leaf_job_t leaf_job;
   logic leaf_job_ready;
   logic leaf_done;
   logic leaf_limit;
 
-  assign cmd_ready = (state == W_IDLE) && !flush;
+  assign cmd_ready = (state == W_IDLE) && !wipe && !flush;
 
   // sizes of the current node in work-memory entries
   logic [ADDR_W-1:0] half_size;
@@ -174,15 +179,18 @@ module rf_tree
     saved.step = (frame.step == STEP_RIGHT) ? STEP_MERGE_Z1 : STEP_MERGE_Z0;
   end
 
+  // A flush clears the stack one frame a cycle. Reset holds both ports off,
+  // because the walker state is not yet defined at the first edge of a reset
+  // that was low from power-up.
   rf_ram_1r1w #(
       .WIDTH(FRAME_W),
       .DEPTH(FRAMES)
   ) u_stack (
       .clk  (clk),
-      .write(push),
-      .waddr($clog2(FRAMES)'(depth)),
-      .wdata(saved),
-      .read (pop),
+      .write((push || wipe) && rst_n),
+      .waddr(wipe ? wipe_index : $clog2(FRAMES)'(depth)),
+      .wdata(wipe ? '0 : saved),
+      .read (pop && rst_n),
       .raddr($clog2(FRAMES)'(depth - 1'b1)),
       .rdata(stack_rdata)
   );
@@ -197,6 +205,33 @@ module rf_tree
   end
 
   // walker
+  // a pass is followed by the next as soon as rf_fft takes it, completions are only counted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passes_open <= '0;
+      done_tag <= '0;
+    end else if (flush) begin
+      passes_open <= '0;
+      done_tag <= '0;
+    end else begin
+      passes_open <= passes_open + 4'(pass_valid && pass_ready) - 4'(pass_done_valid);
+      if (pass_done_valid) done_tag <= done_tag + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wipe <= 1'b0;
+      wipe_index <= '0;
+    end else if (flush) begin
+      wipe <= 1'b1;
+      wipe_index <= '0;
+    end else if (wipe) begin
+      wipe <= 32'(wipe_index) != FRAMES - 1;
+      wipe_index <= wipe_index + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= W_IDLE;
@@ -205,6 +240,11 @@ module rf_tree
       pass_tag <= '0;
       done_valid <= 1'b0;
       done <= '0;
+      finish_limit <= 1'b0;
+      job_logn <= '0;
+      frame <= '0;
+      leaf_job <= '0;
+      pass_cmd <= '0;
     end else if (flush) begin
       state <= W_IDLE;
       depth <= '0;
@@ -212,11 +252,16 @@ module rf_tree
       pass_tag <= '0;
       done_valid <= 1'b0;
       done <= '0;
+      finish_limit <= 1'b0;
+      job_logn <= '0;
+      frame <= '0;
+      leaf_job <= '0;
+      pass_cmd <= '0;
     end else begin
       done_valid <= 1'b0;
       case (state)
         W_IDLE: begin
-          if (cmd_valid) begin
+          if (cmd_valid && cmd_ready) begin
             job_logn <= cmd.logn;
             frame.logn <= cmd.logn;
             frame.node <= ADDR_W'(cmd.tree_row) << 1;
@@ -263,9 +308,8 @@ module rf_tree
             end
             STEP_RETURN: begin
               if (depth == '0) begin
-                done_valid <= 1'b1;
-                done.limit <= 1'b0;
-                state <= W_IDLE;
+                finish_limit <= 1'b0;
+                state <= W_FINISH;
               end else begin
                 depth <= depth - 1'b1;
                 state <= W_POP;
@@ -283,14 +327,17 @@ module rf_tree
           if (pass_ready) begin
             pass_valid <= 1'b0;
             pass_tag <= pass_tag + 1'b1;
-            state <= W_PASS_WAIT;
+            frame.step <= step_after;
+            state <= W_RUN;
           end
         end
 
-        W_PASS_WAIT: begin
-          if (pass_done_valid) begin
-            frame.step <= step_after;
-            state <= W_RUN;
+        // the job ends when the last merge has written its rows
+        W_FINISH: begin
+          if (passes_open == '0) begin
+            done_valid <= 1'b1;
+            done.limit <= finish_limit;
+            state <= W_IDLE;
           end
         end
 
@@ -301,9 +348,8 @@ module rf_tree
         W_LEAF_WAIT: begin
           if (leaf_done) begin
             if (leaf_limit) begin
-              done_valid <= 1'b1;
-              done.limit <= 1'b1;
-              state <= W_IDLE;
+              finish_limit <= 1'b1;
+              state <= W_FINISH;
             end else begin
               state <= W_RUN;
             end
@@ -367,12 +413,20 @@ module rf_tree
     pass_valid && !pass_ready |=> pass_valid && $stable(
       pass_cmd
   ));
-  a_pass_done_tag :
+  a_pass_done_order :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    pass_done_valid |-> (state == W_PASS_WAIT) && (pass_done.tag == pass_tag - 1'b1));
+    pass_done_valid |-> passes_open != '0 && pass_done.tag == done_tag);
+  a_passes_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) passes_open != '1);
+  a_idle_no_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) state == W_IDLE |-> passes_open == '0);
   a_frame_above_leaf :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == W_RUN) && (frame.step != STEP_RETURN) |-> frame.logn > 4'(LEAF_LOGN));
+  a_wipe_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe |-> 32'(wipe_index) < FRAMES);
+  a_wipe_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe |-> state == W_IDLE);
 `endif
 
 endmodule

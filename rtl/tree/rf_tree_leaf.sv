@@ -91,10 +91,10 @@ module rf_tree_leaf
   rf_pkg::rf_cplx_t tb_q[2];
   rf_pkg::rf_cplx_t z_q[WRITES];
 
-  // results of pipe 0 that belong to the leaf engine
-  logic result_valid;
-  fpu_rsp_t result;
-  leaf_step_e result_step;
+  // results that belong to the leaf engine
+  logic [PIPES-1:0] result_valid;
+  leaf_step_e result_step[PIPES];
+  logic step_result;
 
   // a flush starts a new epoch, so results of operations issued before it are ignored
   logic [3:0] epoch;
@@ -104,9 +104,14 @@ module rf_tree_leaf
     else if (flush) epoch <= epoch + 1'b1;
   end
 
-  assign result_valid = fpu_rsp_valid[0] && fpu_rsp_leaf[0] && (fpu_rsp[0].tag[15:12] == epoch);
-  assign result = fpu_rsp[0];
-  assign result_step = leaf_step_e'(result.tag[3:0]);
+  always_comb begin
+    step_result = 1'b0;
+    for (int p = 0; p < PIPES; p++) begin
+      result_valid[p] = fpu_rsp_valid[p] && fpu_rsp_leaf[p] && (fpu_rsp[p].tag[15:12] == epoch);
+      result_step[p] = leaf_step_e'(fpu_rsp[p].tag[3:0]);
+      step_result |= result_valid[p] && result_step[p] == step;
+    end
+  end
 
   // memory reads in a fixed order, writes of z1 and z0 as they appear
   logic [READ_W-1:0] read_issued;
@@ -171,7 +176,7 @@ module rf_tree_leaf
   always_comb begin
     write_pending_next = write_pending;
     if (mem_fire && mem_req.write) write_pending_next[write_index] = 1'b0;
-    if (result_valid && result_step == LS_LMERGE && step == LS_LMERGE) begin
+    if (result_valid[0] && result_step[0] == LS_LMERGE && step == LS_LMERGE) begin
       write_pending_next = write_pending_next | (side ? 4'b1100 : 4'b0011);
     end
   end
@@ -192,55 +197,64 @@ module rf_tree_leaf
     operands_ready = read_returned >= need_reads;
   end
 
-  // floating-point operation of the current step, always on pipe 0
+  // floating-point operation of a step; the two tb0 entries are independent and
+  // take pipes 0 and 1 together where the build has two
   logic fpu_issue;
-  fpu_req_t op;
+  logic pair_pipes;
 
-  always_comb begin
-    op = '0;
-    op.tag = {epoch, 8'd0, 4'(step)};
-    case (step)
+  function automatic fpu_req_t step_op(leaf_step_e at);
+    fpu_req_t req;
+    req = '0;
+    req.tag = {epoch, 8'd0, 4'(at)};
+    case (at)
       LS_ADDSUB: begin
-        op.op = rf_pkg::RF_FPU_ADDSUB;
-        op.x0 = side ? tb_q[0] : operand_q[RD_T1];
-        op.x1 = side ? tb_q[1] : operand_q[RD_T1+1];
+        req.op = rf_pkg::RF_FPU_ADDSUB;
+        req.x0 = side ? tb_q[0] : operand_q[RD_T1];
+        req.x1 = side ? tb_q[1] : operand_q[RD_T1+1];
       end
       LS_LSPLIT: begin
-        op.op = rf_pkg::RF_FPU_LSPLIT;
-        op.x0 = diff_q;
-        op.x1 = sum_q;
-        op.x2.re = invsqrt8;
+        req.op = rf_pkg::RF_FPU_LSPLIT;
+        req.x0 = diff_q;
+        req.x1 = sum_q;
+        req.x2.re = invsqrt8;
       end
       LS_TB0_CHILD: begin
-        op.op = rf_pkg::RF_FPU_TB0;
-        op.x0 = w23_q;
-        op.x1 = y23_q;
-        op.x2 = side ? operand_q[RD_LEFT_L10] : operand_q[RD_RIGHT_L10];
-        op.x3 = w01_q;
+        req.op = rf_pkg::RF_FPU_TB0;
+        req.x0 = w23_q;
+        req.x1 = y23_q;
+        req.x2 = side ? operand_q[RD_LEFT_L10] : operand_q[RD_RIGHT_L10];
+        req.x3 = w01_q;
       end
       LS_LMERGE: begin
-        op.op = rf_pkg::RF_FPU_LMERGE;
-        op.x0 = y01_q;
-        op.x1 = y23_q;
-        op.x2.re = invsqrt2;
+        req.op = rf_pkg::RF_FPU_LMERGE;
+        req.x0 = y01_q;
+        req.x1 = y23_q;
+        req.x2.re = invsqrt2;
       end
       LS_TB0_FIRST, LS_TB0_SECOND: begin
-        op.op = rf_pkg::RF_FPU_TB0;
-        op.x0 = (step == LS_TB0_SECOND) ? operand_q[RD_T1+1] : operand_q[RD_T1];
-        op.x1 = (step == LS_TB0_SECOND) ? z_q[1] : z_q[0];
-        op.x2 = (step == LS_TB0_SECOND) ? operand_q[RD_L10+1] : operand_q[RD_L10];
-        op.x3 = (step == LS_TB0_SECOND) ? operand_q[RD_T0+1] : operand_q[RD_T0];
+        req.op = rf_pkg::RF_FPU_TB0;
+        req.x0 = (at == LS_TB0_SECOND) ? operand_q[RD_T1+1] : operand_q[RD_T1];
+        req.x1 = (at == LS_TB0_SECOND) ? z_q[1] : z_q[0];
+        req.x2 = (at == LS_TB0_SECOND) ? operand_q[RD_L10+1] : operand_q[RD_L10];
+        req.x3 = (at == LS_TB0_SECOND) ? operand_q[RD_T0+1] : operand_q[RD_T0];
       end
-      default: op.op = rf_pkg::RF_FPU_PASS;
+      default: req.op = rf_pkg::RF_FPU_PASS;
     endcase
-    fpu_issue = !waiting && operands_ready &&
+    return req;
+  endfunction
+
+  assign pair_pipes = (PIPES > 1) && (step == LS_TB0_FIRST);
+  assign fpu_issue = !waiting && operands_ready &&
       (step inside {LS_ADDSUB, LS_LSPLIT, LS_TB0_CHILD, LS_LMERGE, LS_TB0_FIRST, LS_TB0_SECOND});
-  end
 
   always_comb begin
     fpu_valid = '0;
     fpu_valid[0] = fpu_issue;
-    for (int p = 0; p < PIPES; p++) fpu_req[p] = op;
+    fpu_req[0] = step_op(step);
+    for (int p = 1; p < PIPES; p++) begin
+      fpu_valid[p] = fpu_issue && pair_pipes && p == 1;
+      fpu_req[p] = step_op(LS_TB0_SECOND);
+    end
   end
 
   // sampler pair of the current step
@@ -306,7 +320,7 @@ module rf_tree_leaf
 
         LS_ADDSUB, LS_LSPLIT, LS_TB0_CHILD, LS_LMERGE, LS_TB0_SECOND: begin
           if (fpu_issue) waiting <= 1'b1;
-          if (result_valid && result_step == step) begin
+          if (step_result) begin
             waiting <= 1'b0;
             case (step)
               LS_ADDSUB: step <= LS_LSPLIT;
@@ -322,7 +336,10 @@ module rf_tree_leaf
         end
 
         LS_TB0_FIRST: begin
-          if (fpu_issue) step <= LS_TB0_SECOND;
+          if (fpu_issue) begin
+            waiting <= pair_pipes;
+            step <= LS_TB0_SECOND;
+          end
         end
 
         LS_PAIR_B, LS_PAIR_A: begin
@@ -369,25 +386,27 @@ module rf_tree_leaf
     end else begin
       if (job_valid && job_ready) job_q <= job;
       if (mem_rsp_valid && step != LS_IDLE) operand_q[read_returned] <= mem_rsp;
-      if (result_valid) begin
-        case (result_step)
-          LS_ADDSUB: begin
-            sum_q  <= result.y0;
-            diff_q <= result.y1;
-          end
-          LS_LSPLIT: begin
-            w23_q <= result.y0;
-            w01_q <= result.y1;
-          end
-          LS_TB0_CHILD: x01_q <= result.y0;
-          LS_LMERGE: begin
-            z_q[side?2 : 0] <= result.y0;
-            z_q[side?3 : 1] <= result.y1;
-          end
-          LS_TB0_FIRST: tb_q[0] <= result.y0;
-          LS_TB0_SECOND: tb_q[1] <= result.y0;
-          default: ;
-        endcase
+      for (int p = 0; p < PIPES; p++) begin
+        if (result_valid[p]) begin
+          case (result_step[p])
+            LS_ADDSUB: begin
+              sum_q  <= fpu_rsp[p].y0;
+              diff_q <= fpu_rsp[p].y1;
+            end
+            LS_LSPLIT: begin
+              w23_q <= fpu_rsp[p].y0;
+              w01_q <= fpu_rsp[p].y1;
+            end
+            LS_TB0_CHILD: x01_q <= fpu_rsp[p].y0;
+            LS_LMERGE: begin
+              z_q[side?2 : 0] <= fpu_rsp[p].y0;
+              z_q[side?3 : 1] <= fpu_rsp[p].y1;
+            end
+            LS_TB0_FIRST: tb_q[0] <= fpu_rsp[p].y0;
+            LS_TB0_SECOND: tb_q[1] <= fpu_rsp[p].y0;
+            default: ;
+          endcase
+        end
       end
       if (pair_rsp_valid && waiting) begin
         if (step == LS_PAIR_B) y23_q <= pair_floats;
@@ -399,14 +418,14 @@ module rf_tree_leaf
 `ifndef SYNTHESIS
   a_fpu_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (fpu_valid & ~fpu_ready) == '0);
-  a_leaf_results_on_pipe0 :
+  a_second_pipe_tb0_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fpu_rsp_valid & fpu_rsp_leaf & ~PIPES'(1)) == '0);
+    (fpu_valid & ~PIPES'(1)) != '0 |-> step == LS_TB0_FIRST && fpu_valid[0]);
   a_pair_tag :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     pair_rsp_valid |-> pair_rsp.tag == {7'd0, side});
   a_result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) result_valid |-> step != LS_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) result_valid != '0 |-> step != LS_IDLE);
   a_reads_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_returned <= read_issued && 32'(read_issued) <= READS);

@@ -358,6 +358,48 @@ def build(seed):
     s.check(q, hn)
     s.check(r, hn)
 
+    s.comment("dependent passes back to back: read after write at row distance 0, 1 and 2, ahead and behind")
+    for logn in (4, 7):
+        hn = 1 << (logn - 1)
+        for dist in (0, 1, 2):
+            for sign in (1, -1):
+                # two entries are one row at two pipes and two rows at one
+                off = 2 * dist * sign
+                area = aligned(rng, logn + 2)
+                y = area + hn
+                a = aligned(rng, logn, [(area, 4 * hn)])
+                b = aligned(rng, logn, [(area, 4 * hn), (a, hn)])
+                z = aligned(rng, logn, [(area, 4 * hn), (a, hn), (b, hn)])
+                s.load(a, s.poly(hn))
+                s.load(b, s.poly(hn))
+                s.load(area, s.poly(4 * hn))
+                s.cmd("ADD", logn, a=a, b=b, y0=y)
+                s.cmd("CMUL", logn, a=y + off, b=a, y0=z)
+                s.cmd("SUB", logn, a=z, b=y - off, y0=b)
+                s.wait()
+                s.check(y - 4, hn + 8)
+                s.check(z, hn)
+                s.check(b, hn)
+        # rows written ascending and read in butterfly and split order
+        area = aligned(rng, logn + 1)
+        u = aligned(rng, logn, [(area, 2 * hn)])
+        s.load(area, s.poly(2 * hn))
+        s.load(u, s.poly(hn))
+        s.cmd("CMULJ", logn, a=u, b=area, y0=area)
+        s.cmd("FFT", logn, a=area)
+        s.cmd("IFFT", logn, a=area)
+        s.cmd("SPLIT", logn, a=area, y0=area + hn, y1=area + hn + hn // 2)
+        s.cmd("MERGE", logn, a=area + hn, b=area + hn + hn // 2, y0=u)
+        s.cmd("HALF", logn, a=u, y0=area + hn)
+        s.wait()
+        s.check(area, 2 * hn)
+        s.check(u, hn)
+        # leaf reads right behind the pass that writes the entries
+        s.cmd("ADD", logn, a=u, b=area, y0=area + hn)
+        s.check(area + hn, 4)
+        s.check(area + 2 * hn - 2, 2)
+        s.wait()
+
     s.comment("leaf port traffic during a butterfly pass")
     logn = 10
     hn = 1 << (logn - 1)
@@ -391,6 +433,30 @@ def build(seed):
     s.cmd("FFT", logn, a=p)
     s.wait()
     s.check(p, hn)
+
+    s.comment("flush while dependent passes are queued and chained, then the chain again")
+    logn = 7
+    hn = 1 << (logn - 1)
+    a = aligned(rng, logn)
+    b = aligned(rng, logn, [(a, hn)])
+    y = aligned(rng, logn, [(a, hn), (b, hn)])
+    z = aligned(rng, logn, [(a, hn), (b, hn), (y, hn)])
+    data_a = s.poly(hn)
+    data_b = s.poly(hn)
+    s.load(a, data_a)
+    s.load(b, data_b)
+    for op, x0, x1, out in (("ADD", a, b, y), ("CMUL", y, a, z), ("SUB", z, y, y)):
+        s.tag = (s.tag + 1) & 0xFF
+        s.lines.append("C %d %d 0 0 0 0 %d %d 0 0 %d 0 %016x %d" % (OPS[op], logn, x0, x1, out, 0, s.tag))
+    s.lines.append("F %d" % 40)
+    s.load(a, data_a)
+    s.load(b, data_b)
+    s.cmd("ADD", logn, a=a, b=b, y0=y)
+    s.cmd("CMUL", logn, a=y, b=a, y0=z)
+    s.cmd("SUB", logn, a=z, b=y, y0=y)
+    s.wait()
+    s.check(y, hn)
+    s.check(z, hn)
 
     s.comment("two flushes close together while divisions are in flight, then the pass again")
     logn = 6

@@ -24,15 +24,17 @@ module tb_tree_fft_model #(
   logic [255:0] region[REGION_ROWS];
   rf_cplx_t gm[1024];
 
+  // passes run one after the other, up to two more wait behind the running one
+  localparam int unsigned QUEUE = 3;
+
   int unsigned now;
-  rf_pass_cmd_t active;
-  logic busy;
+  rf_pass_cmd_t queue[$];
   int unsigned finish_at;
   rf_cplx_t read_queue[$];
   int unsigned read_due[$];
   int unsigned passes;
 
-  assign cmd_ready = !busy && !flush;
+  assign cmd_ready = queue.size() < QUEUE && !flush;
 
   function automatic rf_cplx_t fetch(rf_src_e src, logic [RF_WADDR_W-1:0] addr);
     logic [255:0] row;
@@ -93,21 +95,26 @@ module tb_tree_fft_model #(
     done_valid <= 1'b0;
     leaf_mem_rsp_valid <= 1'b0;
     if (!rst_n || flush) begin
-      busy <= 1'b0;
+      queue.delete();
       read_queue.delete();
       read_due.delete();
     end else begin
+      if (queue.size() != 0 && now >= finish_at) begin
+        execute(queue[0]);
+        done_valid <= 1'b1;
+        done <= '{tag: queue[0].tag, flag: 1'b0};
+        void'(queue.pop_front());
+        if (queue.size() != 0) finish_at <= now + 20 + (1 << (queue[0].logn - 1));
+      end
       if (cmd_valid && cmd_ready) begin
-        active <= cmd;
-        busy <= 1'b1;
-        finish_at <= now + 20 + (1 << (cmd.logn - 1));
+        if (queue.size() == 0) finish_at <= now + 20 + (1 << (cmd.logn - 1));
+        queue.push_back(cmd);
         passes <= passes + 1;
       end
-      if (busy && now >= finish_at) begin
-        execute(active);
-        busy <= 1'b0;
-        done_valid <= 1'b1;
-        done <= '{tag: active.tag, flag: 1'b0};
+      // the leaf port sees the work memory once every accepted pass has run
+      if (leaf_mem_valid && leaf_mem_ready && queue.size() != 0 && !leaf_mem_req.write &&
+          leaf_mem_req.src == RF_SRC_WORK) begin
+        $fatal(1, "fft model: leaf read while a pass is pending");
       end
       if (leaf_mem_valid && leaf_mem_ready) begin
         if (leaf_mem_req.write) begin
@@ -126,6 +133,9 @@ module tb_tree_fft_model #(
     end
   end
 
-  always @(negedge clk) leaf_mem_ready = ($urandom_range(99) < 75);
+  always @(negedge clk) begin
+    leaf_mem_ready = ($urandom_range(99) < 75) &&
+                     (queue.size() == 0 || leaf_mem_req.src != RF_SRC_WORK);
+  end
 
 endmodule
