@@ -292,12 +292,85 @@ chain, the squared norm and the two leaf formulas. A pipe has two issue ports,
 the pass engine and the leaf engine, and the leaf engine wins. The divider and
 square root are iterative and take at most 32 cycles per operation.
 
+``rf_fft`` runs a pass as one or more phases. A phase streams items through a
+small operand buffer into the pipes, and the results are written back in issue
+order one pipe latency later. The engine takes the next command while earlier
+passes are still in flight, so ``cmd_ready`` can be high with up to two
+commands queued behind the running phase. A phase that only moves work-memory
+rows through the pipes starts as soon as the phase before it has issued its
+last item. Phases that use the divider or a coefficient stream, clear phases
+and phases with key-region results start and end on an empty engine. Every
+accepted pass returns exactly one ``done_valid``, carrying the tag of its
+command, in the order the commands were accepted. A pass that ends in a chained
+phase completes the cycle after its last item is written back, and any other
+pass completes once the engine has drained.
+
+Each issued item stays in a table of pending writes until its rows are written.
+The read hazards are resolved in the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Access
+     - Waits while
+   * - Work-memory operand read of a phase
+     - Its row has a pending write of an earlier phase. Writes of its own phase
+       are not checked, so a pass reads its inputs as they were when it
+       started.
+   * - Leaf-port read of the work memory
+     - A command is queued, its row lies in a destination range of the running
+       phase, or its row has any pending write.
+   * - Leaf-port write of the work memory
+     - A command is queued, a phase is running, or its row has any pending
+       write.
+   * - Key-region operand read, twiddle read, feeder read
+     - Nothing. Phases that feed the divider start on an empty engine.
+   * - Issue of an item
+     - The late second-row write of the item issued the cycle before shares a
+       bank with one of its writes, for one cycle.
+
+An issuer can therefore send a pass right after the pass it depends on, and
+the leaf engine can read a value as soon as it is written. Results that leave
+the work memory are complete only at the ``done_valid`` of their pass. This
+covers key-region rows written by a pass, a rounded coefficient stream and
+anything ``rf_ntt`` or a datapath outside ``rf_fft`` reads.
+Region rows written by a pass are visible to later passes without waiting,
+because a phase with region results drains before the next phase starts.
+
+``flush`` takes effect at the next clock edge. From the following cycle the
+command queue, planner, operand buffer, pending-write table and write-back
+stages are empty, no ``done_valid`` is raised for a dropped pass, and
+``cmd_ready`` is high. Pipe results of items issued before the flush are
+discarded by count within ``RF_FPU_LATENCY`` (17) cycles. A divider request
+that was waiting at the flush stays up until the divider takes it, because the
+divider requires a request to be held, and its result is discarded with the one
+in progress. The engine is idle ``FLUSH_CYCLES`` = 2 x (28 + 3) + 4 = 66 cycles
+after the last cycle of ``flush``, once the key region has answered its reads
+that were outstanding. A new pass can be issued at once, because dropped
+results are counted off and never written. The work memory keeps its contents
+until a clear pass.
+
 ``rf_tree`` walks the tree iteratively with a stack of logn + 1 frames. Above
 logn 2 it issues split, merge and tb0 passes to ``rf_fft``. A node of logn 2 is
 handled whole by the leaf engine in registers, with the inline formulas of the
-tree variant. While the samplers work, the walker issues every pass whose
-inputs are ready. In this way the tb0 and merge work of one subtree overlaps the
-sampling of the next.
+tree variant. Every sample of a left subtree depends on every sample of the
+right subtree before it, so the overlap is in the chains between samples. The
+walker issues the next pass as soon as ``rf_fft`` takes the current one and
+hands a leaf job to the leaf engine without waiting for the split before it.
+The leaf engine reads its inputs through the leaf port, which holds each read
+until the row is written. A merge after a leaf is issued when the leaf engine
+has written its results. The walker counts the passes still open and raises
+``done_valid`` when the last merge has completed. The leaf engine issues the two
+tb0 entries of a node on pipes 0 and 1 together when the build has two pipes.
+Every other leaf operation depends on the one before it and takes pipe 0. The
+operation order of doc/falcon_math.rst is unchanged.
+
+A ``flush`` of ``rf_tree`` returns the walker and leaf engine to idle at the next
+clock edge, clears the leaf registers and the open-pass count, and makes the
+leaf engine ignore results of operations issued before it. The walker then
+clears the stack one frame a cycle and raises ``cmd_ready`` ``MAX_LOGN`` + 2
+cycles after the last cycle of ``flush`` (12 at ``MAX_LOGN`` 10).
 
 ``rf_sampz`` serves pairs of SamplerZ calls that share one leaf value. A lane
 starts a trial at most every 13 cycles, because the BerExp Horner loop
