@@ -1,10 +1,13 @@
 [tasks]
 prove
+cancel
 cover
 
 [options]
 prove: mode bmc
 prove: depth 24
+cancel: mode bmc
+cancel: depth 13
 cover: mode cover
 cover: depth 24
 timeout 900
@@ -13,7 +16,9 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -f rtl/dma.f formal/dma/rf_formal_dma.sv --top rf_formal_dma
+prove: read_slang -D SYNTHESIS -D RF_FORMAL_NO_CANCEL -f rtl/dma.f formal/dma/rf_formal_dma.sv --top rf_formal_dma
+cancel: read_slang -D SYNTHESIS -f rtl/dma.f formal/dma/rf_formal_dma.sv --top rf_formal_dma
+cover: read_slang -D SYNTHESIS -f rtl/dma.f formal/dma/rf_formal_dma.sv --top rf_formal_dma
 prep -top rf_formal_dma
 memory_map
 opt -fast

@@ -13,6 +13,8 @@ module rf_formal_dma #(
   input rf_pkg::rf_dma_cmd_t wr_cmd_in[rf_pkg::RF_DMA_WR_CLIENTS],
   input logic [rf_pkg::RF_DMA_WR_CLIENTS-1:0] wr_beat_valid,
   input logic [7:0] wr_data,
+  input logic [rf_pkg::RF_DMA_RD_CLIENTS-1:0] rd_cancel,
+  input logic [rf_pkg::RF_DMA_WR_CLIENTS-1:0] wr_cancel,
 
   // slave choices
   input logic m_axi_awready,
@@ -47,6 +49,8 @@ module rf_formal_dma #(
   rf_dma_wresp_t wr_resp[WR];
   logic [RD-1:0] rd_addr_issued;
   logic [WR-1:0] wr_addr_issued;
+  logic [RD-1:0] rd_idle;
+  logic [WR-1:0] wr_idle;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [ADDR_W-1:0] fault_addr;
@@ -110,6 +114,10 @@ module rf_formal_dma #(
     .wr_beat(wr_beat),
     .wr_resp_valid(wr_resp_valid),
     .wr_resp(wr_resp),
+    .rd_cancel(rd_cancel),
+    .wr_cancel(wr_cancel),
+    .rd_idle(rd_idle),
+    .wr_idle(wr_idle),
     .rd_addr_issued(rd_addr_issued),
     .wr_addr_issued(wr_addr_issued),
     .fault_valid(fault_valid),
@@ -377,6 +385,92 @@ module rf_formal_dma #(
     end
   end
 
+  // cancel, held by the client until it reads idle
+  logic [RD-1:0] rd_cancel_q;
+  logic [WR-1:0] wr_cancel_q;
+  logic [RD-1:0] rd_idle_q;
+  logic [WR-1:0] wr_idle_q;
+  logic [TRACK_W:0] rd_client_bursts[RD];
+  logic [TRACK_W:0] wr_client_bursts[WR];
+  logic [TRACK_W:0] ar_after_cancel[RD];
+  logic [TRACK_W:0] aw_after_cancel[WR];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_cancel_q <= '0;
+      wr_cancel_q <= '0;
+      rd_idle_q <= '0;
+      wr_idle_q <= '0;
+    end else begin
+      rd_cancel_q <= rd_cancel;
+      wr_cancel_q <= wr_cancel;
+      rd_idle_q <= rd_idle;
+      wr_idle_q <= wr_idle;
+    end
+  end
+
+  // the bus rules are proved deeper without cancel, the cancel rules in a task of their own
+`ifdef RF_FORMAL_NO_CANCEL
+  always_comb begin
+    assume (rd_cancel == '0);
+    assume (wr_cancel == '0);
+  end
+`else
+  for (genvar c = 0; c < RD; c++) begin : g_rd_cancel
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_client_bursts[c] <= '0;
+        ar_after_cancel[c] <= '0;
+      end else begin
+        rd_client_bursts[c] <= rd_client_bursts[c] + (TRACK_W + 1)'(ar_fire && m_axi_arid == ID_W'(c)) -
+          (TRACK_W + 1)'(r_end && m_axi_rid == ID_W'(c));
+        if (!rd_cancel[c]) ar_after_cancel[c] <= '0;
+        else if (ar_fire && m_axi_arid == ID_W'(c)) ar_after_cancel[c] <= ar_after_cancel[c] + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (started && rst_n && rd_cancel_q[c] && !rd_idle_q[c]) assume (rd_cancel[c]);
+      if (started && rst_n) begin
+        if (rd_cancel[c]) begin
+          assert (!rd_beat_valid[c]);
+          assert (rd_cmd_ready[c] || !alive);
+        end
+        assert (32'(ar_after_cancel[c]) <= 2);
+        if (rd_idle[c]) assert (rd_client_bursts[c] == '0);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < WR; c++) begin : g_wr_cancel
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_client_bursts[c] <= '0;
+        aw_after_cancel[c] <= '0;
+      end else begin
+        wr_client_bursts[c] <= wr_client_bursts[c] + (TRACK_W + 1)'(aw_fire && m_axi_awid == ID_W'(c)) -
+          (TRACK_W + 1)'(b_fire && m_axi_bid == ID_W'(c));
+        if (!wr_cancel[c]) aw_after_cancel[c] <= '0;
+        else if (aw_fire && m_axi_awid == ID_W'(c)) aw_after_cancel[c] <= aw_after_cancel[c] + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (started && rst_n && wr_cancel_q[c] && !wr_idle_q[c]) assume (wr_cancel[c]);
+      if (started && rst_n) begin
+        if (wr_cancel[c]) begin
+          assert (!wr_resp_valid[c]);
+          assert (wr_cmd_ready[c] || !alive);
+          assert (wr_beat_ready[c] || !alive);
+        end
+        assert (32'(aw_after_cancel[c]) <= 2);
+        if (wr_idle[c]) assert (wr_client_bursts[c] == '0);
+      end
+    end
+  end
+
+`endif
+
   // covers
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
@@ -384,6 +478,11 @@ module rf_formal_dma #(
       cover (aw_fire && m_axi_awaddr[11:0] == 12'hFF0 && m_axi_awlen == 8'd0);
       cover (rd_outstanding == 5'd8);
       cover (wr_resp_valid != '0);
+`ifndef RF_FORMAL_NO_CANCEL
+      cover (rd_cancel[1] && r_fire && m_axi_rid == ID_W'(1));
+      cover (wr_cancel[1] && m_axi_wvalid && m_axi_wready && wr_client_bursts[1] != '0);
+      cover (rd_cancel_q[1] && !rd_cancel[1] && rd_client_bursts[1] == '0 && ar_fire);
+`endif
     end
   end
 

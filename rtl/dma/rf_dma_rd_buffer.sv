@@ -5,6 +5,7 @@ module rf_dma_rd_buffer #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic cmd_valid,
     output logic cmd_ready,
     input logic [3:0] cmd_offset,
@@ -17,7 +18,8 @@ module rf_dma_rd_buffer #(
     input logic raw_err,
     output logic beat_valid,
     input logic beat_ready,
-    output rbeat_t beat
+    output rbeat_t beat,
+    output logic idle
 );
 
   localparam int unsigned DATA_W = rf_pkg::RF_AXI_DATA_W;
@@ -52,7 +54,7 @@ module rf_dma_rd_buffer #(
   ) u_cmd_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(1'b0),
+      .flush(flush),
       .in_valid(cmd_valid),
       .in_ready(cmd_ready),
       .in_data(cmd_in),
@@ -74,7 +76,7 @@ module rf_dma_rd_buffer #(
   logic head_pop;
 
   assign ram_wdata  = '{err: raw_err, data: raw_data};
-  assign ram_read   = (stored != '0) && (!head_valid || head_pop);
+  assign ram_read   = (stored != '0) && (!head_valid || head_pop) && !flush;
   assign free_beats = COUNT_W'(DEPTH) - reserved;
 
   rf_ram_1r1w #(
@@ -92,6 +94,12 @@ module rf_dma_rd_buffer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      stored <= '0;
+      reserved <= '0;
+      head_valid <= 1'b0;
+    end else if (flush) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
       stored <= '0;
@@ -123,6 +131,8 @@ module rf_dma_rd_buffer #(
   logic load;
   logic out_valid;
   logic out_ready;
+  logic skid_valid;
+  logic skid_ready;
   logic fire;
   logic [2*DATA_W-1:0] window;
   logic [DATA_W-1:0] shifted;
@@ -136,10 +146,10 @@ module rf_dma_rd_buffer #(
   assign emit_hold = busy && hold_valid && fits_hold;
   assign emit_pair = busy && hold_valid && !fits_hold && head_valid;
   assign load = busy && !hold_valid && (remaining != '0) && head_valid;
-  assign out_valid = emit_empty || emit_hold || emit_pair;
+  assign out_valid = (emit_empty || emit_hold || emit_pair) && !flush;
   assign fire = out_valid && out_ready;
   assign head_pop = load || (emit_pair && fire);
-  assign cmd_pop = !busy && cmd_head_valid;
+  assign cmd_pop = !busy && cmd_head_valid && !flush;
 
   assign window = {head.data, hold};
   assign shifted = DATA_W'(window >> {offset, 3'b000});
@@ -161,6 +171,10 @@ module rf_dma_rd_buffer #(
       busy <= 1'b0;
       offset <= '0;
       remaining <= '0;
+      hold_valid <= 1'b0;
+      err_seen <= 1'b0;
+    end else if (flush) begin
+      busy <= 1'b0;
       hold_valid <= 1'b0;
       err_seen <= 1'b0;
     end else if (!busy) begin
@@ -200,10 +214,15 @@ module rf_dma_rd_buffer #(
       .in_valid(out_valid),
       .in_ready(out_ready),
       .in_data(out_beat),
-      .out_valid(beat_valid),
-      .out_ready(beat_ready),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
       .out_data(beat)
   );
+
+  // a flush drains the output skid buffer instead of delivering it
+  assign beat_valid = skid_valid && !flush;
+  assign skid_ready = beat_ready || flush;
+  assign idle = !busy && !cmd_head_valid && !skid_valid && (reserved == '0);
 
 `ifndef SYNTHESIS
   a_reserved_bound :

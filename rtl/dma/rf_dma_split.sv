@@ -4,6 +4,7 @@ module rf_dma_split #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic cancel,
     input logic start_valid,
     output logic start_ready,
     input logic [BEAT_W-1:0] start_beat,
@@ -12,7 +13,8 @@ module rf_dma_split #(
     input logic burst_ready,
     output logic [BEAT_W-1:0] burst_beat,
     output logic [3:0] burst_len,
-    output logic burst_last
+    output logic burst_last,
+    output logic idle
 );
 
   localparam int unsigned MAX_BEATS = 16;
@@ -34,12 +36,15 @@ module rf_dma_split #(
   assign burst_beat = beat;
   assign burst_len = 4'(take - 5'd1);
   assign burst_last = fits;
+  assign idle = !active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;
       beat <= '0;
       remaining <= '0;
+    end else if (cancel) begin
+      active <= 1'b0;
     end else if (start_valid && start_ready) begin
       active <= (start_count != '0);
       beat <= start_beat;
@@ -54,7 +59,7 @@ module rf_dma_split #(
 `ifndef SYNTHESIS
   a_burst_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    burst_valid && !burst_ready |=> burst_valid && $stable(
+    burst_valid && !burst_ready && !cancel |=> burst_valid && $stable(
       burst_beat
   ) && $stable(
       burst_len

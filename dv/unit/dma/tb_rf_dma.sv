@@ -43,6 +43,10 @@ module tb_rf_dma;
   rf_dma_wbeat_t wr_beat[WR];
   logic [WR-1:0] wr_resp_valid;
   rf_dma_wresp_t wr_resp[WR];
+  logic [RD-1:0] rd_cancel = '0;
+  logic [WR-1:0] wr_cancel = '0;
+  logic [RD-1:0] rd_idle;
+  logic [WR-1:0] wr_idle;
   logic [RD-1:0] rd_addr_issued;
   logic [WR-1:0] wr_addr_issued;
   logic fault_valid;
@@ -104,6 +108,10 @@ module tb_rf_dma;
     .wr_beat(wr_beat),
     .wr_resp_valid(wr_resp_valid),
     .wr_resp(wr_resp),
+    .rd_cancel(rd_cancel),
+    .wr_cancel(wr_cancel),
+    .rd_idle(rd_idle),
+    .wr_idle(wr_idle),
     .rd_addr_issued(rd_addr_issued),
     .wr_addr_issued(wr_addr_issued),
     .fault_valid(fault_valid),
@@ -233,6 +241,10 @@ module tb_rf_dma;
   end
 
   int unsigned ar_count[RD];
+  int unsigned r_last_count[RD];
+  int unsigned aw_count[WR];
+  int unsigned b_count[WR];
+  int unsigned zero_beats[WR];
   int unsigned beats_after_fault;
   bit fault_seen;
 
@@ -241,6 +253,10 @@ module tb_rf_dma;
       if (rready || bready || arvalid || awvalid || wvalid) fail("master active in reset");
       aw_open.delete();
       foreach (ar_count[c]) ar_count[c] <= 0;
+      foreach (r_last_count[c]) r_last_count[c] <= 0;
+      foreach (aw_count[c]) aw_count[c] <= 0;
+      foreach (b_count[c]) b_count[c] <= 0;
+      foreach (zero_beats[c]) zero_beats[c] <= 0;
     end else begin
       if (awvalid && awready) aw_open.push_back('{id: awid, addr: awaddr});
       if (bvalid && bready) begin
@@ -252,13 +268,24 @@ module tb_rf_dma;
         end
       end
       if (arvalid && arready && arid < ID_W'(RD)) ar_count[arid] <= ar_count[arid] + 1;
+      if (rvalid && rready && rlast && rid < ID_W'(RD)) r_last_count[rid] <= r_last_count[rid] + 1;
+      if (awvalid && awready && awid < ID_W'(WR)) aw_count[awid] <= aw_count[awid] + 1;
+      if (bvalid && bready && bid < ID_W'(WR)) b_count[bid] <= b_count[bid] + 1;
+      if (wvalid && wready && wdata == '0 && wstrb == '1)
+        zero_beats[u_dut.w_id] <= zero_beats[u_dut.w_id] + 1;
+      for (int c = 0; c < RD; c++) begin
+        if (rd_cancel[c] && rd_beat_valid[c]) fail($sformatf("reader %0d: beat while cancelled", c));
+      end
+      for (int c = 0; c < WR; c++) begin
+        if (wr_cancel[c] && wr_resp_valid[c]) fail($sformatf("writer %0d: response while cancelled", c));
+      end
       if (rst_held && !rready) fail("rready dropped");
       for (int c = 0; c < RD; c++) begin
-        if (u_dut.rd_addr_sent[c] != (arvalid && arready && arid == ID_W'(c))) fail("rd_addr_sent wrong");
+        if (u_dut.u_rd.addr_sent[c] != (arvalid && arready && arid == ID_W'(c))) fail("rd_addr_sent wrong");
         if (rd_addr_issued[c] != (arvalid && !ar_held && arid == ID_W'(c))) fail("rd_addr_issued wrong");
       end
       for (int c = 0; c < WR; c++) begin
-        if (u_dut.wr_addr_sent[c] != (awvalid && awready && awid == ID_W'(c))) fail("wr_addr_sent wrong");
+        if (u_dut.u_wr.addr_sent[c] != (awvalid && awready && awid == ID_W'(c))) fail("wr_addr_sent wrong");
         if (wr_addr_issued[c] != (awvalid && !aw_held && awid == ID_W'(c))) fail("wr_addr_issued wrong");
       end
     end
@@ -294,6 +321,8 @@ module tb_rf_dma;
       do @(posedge clk); while (!rd_cmd_ready[c]);
       @(negedge clk);
       cmd_valid = 1'b0;
+      // a cancelled client's command is taken and dropped
+      if (rd_cancel[c]) return;
       entry.addr = addr;
       entry.len = len;
       entry.err = overlaps(addr, len, READ_ERR_LO, READ_ERR_HI) || overlaps(addr, len, READ_DEC_LO, READ_DEC_HI);
@@ -319,7 +348,7 @@ module tb_rf_dma;
     endtask
 
     always @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || rd_cancel[c]) begin
         expect_q.delete();
         position = 0;
       end else if (rd_beat_valid[c] && rd_beat_ready[c]) begin
@@ -398,7 +427,7 @@ module tb_rf_dma;
       @(negedge clk);
       cmd_valid = 1'b0;
       data_q.push_back(entry);
-      resp_q.push_back(entry);
+      if (!wr_cancel[c]) resp_q.push_back(entry);
     endtask
 
     task automatic run(int unsigned count);
@@ -444,7 +473,7 @@ module tb_rf_dma;
           @(negedge clk);
           beat_valid = 1'b0;
           beat_addr = head.addr + 16 * beat_index;
-          if (!overlaps(beat_addr, 16, WRITE_ERR_LO, WRITE_ERR_HI) && !overlaps(beat_addr, 16, WRITE_SLV_LO, WRITE_SLV_HI)) begin
+          if (!wr_cancel[c] && !overlaps(beat_addr, 16, WRITE_ERR_LO, WRITE_ERR_HI) && !overlaps(beat_addr, 16, WRITE_SLV_LO, WRITE_SLV_HI)) begin
             for (int b = 0; b < 16; b++) write_shadow[beat_addr+b] = data[8*b+:8];
           end
         end
@@ -453,7 +482,7 @@ module tb_rf_dma;
     endtask
 
     always @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || wr_cancel[c]) begin
         resp_q.delete();
       end else if (wr_resp_valid[c]) begin
         if (resp_q.size() == 0) begin
@@ -480,6 +509,8 @@ module tb_rf_dma;
   task automatic reset_all();
     @(negedge clk);
     rst_n = 1'b0;
+    rd_cancel = '0;
+    wr_cancel = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -498,7 +529,7 @@ module tb_rf_dma;
   endtask
 
   // one hung channel: the fault names it, with the burst address, and issue stops
-  task automatic hang_case(rf_axi_ch_e channel);
+  task automatic hang_case(rf_axi_ch_e channel, bit cancel);
     longint unsigned addr;
     longint unsigned start;
     longint unsigned latency;
@@ -514,6 +545,13 @@ module tb_rf_dma;
     start = cycle;
     if (channel inside {RF_CH_AR, RF_CH_R}) fork g_reader[1].issue(addr, 100, 1'b0); join_none
     else fork g_writer[1].issue(addr, 64); join_none
+
+    // a cancel of the hung client leaves the timeout as it was
+    if (cancel) begin
+      repeat (20) @(negedge clk);
+      if (channel inside {RF_CH_AR, RF_CH_R}) rd_cancel[1] = 1'b1;
+      else wr_cancel[1] = 1'b1;
+    end
 
     // traffic of another client on the same channel keeps the timeout from expiring
     if (channel inside {RF_CH_R, RF_CH_B}) begin
@@ -551,8 +589,76 @@ module tb_rf_dma;
     repeat (300) @(posedge clk);
     if (ar_count[0] != ar_before) fail($sformatf("hang on %s: read issued after the fault", channel.name()));
     if (fault_valid) fail("second fault pulse");
-    $display("hang on %s: fault after %0d cycles at %h", channel.name(), latency, fault_addr);
+    $display("hang on %s%s: fault after %0d cycles at %h", channel.name(), cancel ? " under cancel" : "",
+             latency, fault_addr);
     disable fork;
+  endtask
+
+  // cancel of a long read: no new address, owed beats dropped, idle, then a clean read
+  task automatic read_cancel_case();
+    int unsigned ar_at_cancel;
+    int unsigned reads;
+    u_mem.clear_injections();
+    u_mem.set_traffic(100, 0, 30);
+    reset_all();
+    timeout = 32'd5000;
+    fork g_reader[1].issue(READ_BASE + 64'h2003, 16000, 1'b1); join_none
+    fork g_reader[0].issue(READ_BASE + 64'h9000, 3000, 1'b1); join_none
+    wait (ar_count[1] >= 4);
+    @(negedge clk);
+    rd_cancel[1] = 1'b1;
+    ar_at_cancel = ar_count[1];
+    if (r_last_count[1] == ar_count[1]) fail("read cancel: no burst outstanding at the cancel");
+    g_reader[1].issue(READ_BASE + 64'h100, 500, 1'b1);
+    for (int i = 0; i < 3000 && !rd_idle[1]; i++) @(negedge clk);
+    if (!rd_idle[1]) fail("read cancel: client 1 not idle");
+    repeat (50) @(negedge clk);
+    if (ar_count[1] > ar_at_cancel + 2)
+      fail($sformatf("read cancel: %0d addresses after the cancel", ar_count[1] - ar_at_cancel));
+    if (r_last_count[1] != ar_count[1]) fail("read cancel: idle with a burst unanswered");
+    if (!rd_idle[1]) fail("read cancel: idle dropped");
+    $display("read cancel: %0d bursts, %0d addresses after the cancel", ar_count[1],
+             ar_count[1] - ar_at_cancel);
+    rd_cancel[1] = 1'b0;
+    reads = g_reader[0].finished + g_reader[1].finished + g_reader[2].finished;
+    g_reader[1].issue(READ_BASE + 64'h4321, 1000, 1'b1);
+    wait_idle(reads + 2, 0, 20000);
+    repeat (4) @(negedge clk);
+    if (!rd_idle[0] || !rd_idle[1]) fail("read cancel: clients not idle after the traffic");
+  endtask
+
+  // cancel of a write whose issued bursts are short of data: zero beats fill them
+  task automatic write_cancel_case();
+    int unsigned writes;
+    u_mem.clear_injections();
+    u_mem.set_traffic(100, 0, 30);
+    reset_all();
+    timeout = 32'd5000;
+    g_writer[1].gap_pct = 95;
+    fork g_writer[1].issue(WRITE_BASE[1] + 64'h10, 4096); join_none
+    wait (aw_count[1] >= 2);
+    @(negedge clk);
+    wr_cancel[1] = 1'b1;
+    g_writer[1].issue(WRITE_BASE[1] + 64'h8000, 256);
+    for (int i = 0; i < 3000 && !wr_idle[1]; i++) @(negedge clk);
+    if (!wr_idle[1]) fail("write cancel: client 1 not idle");
+    wait (g_writer[1].data_q.size() == 0);
+    repeat (20) @(negedge clk);
+    if (zero_beats[1] == 0) fail("write cancel: no zero beat filled a burst");
+    if (b_count[1] != aw_count[1]) fail("write cancel: idle with a burst unanswered");
+    if (u_mem.protocol_errors != 0) fail("write cancel: memory model saw protocol errors");
+    $display("write cancel: %0d bursts, %0d zero beats", aw_count[1], zero_beats[1]);
+    g_writer[1].gap_pct = 20;
+    wr_cancel[1] = 1'b0;
+    writes = g_writer[0].finished + g_writer[1].finished;
+    g_writer[1].issue(WRITE_BASE[1] + 64'h1_0000, 512);
+    wait_idle(0, writes + 1, 20000);
+    for (int b = 0; b < 512; b++) begin
+      if (u_mem.read_byte(WRITE_BASE[1] + 64'h1_0000 + 64'(b)) !== write_shadow[WRITE_BASE[1] + 64'h1_0000 + 64'(b)]) begin
+        fail("write cancel: the write after the cancel is wrong in memory");
+        break;
+      end
+    end
   endtask
 
   initial begin
@@ -612,11 +718,19 @@ module tb_rf_dma;
     end
 
     // timeouts, each from reset
-    hang_case(RF_CH_AR);
-    hang_case(RF_CH_R);
-    hang_case(RF_CH_AW);
-    hang_case(RF_CH_W);
-    hang_case(RF_CH_B);
+    hang_case(RF_CH_AR, 1'b0);
+    hang_case(RF_CH_R, 1'b0);
+    hang_case(RF_CH_AW, 1'b0);
+    hang_case(RF_CH_W, 1'b0);
+    hang_case(RF_CH_B, 1'b0);
+    hang_case(RF_CH_AR, 1'b1);
+    hang_case(RF_CH_R, 1'b1);
+    hang_case(RF_CH_AW, 1'b1);
+    hang_case(RF_CH_W, 1'b1);
+    hang_case(RF_CH_B, 1'b1);
+
+    read_cancel_case();
+    write_cancel_case();
 
     // a read issued in the first cycle after reset
     u_mem.clear_injections();

@@ -26,7 +26,7 @@ formal-tree:
 
 formal-dma:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,dma,prove cover)
+	$(call rf_sby,dma,prove cancel cover)
 
 formal-sampz:
 	mkdir -p $(FORMAL_OUT)
