@@ -6,6 +6,7 @@ module rf_formal_sampz
   input logic clk,
   input logic rst_n,
   input logic kill,
+  input logic wipe,
   input logic start,
   input logic start_call,
   input logic [63:0] start_center,
@@ -30,6 +31,7 @@ module rf_formal_sampz
     .clk(clk),
     .rst_n(rst_n),
     .kill(kill),
+    .wipe(wipe),
     .sigma_min(sigma_min),
     .inv_2sigma2_max(inv_2sigma2_max),
     .inv_ln2(inv_ln2),
@@ -56,6 +58,11 @@ module rf_formal_sampz
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // a wipe comes with a flush, which kills the lane
+  always_comb begin
+    if (wipe) assume (kill);
   end
 
   // rf_sampz starts a lane on its grid only, and never while it kills the lane

@@ -47,6 +47,19 @@ module rf_sampz
   assign tape_ready = (fill != (PTR_W + 1)'(DEPTH)) && !flush;
   assign write_fire = tape_valid && tape_ready;
 
+  // the buffer output keeps the last record read, so after a flush it reads the first
+  // record written, which is a zero record when the context wipes the buffer
+  logic scrub;
+  logic scrub_read;
+
+  assign scrub_read = scrub && (tail != head);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub <= 1'b0;
+    else if (flush) scrub <= 1'b1;
+    else if (scrub_read || read_fire) scrub <= 1'b0;
+  end
+
   rf_ram_1r1w #(
       .WIDTH(REC_W),
       .DEPTH(DEPTH)
@@ -55,7 +68,7 @@ module rf_sampz
       .write(write_fire),
       .waddr(tail[PTR_W-1:0]),
       .wdata(tape),
-      .read (read_fire),
+      .read (read_fire || scrub_read),
       .raddr(read_ptr[PTR_W-1:0]),
       .rdata(read_data)
   );
@@ -120,20 +133,28 @@ module rf_sampz
     end
   end
 
+  // a flush zeroes the pair data in the cycle after it
   always_ff @(posedge clk) begin
-    if (pair_valid && pair_ready) begin
-      calls[0].center <= pair_req.center0;
-      calls[1].center <= pair_req.center1;
-      isigma <= pair_req.leaf;
-      pair_tag <= pair_req.tag;
-    end
-    if (front_load) begin
-      calls[0].whole <= f64_floor(calls[0].center);
-      calls[1].whole <= f64_floor(calls[1].center);
-    end
-    if (front_convert) begin
-      calls[0].whole_float <= int_to_f64(calls[0].whole);
-      calls[1].whole_float <= int_to_f64(calls[1].whole);
+    if (flush) begin
+      calls[0] <= '0;
+      calls[1] <= '0;
+      isigma   <= '0;
+      pair_tag <= '0;
+    end else begin
+      if (pair_valid && pair_ready) begin
+        calls[0].center <= pair_req.center0;
+        calls[1].center <= pair_req.center1;
+        isigma <= pair_req.leaf;
+        pair_tag <= pair_req.tag;
+      end
+      if (front_load) begin
+        calls[0].whole <= f64_floor(calls[0].center);
+        calls[1].whole <= f64_floor(calls[1].center);
+      end
+      if (front_convert) begin
+        calls[0].whole_float <= int_to_f64(calls[0].whole);
+        calls[1].whole_float <= int_to_f64(calls[1].whole);
+      end
     end
   end
 
@@ -205,6 +226,7 @@ module rf_sampz
         .clk(clk),
         .rst_n(rst_n),
         .kill(finish || flush),
+        .wipe(flush),
         .sigma_min(sigma_min),
         .inv_2sigma2_max(inv_2sigma2_max),
         .inv_ln2(inv_ln2),
@@ -285,14 +307,20 @@ module rf_sampz
   end
 
   always_ff @(posedge clk) begin
-    if (res_valid && pair_active && !res_call && res_accept && !accepted[0]) offset[0] <= res_z;
-    if (round_end) offset[1] <= second_offset;
-    if (finish) begin
-      pair_rsp.z0 <= accepted[0] ? calls[0].whole + 32'(offset[0]) : '0;
-      pair_rsp.z1 <= second_accepted ? calls[1].whole + 32'(second_offset) : '0;
-      pair_rsp.rounds <= 7'(round) + 7'd1;
-      pair_rsp.limit <= !both;
-      pair_rsp.tag <= pair_tag;
+    if (flush) begin
+      offset[0] <= '0;
+      offset[1] <= '0;
+      pair_rsp  <= '0;
+    end else begin
+      if (res_valid && pair_active && !res_call && res_accept && !accepted[0]) offset[0] <= res_z;
+      if (round_end) offset[1] <= second_offset;
+      if (finish) begin
+        pair_rsp.z0 <= accepted[0] ? calls[0].whole + 32'(offset[0]) : '0;
+        pair_rsp.z1 <= second_accepted ? calls[1].whole + 32'(second_offset) : '0;
+        pair_rsp.rounds <= 7'(round) + 7'd1;
+        pair_rsp.limit <= !both;
+        pair_rsp.tag <= pair_tag;
+      end
     end
   end
 

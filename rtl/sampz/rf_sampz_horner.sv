@@ -4,6 +4,7 @@ module rf_sampz_horner
     input logic clk,
     input logic rst_n,
     input logic kill,
+    input logic wipe,
     input logic [63:0] exp_coefs[HORNER_STEPS+1],
     input logic [63:0] ccs_fixed,
     input logic in_valid,
@@ -59,14 +60,15 @@ module rf_sampz_horner
   logic a_valid;
   ctx_t a_ctx;
 
+  // a wipe zeroes the loop data in the cycle after it
   always_ff @(posedge clk) begin
     for (int i = 0; i < LIMBS; i++) begin
       for (int j = 0; j < LIMBS; j++) begin
-        limb_product_q[i][j] <= (2 * LIMB_W)'(issue_multiplier[i*LIMB_W+:LIMB_W]) *
+        limb_product_q[i][j] <= wipe ? '0 : (2 * LIMB_W)'(issue_multiplier[i*LIMB_W+:LIMB_W]) *
           (2 * LIMB_W)'(issue_y[j*LIMB_W+:LIMB_W]);
       end
     end
-    a_ctx <= issue_ctx;
+    a_ctx <= wipe ? '0 : issue_ctx;
   end
 
   // upper half of the 128-bit product
@@ -85,8 +87,8 @@ module rf_sampz_horner
   end
 
   always_ff @(posedge clk) begin
-    b_high <= product[127:64];
-    b_ctx  <= a_ctx;
+    b_high <= wipe ? '0 : product[127:64];
+    b_ctx  <= wipe ? '0 : a_ctx;
   end
 
   // horner step, or the acceptance bound after the last pass
@@ -98,15 +100,15 @@ module rf_sampz_horner
   end
 
   always_ff @(posedge clk) begin
-    loop_y   <= c_value;
-    loop_ctx <= b_ctx;
+    loop_y   <= wipe ? '0 : c_value;
+    loop_ctx <= wipe ? '0 : b_ctx;
   end
 
   // compare with the accept value
   always_ff @(posedge clk) begin
-    out_accept <= loop_ctx.info.accept < loop_y;
-    out_call <= loop_ctx.info.call;
-    out_z <= loop_ctx.info.z;
+    out_accept <= !wipe && (loop_ctx.info.accept < loop_y);
+    out_call <= !wipe && loop_ctx.info.call;
+    out_z <= wipe ? '0 : loop_ctx.info.z;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -6,6 +6,7 @@ module rf_sampz_lane
     input logic clk,
     input logic rst_n,
     input logic kill,
+    input logic wipe,
     input logic [63:0] sigma_min,
     input logic [63:0] inv_2sigma2_max,
     input logic [63:0] inv_ln2,
@@ -76,19 +77,30 @@ module rf_sampz_lane
   logic [SLOT_W-1:0] start_slot_q;
   trial_info_t slot_info[SLOTS];
 
+  // a wipe zeroes the trial data in the cycle after it
   always_ff @(posedge clk) begin
-    if (start) begin
-      base_count_q <= base_count;
-      z_q <= z_value;
-      isigma_q <= start_isigma;
-      start_slot_q <= slot_next;
-      slot_info[slot_next].accept <= start_rec.accept;
-      slot_info[slot_next].call <= start_call;
-      slot_info[slot_next].z <= z_value;
-    end
-    if (start_delay[1]) begin
-      z_float_q <= int_to_f64(32'(z_q));
-      base_square_q <= int_to_f64(32'(base_count_q) * 32'(base_count_q));
+    if (wipe) begin
+      base_count_q <= '0;
+      z_q <= '0;
+      isigma_q <= '0;
+      start_slot_q <= '0;
+      for (int s = 0; s < SLOTS; s++) slot_info[s] <= '0;
+      z_float_q <= '0;
+      base_square_q <= '0;
+    end else begin
+      if (start) begin
+        base_count_q <= base_count;
+        z_q <= z_value;
+        isigma_q <= start_isigma;
+        start_slot_q <= slot_next;
+        slot_info[slot_next].accept <= start_rec.accept;
+        slot_info[slot_next].call <= start_call;
+        slot_info[slot_next].z <= z_value;
+      end
+      if (start_delay[1]) begin
+        z_float_q <= int_to_f64(32'(z_q));
+        base_square_q <= int_to_f64(32'(base_count_q) * 32'(base_count_q));
+      end
     end
   end
 
@@ -177,18 +189,30 @@ module rf_sampz_lane
   logic [SLOT_W-1:0] horner_slot_q;
 
   always_ff @(posedge clk) begin
-    if (mul_done_ccs) ccs_fixed_q <= f64_fix63(mul_y);
-    if (mul_done_sqr) dss_q <= f64_half(mul_y);
-    if (mul_done_tail) tail_q <= mul_y;
-    if (add_done_x) x_q <= add_y;
-    if (mul_done_scale) begin
-      si_float_q   <= f64_trunc_value(mul_y);
-      si_shift_q   <= f64_trunc_shift(mul_y);
-      trunc_slot_q <= mul_out_tag.slot;
-    end
-    if (add_done_rr) begin
-      zz_q <= f64_fix63(add_y);
-      horner_slot_q <= add_out_tag.slot;
+    if (wipe) begin
+      ccs_fixed_q <= '0;
+      dss_q <= '0;
+      tail_q <= '0;
+      x_q <= '0;
+      si_float_q <= '0;
+      si_shift_q <= '0;
+      trunc_slot_q <= '0;
+      zz_q <= '0;
+      horner_slot_q <= '0;
+    end else begin
+      if (mul_done_ccs) ccs_fixed_q <= f64_fix63(mul_y);
+      if (mul_done_sqr) dss_q <= f64_half(mul_y);
+      if (mul_done_tail) tail_q <= mul_y;
+      if (add_done_x) x_q <= add_y;
+      if (mul_done_scale) begin
+        si_float_q   <= f64_trunc_value(mul_y);
+        si_shift_q   <= f64_trunc_shift(mul_y);
+        trunc_slot_q <= mul_out_tag.slot;
+      end
+      if (add_done_rr) begin
+        zz_q <= f64_fix63(add_y);
+        horner_slot_q <= add_out_tag.slot;
+      end
     end
   end
 
@@ -267,6 +291,7 @@ module rf_sampz_lane
       .clk(clk),
       .rst_n(rst_n),
       .kill(kill),
+      .wipe(wipe),
       .exp_coefs(exp_coefs),
       .ccs_fixed(ccs_fixed_q),
       .in_valid(horner_valid),

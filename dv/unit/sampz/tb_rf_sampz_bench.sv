@@ -182,6 +182,28 @@ module tb_rf_sampz_bench #(
     end
   end
 
+  // sampler data registers, all zero in the cycle after a flush
+  logic [LANES-1:0] lane_zero;
+  logic sampler_zero;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_wipe_check
+    always_comb begin
+      lane_zero[l] = dut.g_lane[l].u_lane.z_q == '0 && dut.g_lane[l].u_lane.isigma_q == '0 &&
+        dut.g_lane[l].u_lane.base_count_q == '0 && dut.g_lane[l].u_lane.z_float_q == '0 &&
+        dut.g_lane[l].u_lane.base_square_q == '0 && dut.g_lane[l].u_lane.dss_q == '0 &&
+        dut.g_lane[l].u_lane.tail_q == '0 && dut.g_lane[l].u_lane.x_q == '0 &&
+        dut.g_lane[l].u_lane.ccs_fixed_q == '0 && dut.g_lane[l].u_lane.si_float_q == '0 &&
+        dut.g_lane[l].u_lane.zz_q == '0 && dut.g_lane[l].u_lane.u_horner.loop_y == '0 &&
+        dut.g_lane[l].u_lane.u_horner.b_high == '0 && dut.g_lane[l].u_lane.u_horner.a_ctx == '0;
+      for (int s = 0; s < rf_sampz_pkg::SLOTS; s++) begin
+        if (dut.g_lane[l].u_lane.slot_info[s] != '0) lane_zero[l] = 1'b0;
+      end
+    end
+  end
+
+  assign sampler_zero = dut.calls[0] == '0 && dut.calls[1] == '0 && dut.isigma == '0 &&
+    dut.offset[0] == '0 && dut.offset[1] == '0 && dut.pair_rsp == '0 && (&lane_zero);
+
   // pairs
   initial begin
     string dir;
@@ -242,6 +264,10 @@ module tb_rf_sampz_bench #(
         flush = 1'b1;
         @(negedge clk);
         flush = 1'b0;
+        if (!sampler_zero) begin
+          $display("lanes %0d case %0d: sampler data left after the flush", LANES, i);
+          errors++;
+        end
         repeat (20) begin
           @(posedge clk);
           if (pair_rsp_valid) begin
