@@ -357,12 +357,18 @@ module rf_const #(
     end
   end
 
-  // twiddle tables, one copy per read lane so every lane reads any entry
+  // twiddle tables
+  // the fft table is held once in two banks by entry parity, because the pass engine reads
+  // either one entry or two neighbouring entries in a cycle and the pipes never meet in a bank
 
-  logic [PIPES-1:0][63:0] re_rdata;
-  logic [PIPES-1:0][63:0] im_rdata;
+  localparam int unsigned TW_BANKS = 2;
+  localparam int unsigned TW_ROW_W = TW_ADDR_W - 1;
+
+  logic [TW_BANKS-1:0][63:0] re_rdata;
+  logic [TW_BANKS-1:0][63:0] im_rdata;
   logic [NTT_LANES-1:0][31:0] ntt_rdata;
   logic [PIPES-1:0] tw_pending;
+  logic [PIPES-1:0] tw_bank_q;
   logic [NTT_LANES-1:0] ntt_pending;
   logic [NTT_LANES-1:0] ntt_pending_inverse;
   logic host_fft;
@@ -375,46 +381,62 @@ module rf_const #(
     (held_area == AREA_NTT);
   assign host_entry = (host == HOST_IDLE) ? (wr_valid ? wr_target.entry : rd_target.entry) : held_entry;
 
-  for (genvar p = 0; p < PIPES; p++) begin : g_fft_lane
+  for (genvar b = 0; b < TW_BANKS; b++) begin : g_fft_bank
+    logic pipe_here;
+    logic [TW_ROW_W-1:0] pipe_row;
     logic host_here;
     logic host_re;
     logic host_im;
 
-    assign host_here = host_fft && (host_ram_read ? (p == 0) : host_ram_write);
+    always_comb begin
+      pipe_here = 1'b0;
+      pipe_row  = '0;
+      for (int p = 0; p < PIPES; p++) begin
+        if (tw_req_valid[p] && tw_index[p][0] == 1'(b)) begin
+          pipe_here = 1'b1;
+          pipe_row  = tw_index[p][TW_ADDR_W-1:1];
+        end
+      end
+    end
+
+    assign host_here = host_fft && (host_ram_read || host_ram_write) && (host_entry[0] == 1'(b));
     assign host_re   = host_here && !held_part[1];
     assign host_im   = host_here && held_part[1];
 
     rf_ram_sp #(
         .WIDTH(64),
-        .DEPTH(TW_ENTRIES)
+        .DEPTH(TW_ENTRIES / TW_BANKS)
     ) u_re (
         .clk(clk),
-        .enable(tw_req_valid[p] || (host_ram_read ? host_here : host_re)),
-        .write(!tw_req_valid[p] && host_ram_write && host_re),
-        .addr(tw_req_valid[p] ? tw_index[p][TW_ADDR_W-1:0] : host_entry),
+        .enable(pipe_here || (host_ram_read ? host_here : host_re)),
+        .write(!pipe_here && host_ram_write && host_re),
+        .addr(pipe_here ? pipe_row : host_entry[TW_ADDR_W-1:1]),
         .wdata(merged),
-        .rdata(re_rdata[p])
+        .rdata(re_rdata[b])
     );
 
     rf_ram_sp #(
         .WIDTH(64),
-        .DEPTH(TW_ENTRIES)
+        .DEPTH(TW_ENTRIES / TW_BANKS)
     ) u_im (
         .clk(clk),
-        .enable(tw_req_valid[p] || (host_ram_read ? host_here : host_im)),
-        .write(!tw_req_valid[p] && host_ram_write && host_im),
-        .addr(tw_req_valid[p] ? tw_index[p][TW_ADDR_W-1:0] : host_entry),
+        .enable(pipe_here || (host_ram_read ? host_here : host_im)),
+        .write(!pipe_here && host_ram_write && host_im),
+        .addr(pipe_here ? pipe_row : host_entry[TW_ADDR_W-1:1]),
         .wdata(merged),
-        .rdata(im_rdata[p])
+        .rdata(im_rdata[b])
     );
+  end
 
+  for (genvar p = 0; p < PIPES; p++) begin : g_fft_pipe
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) tw_pending[p] <= 1'b0;
       else tw_pending[p] <= tw_req_valid[p];
     end
 
     always_ff @(posedge clk) begin
-      if (tw_pending[p]) tw_data[p] <= '{re: re_rdata[p], im: im_rdata[p]};
+      if (tw_req_valid[p]) tw_bank_q[p] <= tw_index[p][0];
+      if (tw_pending[p]) tw_data[p] <= '{re: re_rdata[tw_bank_q[p]], im: im_rdata[tw_bank_q[p]]};
     end
   end
 
@@ -454,14 +476,23 @@ module rf_const #(
 
   always_comb begin
     host_rdata = '0;
-    if (held_area == AREA_FFT) host_rdata = held_part[1] ? im_rdata[0] : re_rdata[0];
-    else host_rdata = 64'(ntt_rdata[0]);
+    if (held_area == AREA_FFT) begin
+      host_rdata = held_part[1] ? im_rdata[held_entry[0]] : re_rdata[held_entry[0]];
+    end else begin
+      host_rdata = 64'(ntt_rdata[0]);
+    end
   end
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < PIPES; p++) begin : g_tw_check
     a_tw_entry :
     assert property (@(posedge clk) disable iff (!rst_n) tw_req_valid[p] |-> !tw_index[p][10]);
+  end
+  if (PIPES > 1) begin : g_tw_banks
+    a_tw_banks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tw_req_valid[0] && tw_req_valid[1] |->
+        tw_index[0] == tw_index[1] || tw_index[0][0] != tw_index[1][0]);
   end
   a_tw_locked :
   assert property (@(posedge clk) disable iff (!rst_n)

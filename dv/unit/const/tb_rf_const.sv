@@ -149,6 +149,8 @@ module tb_rf_const;
     logic [1:0] ntt_inverse[3];
     logic [1:0][9:0] ntt_index[3];
     int unsigned lookups = 0;
+    int unsigned first;
+    bit same;
     for (int k = 0; k < 3; k++) begin
       fft_sent[k] = '0;
       ntt_sent[k] = '0;
@@ -158,9 +160,12 @@ module tb_rf_const;
     end
     for (int unsigned c = 0; c < LANE_CYCLES + 2; c++) begin
       @(negedge clk);
+      // the pipes read one entry or neighbouring entries, as a butterfly pass does
+      first = $urandom_range(1022);
+      same = 1'($urandom_range(1));
       for (int unsigned p = 0; p < PIPES; p++) begin
         tw_req_valid[p] = (c < LANE_CYCLES) && ($urandom_range(4) != 0);
-        tw_index[p] = 11'($urandom_range(1023));
+        tw_index[p] = 11'(same ? first : first + p);
       end
       for (int unsigned l = 0; l < 2; l++) begin
         ntt_tw_req_valid[l] = (c < LANE_CYCLES) && ($urandom_range(4) != 0);
