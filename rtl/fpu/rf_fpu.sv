@@ -1,5 +1,6 @@
 module rf_fpu
   import rf_pkg::*;
+  import rf_fp_pkg::*;
 #(
     parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
     parameter type req_t = rf_pkg::rf_fpu_req_t,
@@ -89,7 +90,81 @@ module rf_fpu
       leaf_valid[p] |-> leaf_ready[p] && !pass_ready[p]);
     a_pass_hold: assert property (@(posedge clk) disable iff (!rst_n)
       pass_valid[p] && !pass_ready[p] |=> pass_valid[p]);
+
+    // NaN only from a NaN operand or an invalid operation. Finite operands reach an invalid
+    // operation only through an infinity, and a product overflows only when a factor is at
+    // least 2^511, so any such operand word of the request clears the check.
+    logic [RF_FPU_LATENCY-1:0] issued_special;
+    logic special_in;
+    logic nan_out;
+
+    always_comb begin
+      logic [4*$bits(rf_cplx_t)-1:0] words;
+      words = leaf_valid[p] ? {leaf_req[p].x3, leaf_req[p].x2, leaf_req[p].x1, leaf_req[p].x0} :
+          {pass_req[p].x3, pass_req[p].x2, pass_req[p].x1, pass_req[p].x0};
+      special_in = 1'b0;
+      for (int w = 0; w < 8; w++) begin
+        if (words[64*w+52+:11] >= 11'd1534) special_in = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      issued_special <= {issued_special[RF_FPU_LATENCY-2:0], special_in};
+    end
+
+    assign nan_out = fp_is_nan(rsp[p].y0.re) || fp_is_nan(rsp[p].y0.im) ||
+                     fp_is_nan(rsp[p].y1.re) || fp_is_nan(rsp[p].y1.im);
+
+    a_nan_cause: assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid[p] && nan_out |-> issued_special[RF_FPU_LATENCY-1]);
   end
+
+  // divider results in request order, checked against the operation and operands
+  logic div_nan_in;
+  logic div_nan_ok;
+  logic [3:0] div_pending;
+  logic [2:0] div_count;
+
+  always_comb begin
+    unique case (div_req.op)
+      RF_FDIV_DIV: begin
+        div_nan_in = fp_is_nan(div_req.a) || fp_is_nan(div_req.b) ||
+                     (fp_is_zero(div_req.a) && fp_is_zero(div_req.b)) ||
+                     (fp_is_inf(div_req.a) && fp_is_inf(div_req.b));
+      end
+      RF_FDIV_SQRT: div_nan_in = fp_is_nan(div_req.a) || (div_req.a[63] && !fp_is_zero(div_req.a));
+      RF_FDIV_I2F: div_nan_in = 1'b0;
+      // integer and compare results carry no NaN encoding
+      default: div_nan_in = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_pending <= '0;
+      div_count <= '0;
+    end else begin
+      logic [4:0] queue;
+      logic [2:0] count;
+      queue = {1'b0, div_pending};
+      count = div_count;
+      if (div_rsp_valid && count != '0) begin
+        queue = queue >> 1;
+        count = count - 1'b1;
+      end
+      if (div_valid && div_ready) begin
+        queue[count] = div_nan_in;
+        count = count + 1'b1;
+      end
+      div_pending <= queue[3:0];
+      div_count <= count;
+    end
+  end
+
+  assign div_nan_ok = div_count != '0 && div_pending[0];
+
+  a_div_nan_cause: assert property (@(posedge clk) disable iff (!rst_n)
+    div_rsp_valid && fp_is_nan(div_rsp.y) |-> div_nan_ok);
   // verilog_format: on
 `endif
 

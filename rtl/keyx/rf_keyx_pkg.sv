@@ -8,6 +8,12 @@ package rf_keyx_pkg;
   localparam rf_f64_t F64_MINUS_ONE = 64'hbff0_0000_0000_0000;
   localparam rf_f64_t F64_INF = 64'h7ff0_0000_0000_0000;
 
+  typedef enum logic [1:0] {
+    ISSUE_IDLE,
+    ISSUE_WAIT,
+    ISSUE_DONE
+  } issue_e;
+
   // slot of the g0 and g1 pair of a child level, 2^level entries
   function automatic logic [AW-1:0] child_slot(logic [LOGN_W-1:0] level, logic right,
                                                logic [LOGN_W-1:0] key_logn, logic [AW-1:0] hn);
@@ -184,6 +190,10 @@ package rf_keyx_pkg;
   localparam logic [4:0] NTT_ZERO_STEP = 5'd7;
   localparam logic [4:0] NTT_INV_STEP = 5'd8;
   localparam logic [4:0] NTT_LAST = 5'd10;
+
+  function automatic logic fp_nan(logic [62:0] magnitude);
+    return magnitude[62:52] == '1 && magnitude[51:0] != '0;
+  endfunction
 
   function automatic logic positive_finite(rf_f64_t x);
     return !x[63] && x[62:52] != '1 && x[62:0] != '0;

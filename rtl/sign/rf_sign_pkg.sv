@@ -5,6 +5,13 @@ package rf_sign_pkg;
   localparam int unsigned AW = RF_WADDR_W;
   localparam int unsigned NW = RF_NADDR_W;
   localparam int unsigned LOGN_W = 4;
+  localparam int unsigned SALT_BYTES = 40;
+
+  typedef enum logic [1:0] {
+    ISSUE_IDLE,
+    ISSUE_WAIT,
+    ISSUE_DONE
+  } issue_e;
 
   localparam logic [4:0] TARGET_LAST = 5'd4;
   localparam logic [4:0] SAMPLE_TREE = 5'd2;
