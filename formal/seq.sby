@@ -20,7 +20,7 @@ cover: read_slang -D SYNTHESIS -f rtl/seq.f formal/seq/rf_formal_seq.sv --top rf
 hierarchy -top rf_formal_seq
 proc
 # a wipe may end after any number of rows, and the VERIFY flow answers freely
-cutpoint w:u_regions.g_region[*].wipe_row w:u_seq.u_verify.*
+cutpoint w:u_regions.g_region[*].wipe_row w:u_seq.u_vctx.u_verify.*
 prep -top rf_formal_seq
 memory_map
 opt -fast

@@ -85,6 +85,7 @@ module rf_formal_hostq #(
   logic [15:0] restart_limit;
   logic [31:0] dma_timeout;
   logic dispatch_enable;
+  logic fault;
   logic irq;
   logic rd_cmd_ready_gated;
   logic wr_cmd_ready_gated;
@@ -142,6 +143,7 @@ module rf_formal_hostq #(
     .restart_limit(restart_limit),
     .dma_timeout(dma_timeout),
     .dispatch_enable(dispatch_enable),
+    .fault(fault),
     .rd_cmd_valid(rd_cmd_valid),
     .rd_cmd_ready(rd_cmd_ready_gated),
     .rd_cmd(rd_cmd),

@@ -11,6 +11,7 @@ module rf_formal_seq #(
   input logic abort_valid,
   input logic [1:0] abort_queue,
   input logic [5:0] abort_index,
+  input logic fault,
   input logic done_ready,
   input logic wipe_regions,
 
@@ -28,6 +29,7 @@ module rf_formal_seq #(
   input logic v_dma_cmd_ready,
   input logic v_dma_beat_valid,
   input rf_pkg::rf_dma_rbeat_t v_dma_beat,
+  input logic v_dma_idle,
   input logic v_spg_cmd_ready,
   input logic v_spg_cmd_done,
   input logic v_spg_absorb_ready,
@@ -64,6 +66,8 @@ module rf_formal_seq #(
   logic v_dma_cmd_valid;
   rf_dma_cmd_t v_dma_cmd;
   logic v_dma_beat_ready;
+  logic v_dma_cancel;
+  logic v_ntt_flush;
   logic v_spg_flush;
   logic v_spg_cmd_valid;
   rf_spg_cmd_t v_spg_cmd;
@@ -92,6 +96,7 @@ module rf_formal_seq #(
     .abort_valid(abort_valid),
     .abort_queue(abort_queue),
     .abort_index(abort_index),
+    .fault(fault),
     .done_valid(done_valid),
     .done_ready(done_ready),
     .done(done),
@@ -119,6 +124,8 @@ module rf_formal_seq #(
     .v_dma_beat_valid(v_dma_beat_valid),
     .v_dma_beat_ready(v_dma_beat_ready),
     .v_dma_beat(v_dma_beat),
+    .v_dma_cancel(v_dma_cancel),
+    .v_dma_idle(v_dma_idle),
     .v_spg_flush(v_spg_flush),
     .v_spg_cmd_valid(v_spg_cmd_valid),
     .v_spg_cmd_ready(v_spg_cmd_ready),
@@ -130,6 +137,7 @@ module rf_formal_seq #(
     .v_spg_coef_valid(v_spg_coef_valid),
     .v_spg_coef_ready(v_spg_coef_ready),
     .v_spg_coef(v_spg_coef),
+    .v_ntt_flush(v_ntt_flush),
     .v_ntt_cmd_valid(v_ntt_cmd_valid),
     .v_ntt_cmd_ready(v_ntt_cmd_ready),
     .v_ntt_cmd(v_ntt_cmd),

@@ -70,6 +70,7 @@ module rf_hostq #(
     output logic [15:0] restart_limit,
     output logic [31:0] dma_timeout,
     output logic dispatch_enable,
+    output logic fault,
 
     // DMA read client, descriptor fetch
     output logic   rd_cmd_valid,
@@ -110,28 +111,16 @@ module rf_hostq #(
   localparam int unsigned CTX_F = 0;
   localparam int unsigned CTX_V = 1;
   localparam int unsigned CTX_Z = 2;
-  localparam logic [31:0] BUILD_VALUE = {
-    8'(CFG.max_logn), 8'(CFG.key_slots), 8'(CFG.fp_pipes), 8'(CFG.sampler_lanes)
-  };
-
   typedef logic [INDEX_W-1:0] index_t;
 
-  // register state
+  // register values
   logic ctrl_dispatch;
   logic ctrl_weighted;
-  logic abort_dropped;
-  logic cpl_error;
-  logic [3:0] irq_status;
-  logic [3:0] irq_enable;
   logic [QUEUES-1:0][7:0] weights;
   logic fault_seen;
-  rf_axi_ch_e fault_channel_q;
-  logic [1:0] fault_queue_q;
-  index_t fault_index_q;
-  logic [RF_AXI_ADDR_W-1:0] fault_addr_q;
-  logic [RF_AXI_ADDR_W-1:6] q_base[QUEUES];
-  index_t q_head[QUEUES];
-  index_t q_tail[QUEUES];
+  logic [QUEUES-1:0][RF_AXI_ADDR_W-1:6] q_base;
+  logic [QUEUES-1:0][INDEX_W-1:0] q_head;
+  logic [QUEUES-1:0][INDEX_W-1:0] q_tail;
   logic [QUEUES-1:0] q_enable;
   logic [RF_AXI_ADDR_W-1:4] cpl_base;
   logic [RING_W-1:0] cpl_head;
@@ -210,124 +199,61 @@ module rf_hostq #(
       .reg_read_hit(rd_hit)
   );
 
-  // register decode
-  logic [15:0] wr_offset;
-  logic [15:0] rd_offset;
-  logic wr_in_queue;
-  logic rd_in_queue;
-  logic [QSEL_W-1:0] wr_queue;
-  logic [QSEL_W-1:0] rd_queue;
-
-  assign wr_offset = {aw_addr, 2'b00};
-  assign rd_offset = {ar_addr, 2'b00};
-  assign wr_in_queue = (wr_offset >= RF_REG_QUEUE_BASE) &&
-    (wr_offset < RF_REG_QUEUE_BASE + 16'(QUEUES) * RF_REG_QUEUE_STRIDE);
-  assign rd_in_queue = (rd_offset >= RF_REG_QUEUE_BASE) &&
-    (rd_offset < RF_REG_QUEUE_BASE + 16'(QUEUES) * RF_REG_QUEUE_STRIDE);
-  assign wr_queue = QSEL_W'((wr_offset - RF_REG_QUEUE_BASE) >> 5);
-  assign rd_queue = QSEL_W'((rd_offset - RF_REG_QUEUE_BASE) >> 5);
-
+  // register file and abort requests
   logic status_idle;
   logic fetch_idle;
-
-  always_comb begin
-    rd_value = '0;
-    rd_hit   = 1'b1;
-    if (rd_in_queue) begin
-      unique case (rd_offset[4:0])
-        RF_REG_Q_BASE_LO[4:0]: rd_value = {q_base[rd_queue][31:6], 6'b0};
-        RF_REG_Q_BASE_HI[4:0]: rd_value = q_base[rd_queue][63:32];
-        RF_REG_Q_HEAD[4:0]: rd_value = 32'(q_head[rd_queue]);
-        RF_REG_Q_TAIL[4:0]: rd_value = 32'(q_tail[rd_queue]);
-        RF_REG_Q_ENABLE[4:0]: rd_value = 32'(q_enable[rd_queue]);
-        default: rd_hit = 1'b0;
-      endcase
-    end else begin
-      unique case (rd_offset)
-        RF_REG_ID: rd_value = RF_ID_VALUE;
-        RF_REG_BUILD: rd_value = BUILD_VALUE;
-        RF_REG_CTRL: rd_value = {30'b0, ctrl_weighted, ctrl_dispatch};
-        RF_REG_STATUS:
-        rd_value = {27'b0, abort_dropped, cpl_error, fault_seen, wipe_done, status_idle};
-        RF_REG_CONST_VALID: rd_value = {31'b0, const_valid};
-        RF_REG_RESTART_LIMIT: rd_value = {16'b0, restart_limit};
-        RF_REG_DMA_TIMEOUT: rd_value = dma_timeout;
-        RF_REG_ABORT: rd_value = '0;
-        RF_REG_IRQ_STATUS: rd_value = {28'b0, irq_status};
-        RF_REG_IRQ_ENABLE: rd_value = {28'b0, irq_enable};
-        RF_REG_WEIGHTS: rd_value = weights;
-        RF_REG_FAULT: begin
-          rd_value = {
-            10'b0, fault_index_q, 6'b0, fault_queue_q, 1'b0, fault_channel_q, 3'b0, fault_seen
-          };
-        end
-        RF_REG_FAULT_ADDR_LO: rd_value = fault_addr_q[31:0];
-        RF_REG_FAULT_ADDR_HI: rd_value = fault_addr_q[63:32];
-        RF_REG_CPL_BASE_LO: rd_value = {cpl_base[31:4], 4'b0};
-        RF_REG_CPL_BASE_HI: rd_value = cpl_base[63:32];
-        RF_REG_CPL_HEAD: rd_value = 32'(cpl_head);
-        RF_REG_CPL_TAIL: rd_value = 32'(cpl_tail);
-        default: rd_hit = 1'b0;
-      endcase
-    end
-  end
-
-  always_comb begin
-    wr_hit = 1'b1;
-    if (wr_in_queue) begin
-      wr_hit = wr_offset[4:0] inside {RF_REG_Q_BASE_LO[4:0], RF_REG_Q_BASE_HI[4:0], RF_REG_Q_HEAD[4:0],
-        RF_REG_Q_TAIL[4:0], RF_REG_Q_ENABLE[4:0]};
-    end else begin
-      wr_hit = wr_offset inside {RF_REG_ID, RF_REG_BUILD, RF_REG_CTRL, RF_REG_STATUS, RF_REG_CONST_VALID,
-        RF_REG_RESTART_LIMIT, RF_REG_DMA_TIMEOUT, RF_REG_ABORT, RF_REG_IRQ_STATUS, RF_REG_IRQ_ENABLE,
-        RF_REG_WEIGHTS, RF_REG_FAULT, RF_REG_FAULT_ADDR_LO, RF_REG_FAULT_ADDR_HI, RF_REG_CPL_BASE_LO,
-        RF_REG_CPL_BASE_HI, RF_REG_CPL_HEAD, RF_REG_CPL_TAIL};
-    end
-  end
-
-  function automatic logic writes(logic [15:0] offset);
-    return reg_write && !wr_in_queue && wr_offset == offset;
-  endfunction
-
-  function automatic logic writes_queue(logic [4:0] offset, logic [QSEL_W-1:0] queue);
-    return reg_write && wr_in_queue && wr_queue == queue && wr_offset[4:0] == offset;
-  endfunction
-
-  // abort requests
-  logic abort_write;
+  logic abort_accept;
   logic [QSEL_W-1:0] abort_write_queue;
   index_t abort_write_index;
-  index_t abort_offset;
-  index_t abort_span;
-  logic abort_meets_write;
-  logic abort_accept;
-  logic abort_drop;
+  logic [1:0] fault_queue;
+  index_t fault_index;
 
-  assign abort_write = writes(RF_REG_ABORT);
-  assign abort_write_queue = w_data[9:8];
-  assign abort_write_index = w_data[INDEX_W-1:0];
-  assign abort_offset = abort_write_index - q_head[abort_write_queue];
-  assign abort_span = q_tail[abort_write_queue] - q_head[abort_write_queue];
-
-  // an abort that meets the completion write of its own index has missed the window
-  assign abort_meets_write = cpl_written && cpl_written_entry.queue_id == abort_write_queue &&
-    cpl_written_entry.index == abort_write_index;
-  assign abort_accept = abort_write && (abort_offset < abort_span) && !abort_meets_write;
-  assign abort_drop = abort_write && !abort_accept;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_valid <= 1'b0;
-      abort_queue <= '0;
-      abort_index <= '0;
-    end else begin
-      abort_valid <= abort_accept;
-      if (abort_accept) begin
-        abort_queue <= abort_write_queue;
-        abort_index <= abort_write_index;
-      end
-    end
-  end
+  rf_hostq_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_write(reg_write),
+      .reg_write_addr(aw_addr),
+      .reg_write_data(w_data),
+      .reg_write_hit(wr_hit),
+      .reg_read_addr(ar_addr),
+      .reg_read_data(rd_value),
+      .reg_read_hit(rd_hit),
+      .ctrl_dispatch(ctrl_dispatch),
+      .ctrl_weighted(ctrl_weighted),
+      .weights(weights),
+      .restart_limit(restart_limit),
+      .dma_timeout(dma_timeout),
+      .q_base(q_base),
+      .q_tail(q_tail),
+      .q_enable(q_enable),
+      .cpl_base(cpl_base),
+      .cpl_head(cpl_head),
+      .const_set(const_set),
+      .fault_seen(fault_seen),
+      .q_head(q_head),
+      .cpl_tail(cpl_tail),
+      .status_idle(status_idle),
+      .wipe_done(wipe_done),
+      .const_valid(const_valid),
+      .cpl_written(cpl_written),
+      .cpl_written_queue(cpl_written_entry.queue_id),
+      .cpl_written_index(cpl_written_entry.index),
+      .abort_accept(abort_accept),
+      .abort_write_queue(abort_write_queue),
+      .abort_write_index(abort_write_index),
+      .abort_valid(abort_valid),
+      .abort_queue(abort_queue),
+      .abort_index(abort_index),
+      .cpl_failed(cpl_failed),
+      .fault_valid(fault_valid),
+      .fault_channel(fault_channel),
+      .fault_addr(fault_addr),
+      .fault_queue(fault_queue),
+      .fault_index(fault_index),
+      .irq(irq)
+  );
 
   // descriptor fetch, one read of four beats at a time
   typedef enum logic [1:0] {
@@ -636,9 +562,6 @@ module rf_hostq #(
     end
   end
 
-  logic [1:0] fault_queue;
-  index_t fault_index;
-
   always_comb begin
     if (fault_client == 2'(RF_DMA_HOST)) begin
       if (fault_channel inside {RF_CH_AR, RF_CH_R}) begin
@@ -657,87 +580,10 @@ module rf_hostq #(
     end
   end
 
-  // control registers
-  logic [3:0] irq_events;
-  logic [3:0] irq_status_next;
-  logic [3:0] irq_enable_next;
-
-  assign irq_events[RF_IRQ_CPL] = cpl_written;
-  assign irq_events[RF_IRQ_FAULT] = fault_valid && !fault_seen;
-  assign irq_events[RF_IRQ_CPL_ERROR] = cpl_failed;
-  assign irq_events[RF_IRQ_ABORT_DROPPED] = abort_drop;
-  assign irq_status_next = (irq_status & ~(writes(
-      RF_REG_IRQ_STATUS
-  ) ? w_data[3:0] : 4'b0)) | irq_events;
-  assign irq_enable_next = writes(RF_REG_IRQ_ENABLE) ? w_data[3:0] : irq_enable;
-  assign const_set = writes(RF_REG_CONST_VALID) && w_data[0];
   assign const_lock = ctrl_dispatch || (ctx_busy != '0) || fault_seen;
   assign dispatch_enable = ctrl_dispatch;
+  assign fault = fault_seen;
   assign status_idle = engine_idle && fetch_idle && !cpl_active && cpl_empty;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_dispatch <= 1'b0;
-      ctrl_weighted <= 1'b0;
-      abort_dropped <= 1'b0;
-      cpl_error <= 1'b0;
-      restart_limit <= 16'hFFFF;
-      dma_timeout <= 32'h0001_0000;
-      irq_status <= '0;
-      irq_enable <= '0;
-      weights <= 32'h0101_0101;
-      fault_seen <= 1'b0;
-      fault_channel_q <= RF_CH_AR;
-      fault_queue_q <= '0;
-      fault_index_q <= '0;
-      fault_addr_q <= '0;
-      cpl_base <= '0;
-      cpl_head <= '0;
-      irq <= 1'b0;
-    end else begin
-      if (writes(RF_REG_CTRL)) begin
-        ctrl_dispatch <= w_data[RF_CTRL_DISPATCH];
-        ctrl_weighted <= w_data[RF_CTRL_WEIGHTED];
-      end
-      if (writes(RF_REG_RESTART_LIMIT)) restart_limit <= w_data[15:0];
-      if (writes(RF_REG_DMA_TIMEOUT)) dma_timeout <= w_data;
-      irq_enable <= irq_enable_next;
-      if (writes(RF_REG_WEIGHTS)) weights <= w_data;
-      if (writes(RF_REG_CPL_BASE_LO)) cpl_base[31:4] <= w_data[31:4];
-      if (writes(RF_REG_CPL_BASE_HI)) cpl_base[63:32] <= w_data;
-      if (writes(RF_REG_CPL_HEAD)) cpl_head <= w_data[RING_W-1:0];
-
-      // an event in the cycle of its clearing write wins over the clear
-      if (writes(RF_REG_STATUS) && w_data[RF_STATUS_ABORT_DROPPED]) abort_dropped <= 1'b0;
-      if (abort_drop) abort_dropped <= 1'b1;
-      if (cpl_failed) cpl_error <= 1'b1;
-      irq_status <= irq_status_next;
-      irq <= (irq_status_next & irq_enable_next) != '0;
-
-      if (fault_valid && !fault_seen) begin
-        fault_seen <= 1'b1;
-        fault_channel_q <= fault_channel;
-        fault_queue_q <= fault_queue;
-        fault_index_q <= fault_index;
-        fault_addr_q <= fault_addr;
-      end
-    end
-  end
-
-  for (genvar q = 0; q < QUEUES; q++) begin : g_queue_regs
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        q_base[q]   <= '0;
-        q_tail[q]   <= '0;
-        q_enable[q] <= 1'b0;
-      end else begin
-        if (writes_queue(RF_REG_Q_BASE_LO[4:0], QSEL_W'(q))) q_base[q][31:6] <= w_data[31:6];
-        if (writes_queue(RF_REG_Q_BASE_HI[4:0], QSEL_W'(q))) q_base[q][63:32] <= w_data;
-        if (writes_queue(RF_REG_Q_TAIL[4:0], QSEL_W'(q))) q_tail[q] <= w_data[INDEX_W-1:0];
-        if (writes_queue(RF_REG_Q_ENABLE[4:0], QSEL_W'(q))) q_enable[q] <= w_data[0];
-      end
-    end
-  end
 
 `ifndef SYNTHESIS
   // completions per queue in descriptor order, each exactly once

@@ -409,7 +409,7 @@ module rf_keccak_sponge #(
     beat.last = (remaining == 32'(beat_bytes));
   end
 
-  rf_fifo #(
+  rf_keccak_fifo #(
       .data_t(beat_t),
       .DEPTH (2)
   ) u_out_fifo (
@@ -485,7 +485,7 @@ module rf_keccak_sponge #(
       record.accept = queue[143:80];
     end
 
-    rf_fifo #(
+    rf_keccak_fifo #(
         .data_t(rec_t),
         .DEPTH (2)
     ) u_tape_fifo (

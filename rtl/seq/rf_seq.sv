@@ -24,6 +24,7 @@ module rf_seq #(
     input logic abort_valid,
     input logic [1:0] abort_queue,
     input logic [5:0] abort_index,
+    input logic fault,
     output logic done_valid,
     input logic done_ready,
     output done_t done,
@@ -61,6 +62,8 @@ module rf_seq #(
     input logic v_dma_beat_valid,
     output logic v_dma_beat_ready,
     input dma_rbeat_t v_dma_beat,
+    output logic v_dma_cancel,
+    input logic v_dma_idle,
 
     // sponge 1
     output logic v_spg_flush,
@@ -76,6 +79,7 @@ module rf_seq #(
     input logic [15:0] v_spg_coef,
 
     // V partition of rf_ntt
+    output logic v_ntt_flush,
     output logic v_ntt_cmd_valid,
     input logic v_ntt_cmd_ready,
     output ntt_cmd_t v_ntt_cmd,
@@ -110,7 +114,6 @@ module rf_seq #(
     checks_logn = desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_VERIFY};
     unique case (ctx)
       RF_CTX_F: bad = !(desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_SIGN, RF_OP_SIGN_DET});
-      RF_CTX_V: bad = desc.opcode != RF_OP_VERIFY;
       default:  bad = desc.opcode != RF_OP_ZEROIZE;
     endcase
     if (checks_logn && (desc.logn < 8'(RF_MIN_LOGN) || desc.logn > 8'(MAX_LOGN))) bad = 1'b1;
@@ -167,13 +170,6 @@ module rf_seq #(
   } f_state_e;
 
   typedef enum logic [1:0] {
-    V_IDLE,
-    V_CHECK,
-    V_RUN,
-    V_DONE
-  } v_state_e;
-
-  typedef enum logic [1:0] {
     Z_IDLE,
     Z_CHECK,
     Z_WIPE,
@@ -181,33 +177,32 @@ module rf_seq #(
   } z_state_e;
 
   f_state_e f_state;
-  v_state_e v_state;
   z_state_e z_state;
   job_t f_job_q;
-  job_t v_job_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // a ZEROIZE runs even when its descriptor was aborted
   job_t z_job_q;
   /* verilator lint_on UNUSEDSIGNAL */
   rf_status_e f_status;
-  rf_status_e v_status;
   rf_status_e z_status;
   logic [15:0] f_restarts;
   logic f_abort_req;
   logic f_cut;
-  logic v_abort_req;
-  logic v_start;
-  logic v_abort;
-  logic v_done_valid;
-  rf_status_e v_done_status;
+  logic v_idle;
+  logic v_done_request;
+  done_t v_done_entry;
   logic z_wait_f;
   logic dispatch_open;
   logic [CONTEXTS-1:0] take;
 
   assign dispatch_open = wipe_done;
-  assign job_ready[CTX_F] = dispatch_open && f_state == F_IDLE;
-  assign job_ready[CTX_V] = dispatch_open && v_state == V_IDLE;
-  assign job_ready[CTX_Z] = dispatch_open && z_state == Z_IDLE;
+  // a context takes its next job only once the host has taken its last done, so
+  // the queue of that job competes for the context again in the same cycle
+  logic [CONTEXTS-1:0] done_from;
+
+  assign job_ready[CTX_F] = dispatch_open && f_state == F_IDLE && !(done_valid && done_from[CTX_F]);
+  assign job_ready[CTX_V] = dispatch_open && v_idle && !(done_valid && done_from[CTX_V]);
+  assign job_ready[CTX_Z] = dispatch_open && z_state == Z_IDLE && !(done_valid && done_from[CTX_Z]);
   assign take = job_valid & job_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -286,7 +281,7 @@ module rf_seq #(
   done_t ctx_done[CONTEXTS];
 
   assign done_request[CTX_F] = f_state == F_DONE;
-  assign done_request[CTX_V] = v_state == V_DONE;
+  assign done_request[CTX_V] = v_done_request;
   assign done_request[CTX_Z] = z_state == Z_DONE && !z_wait_f;
   assign done_load = !done_valid || done_ready;
 
@@ -297,11 +292,7 @@ module rf_seq #(
     ctx_done[CTX_F].queue_id = f_job_q.queue_id;
     ctx_done[CTX_F].index = f_job_q.index;
     ctx_done[CTX_F].tag = f_job_q.desc.tag;
-    ctx_done[CTX_V] = '0;
-    ctx_done[CTX_V].status = v_status;
-    ctx_done[CTX_V].queue_id = v_job_q.queue_id;
-    ctx_done[CTX_V].index = v_job_q.index;
-    ctx_done[CTX_V].tag = v_job_q.desc.tag;
+    ctx_done[CTX_V] = v_done_entry;
     ctx_done[CTX_Z] = '0;
     ctx_done[CTX_Z].status = z_status;
     ctx_done[CTX_Z].queue_id = z_job_q.queue_id;
@@ -323,8 +314,10 @@ module rf_seq #(
     if (!rst_n) begin
       done_valid <= 1'b0;
       done <= '0;
+      done_from <= '0;
     end else if (done_load) begin
       done_valid <= |done_request;
+      done_from <= done_grant;
       for (int c = 0; c < CONTEXTS; c++) begin
         if (done_grant[c]) done <= ctx_done[c];
       end
@@ -436,89 +429,44 @@ module rf_seq #(
   assign f_abort = (f_state == F_RUN) && (f_abort_req || f_cut);
 
   assign ctx_busy[CTX_F] = f_state != F_IDLE;
-  assign ctx_busy[CTX_V] = v_state != V_IDLE;
+  assign ctx_busy[CTX_V] = !v_idle;
   assign ctx_busy[CTX_Z] = z_state != Z_IDLE;
 
   // V context
-  logic v_bad;
-  assign v_bad = static_invalid(v_job_q.desc, RF_CTX_V);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v_state <= V_IDLE;
-      v_job_q <= '0;
-      v_status <= RF_ST_OK;
-      v_abort_req <= 1'b0;
-      v_start <= 1'b0;
-    end else begin
-      v_start <= 1'b0;
-      if ((v_state == V_CHECK || v_state == V_RUN) && abort_hits(v_job_q)) v_abort_req <= 1'b1;
-
-      unique case (v_state)
-        V_IDLE: begin
-          if (take[CTX_V]) begin
-            v_job_q <= job[CTX_V];
-            v_abort_req <= 1'b0;
-            v_state <= V_CHECK;
-          end
-        end
-
-        V_CHECK: begin
-          if (v_job_q.aborted) begin
-            v_status <= RF_ST_ABORTED;
-            v_state  <= V_DONE;
-          end else if (v_bad) begin
-            v_status <= RF_ST_INVALID;
-            v_state  <= V_DONE;
-          end else begin
-            v_start <= 1'b1;
-            v_state <= V_RUN;
-          end
-        end
-
-        V_RUN: begin
-          if (v_done_valid) begin
-            v_status <= v_done_status;
-            v_state  <= V_DONE;
-          end
-        end
-
-        V_DONE: begin
-          if (done_pop[CTX_V]) v_state <= V_IDLE;
-        end
-
-        default: v_state <= V_IDLE;
-      endcase
-    end
-  end
-
-  assign v_abort = v_abort_req || (v_state == V_RUN && abort_hits(v_job_q));
-
-  rf_seq_verify #(
+  rf_seq_vctx #(
       .CFG(CFG),
-      .cmd_t(dma_cmd_t),
-      .rbeat_t(dma_rbeat_t),
+      .job_t(job_t),
+      .done_t(done_t),
+      .dma_cmd_t(dma_cmd_t),
+      .dma_rbeat_t(dma_rbeat_t),
       .spg_cmd_t(spg_cmd_t),
       .byte_beat_t(byte_beat_t),
       .ntt_cmd_t(ntt_cmd_t),
       .ntt_done_t(ntt_done_t)
-  ) u_verify (
+  ) u_vctx (
       .clk(clk),
       .rst_n(rst_n),
-      .start(v_start),
-      .desc(v_job_q.desc),
-      .abort(v_abort),
-      .done_valid(v_done_valid),
-      .done_status(v_done_status),
+      .take(take[CTX_V]),
+      .job(job[CTX_V]),
+      .idle(v_idle),
+      .abort_valid(abort_valid),
+      .abort_queue(abort_queue),
+      .abort_index(abort_index),
+      .fault(fault),
+      .done_request(v_done_request),
+      .done_entry(v_done_entry),
+      .done_pop(done_pop[CTX_V]),
       .logn_v(logn_v),
-      .q(q_v),
-      .hash_kq(hash_kq_v),
+      .q_v(q_v),
+      .hash_kq_v(hash_kq_v),
       .dma_cmd_valid(v_dma_cmd_valid),
       .dma_cmd_ready(v_dma_cmd_ready),
       .dma_cmd(v_dma_cmd),
       .dma_beat_valid(v_dma_beat_valid),
       .dma_beat_ready(v_dma_beat_ready),
       .dma_beat(v_dma_beat),
+      .dma_cancel(v_dma_cancel),
+      .dma_idle(v_dma_idle),
       .spg_flush(v_spg_flush),
       .spg_cmd_valid(v_spg_cmd_valid),
       .spg_cmd_ready(v_spg_cmd_ready),
@@ -530,6 +478,7 @@ module rf_seq #(
       .spg_coef_valid(v_spg_coef_valid),
       .spg_coef_ready(v_spg_coef_ready),
       .spg_coef(v_spg_coef),
+      .ntt_flush(v_ntt_flush),
       .ntt_cmd_valid(v_ntt_cmd_valid),
       .ntt_cmd_ready(v_ntt_cmd_ready),
       .ntt_cmd(v_ntt_cmd),
@@ -716,7 +665,7 @@ module rf_seq #(
       idle <= 1'b0;
     end else begin
       wipe_done <= pending == '0 && (region_wiping & ~f_own & ~z_mask) == '0 && !wipe_regions;
-      idle <= f_state == F_IDLE && v_state == V_IDLE && z_state == Z_IDLE && !done_valid &&
+      idle <= f_state == F_IDLE && v_idle && z_state == Z_IDLE && !done_valid &&
         pending == '0 && region_wiping == '0;
     end
   end

@@ -14,6 +14,7 @@ module rf_seq_verify #(
     input logic start,
     input rf_pkg::rf_desc_t desc,
     input logic abort,
+    input logic fault,
     output logic done_valid,
     output rf_pkg::rf_status_e done_status,
 
@@ -29,6 +30,8 @@ module rf_seq_verify #(
     input  logic   dma_beat_valid,
     output logic   dma_beat_ready,
     input  rbeat_t dma_beat,
+    output logic   dma_cancel,
+    input  logic   dma_idle,
 
     // sponge 1
     output logic spg_flush,
@@ -44,6 +47,7 @@ module rf_seq_verify #(
     input logic [15:0] spg_coef,
 
     // V partition of rf_ntt
+    output logic ntt_flush,
     output logic ntt_cmd_valid,
     input logic ntt_cmd_ready,
     output ntt_cmd_t ntt_cmd,
@@ -71,11 +75,13 @@ module rf_seq_verify #(
   localparam logic [RF_NADDR_W-1:0] ADDR_C = RF_NADDR_W'(2 * MAX_N);
   localparam logic [RF_NADDR_W-1:0] ADDR_T = RF_NADDR_W'(3 * MAX_N);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RUN_IDLE,
     RUN_BUSY,
+    RUN_DRAIN,
     RUN_CLEAN,
-    RUN_DONE
+    RUN_DONE,
+    RUN_HALT
   } run_state_e;
 
   // sponge steps
@@ -129,8 +135,11 @@ module rf_seq_verify #(
   logic [1:0] cmds_issued;
   logic [1:0] lasts_seen;
   logic clear_issued;
-  logic n_skip;
-  logic k_skip;
+  logic [1:0] clear_part;
+  logic clear_all;
+  logic halting;
+  logic cmd_held;
+  logic spg_wipe;
 
   assign logn_v = job.logn[3:0];
 
@@ -156,7 +165,10 @@ module rf_seq_verify #(
     endcase
   end
 
-  assign dma_cmd_valid = run == RUN_BUSY && cmds_left != '0;
+  // a command already offered stays up until taken, also while draining
+  assign dma_cmd_valid = (run == RUN_BUSY && cmds_left != '0) || (run == RUN_DRAIN && cmd_held &&
+    !halting);
+  assign dma_cancel = run == RUN_DRAIN || halting;
 
   // beat router
   b_phase_e phase;
@@ -183,7 +195,7 @@ module rf_seq_verify #(
     (phase == B_MSG && k_step == K_MSG));
 
   always_comb begin
-    spg_absorb_valid = dma_beat_valid && to_sponge;
+    spg_absorb_valid = dma_beat_valid && to_sponge && run == RUN_BUSY;
     spg_absorb = '0;
     spg_absorb.data = dma_beat.data;
     if (phase == B_SALT) begin
@@ -196,7 +208,7 @@ module rf_seq_verify #(
   end
 
   assign dma_beat_ready = to_gear || (to_sponge && spg_absorb_ready && !split_beat) ||
-    phase == B_END;
+    phase == B_END || run != RUN_BUSY;
   assign beat_take = dma_beat_valid && dma_beat_ready;
 
   // coefficient gearbox, one coefficient per cycle toward rf_ntt
@@ -217,16 +229,16 @@ module rf_seq_verify #(
 
   always_comb begin
     if (c_phase) begin
-      ntt_load_valid = spg_coef_valid && k_step == K_SQUEEZE;
+      ntt_load_valid = spg_coef_valid && k_step == K_SQUEEZE && run == RUN_BUSY;
       ntt_load = spg_coef;
     end else begin
-      ntt_load_valid = gear_full;
+      ntt_load_valid = gear_full && run == RUN_BUSY;
       ntt_load = gear_coef;
     end
   end
 
-  assign gear_pop = gear_full && !c_phase && ntt_load_ready;
-  assign spg_coef_ready = c_phase ? ntt_load_ready : (stop && k_step == K_SQUEEZE && k_issued);
+  assign gear_pop = gear_full && !c_phase && ntt_load_ready && run == RUN_BUSY;
+  assign spg_coef_ready = (c_phase && ntt_load_ready) || run != RUN_BUSY;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +313,7 @@ module rf_seq_verify #(
     endcase
   end
 
-  assign spg_cmd_valid = run == RUN_BUSY && k_step != K_END && !k_issued && !k_skip;
+  assign spg_cmd_valid = run == RUN_BUSY && k_step != K_END && !k_issued;
 
   // NTT commands
   always_comb begin
@@ -349,20 +361,20 @@ module rf_seq_verify #(
         ntt_cmd.y  = ADDR_S2;
       end
     endcase
+    // after an abort, a slave error or a fault every quarter of the partition is cleared
     if (run == RUN_CLEAN) begin
       ntt_cmd = '0;
       ntt_cmd.op = RF_NTT_CLEAR;
       ntt_cmd.logn = 4'(CFG.max_logn);
+      ntt_cmd.a = RF_NADDR_W'(clear_part) << $clog2(MAX_N);
     end
   end
 
   // s2 stays untransformed for the norm, so its NTT goes to ADDR_T
-  assign ntt_cmd_valid = (run == RUN_BUSY && n_step != N_END && !n_issued && !n_skip &&
+  assign ntt_cmd_valid = (run == RUN_BUSY && n_step != N_END && !n_issued &&
     (n_step != N_LOAD_C || k_step == K_SQUEEZE)) || (run == RUN_CLEAN && !clear_issued);
-
-  // an abort takes effect between NTT steps once the operands are loaded
-  assign n_skip = stop && !n_issued && n_step >= N_FWD_S2 && n_step != N_END;
-  assign k_skip = stop && k_step == K_SQUEEZE && !k_issued && !(n_step == N_LOAD_C && n_issued);
+  assign ntt_flush = run == RUN_DRAIN;
+  assign spg_flush = spg_wipe || run == RUN_DRAIN;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,12 +391,21 @@ module rf_seq_verify #(
       cmds_left <= '0;
       cmds_issued <= '0;
       clear_issued <= 1'b0;
-      spg_flush <= 1'b0;
+      clear_part <= '0;
+      clear_all <= 1'b0;
+      halting <= 1'b0;
+      cmd_held <= 1'b0;
+      spg_wipe <= 1'b0;
       done_valid <= 1'b0;
       done_status <= RF_ST_OK;
     end else begin
-      spg_flush  <= 1'b0;
+      spg_wipe   <= 1'b0;
       done_valid <= 1'b0;
+      cmd_held   <= dma_cmd_valid && !dma_cmd_ready;
+      if (dma_cmd_valid && dma_cmd_ready) begin
+        cmds_left   <= cmds_left - 1'b1;
+        cmds_issued <= cmds_issued + 1'b1;
+      end
 
       unique case (run)
         RUN_IDLE: begin
@@ -401,24 +422,18 @@ module rf_seq_verify #(
             cmds_left <= (desc.msg_len != '0) ? 2'd3 : 2'd2;
             cmds_issued <= '0;
             clear_issued <= 1'b0;
+            clear_part <= '0;
+            clear_all <= 1'b0;
             run <= RUN_BUSY;
           end
         end
 
         RUN_BUSY: begin
-          if (abort) stop <= 1'b1;
-
-          if (dma_cmd_valid && dma_cmd_ready) begin
-            cmds_left   <= cmds_left - 1'b1;
-            cmds_issued <= cmds_issued + 1'b1;
-          end
-
           if (beat_take && dma_beat.err) dma_error <= 1'b1;
           if (gear_pop && range_bad) verify_fail <= 1'b1;
 
           // sponge
           if (spg_cmd_valid && spg_cmd_ready) k_issued <= 1'b1;
-          if (k_skip) k_step <= K_END;
           if (k_issued && spg_cmd_done) begin
             k_issued <= 1'b0;
             unique case (k_step)
@@ -432,28 +447,52 @@ module rf_seq_verify #(
 
           // NTT
           if (ntt_cmd_valid && ntt_cmd_ready) n_issued <= 1'b1;
-          if (n_skip) n_step <= N_END;
           if (n_issued && ntt_done_valid) begin
             n_issued <= 1'b0;
             if (n_step == N_VERIFY && ntt_done.flag) verify_fail <= 1'b1;
             n_step <= n_step_e'(n_step + 1'b1);
           end
 
-          if (k_step == K_END && n_step == N_END && cmds_left == '0 &&
-              lasts_seen == cmds_issued) begin
+          // an abort stops the flow at once, whatever step it is in
+          if (abort) begin
+            stop <= 1'b1;
+            run  <= RUN_DRAIN;
+          end else if (k_step == K_END && n_step == N_END && cmds_left == '0 &&
+                       lasts_seen == cmds_issued) begin
+            clear_all <= dma_error;
             run <= RUN_CLEAN;
           end
         end
 
-        RUN_CLEAN: begin
-          if (ntt_cmd_valid && ntt_cmd_ready) clear_issued <= 1'b1;
-          if (clear_issued && ntt_done_valid) begin
-            spg_flush <= 1'b1;
-            run <= RUN_DONE;
+        // DMA cancelled, sponge and NTT partition flushed, read data discarded
+        RUN_DRAIN: begin
+          if (beat_take && dma_beat.err) dma_error <= 1'b1;
+          if (halting || (!cmd_held && (dma_idle || lasts_seen == cmds_issued))) begin
+            clear_all <= 1'b1;
+            clear_part <= '0;
+            clear_issued <= 1'b0;
+            run <= RUN_CLEAN;
           end
         end
 
-        default: begin
+        // an abort during the clear still counts, and the clear then covers every quarter
+        RUN_CLEAN: begin
+          if (abort) begin
+            stop <= 1'b1;
+            clear_all <= 1'b1;
+          end
+          if (ntt_cmd_valid && ntt_cmd_ready) clear_issued <= 1'b1;
+          if (clear_issued && ntt_done_valid) begin
+            clear_issued <= 1'b0;
+            clear_part <= clear_part + 1'b1;
+            if (!(clear_all || abort) || clear_part == 2'd3) begin
+              spg_wipe <= 1'b1;
+              run <= halting ? RUN_HALT : RUN_DONE;
+            end
+          end
+        end
+
+        RUN_DONE: begin
           done_valid <= 1'b1;
           if (stop) done_status <= RF_ST_ABORTED;
           else if (dma_error) done_status <= RF_ST_DMA_ERROR;
@@ -461,31 +500,50 @@ module rf_seq_verify #(
           else done_status <= RF_ST_OK;
           run <= RUN_IDLE;
         end
+
+        default: ;
       endcase
+
+      // a bus fault wipes the partition and sponge 1 once, then holds until reset
+      if (fault && !halting) begin
+        halting <= 1'b1;
+        done_valid <= 1'b0;
+        run <= RUN_DRAIN;
+      end
     end
   end
 
 `ifndef SYNTHESIS
   a_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> run == RUN_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> run == RUN_IDLE || halting);
+  a_no_cmd_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run == RUN_DRAIN && !cmd_held |-> !dma_cmd_valid);
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run == RUN_DRAIN && !cmd_held && dma_idle |=> run != RUN_DRAIN);
+  a_halt_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) run == RUN_HALT |=> run == RUN_HALT);
+  a_no_done_after_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) halting |-> !done_valid);
   a_dma_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_cmd_valid && !dma_cmd_ready |=> dma_cmd_valid && $stable(
+    dma_cmd_valid && !dma_cmd_ready && !fault |=> halting || dma_cmd_valid && $stable(
       dma_cmd
   ));
   a_ntt_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ntt_cmd_valid && !ntt_cmd_ready |=> ntt_cmd_valid && $stable(
+    ntt_cmd_valid && !ntt_cmd_ready |=> ntt_flush || ntt_cmd_valid && $stable(
       ntt_cmd
   ));
   a_spg_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    spg_cmd_valid && !spg_cmd_ready |=> spg_cmd_valid && $stable(
+    spg_cmd_valid && !spg_cmd_ready |=> spg_flush || spg_cmd_valid && $stable(
       spg_cmd
   ));
   a_load_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ntt_load_valid && !ntt_load_ready |=> ntt_load_valid);
+    ntt_load_valid && !ntt_load_ready |=> ntt_flush || ntt_load_valid);
 `endif
 
 endmodule

@@ -90,12 +90,39 @@ module rf_falcon #(
 
   // reset
   logic rst_n_sync;
+  logic core_s_axil_awready;
+  logic core_s_axil_wready;
+  logic core_s_axil_bvalid;
+  logic core_s_axil_arready;
+  logic core_s_axil_rvalid;
+  logic core_irq;
+  logic core_trng_ready;
+  logic core_m_axi_awvalid;
+  logic core_m_axi_wvalid;
+  logic core_m_axi_bready;
+  logic core_m_axi_arvalid;
+  logic core_m_axi_rready;
 
   rf_reset_sync u_reset_sync (
       .clk(clk),
       .rst_n_in(rst_n),
       .rst_n_out(rst_n_sync)
   );
+
+  // handshake outputs are held low during reset, also before the first clock edge
+  // has cleared the registers behind them
+  assign s_axil_awready = core_s_axil_awready && rst_n_sync;
+  assign s_axil_wready = core_s_axil_wready && rst_n_sync;
+  assign s_axil_bvalid = core_s_axil_bvalid && rst_n_sync;
+  assign s_axil_arready = core_s_axil_arready && rst_n_sync;
+  assign s_axil_rvalid = core_s_axil_rvalid && rst_n_sync;
+  assign irq = core_irq && rst_n_sync;
+  assign trng_ready = core_trng_ready && rst_n_sync;
+  assign m_axi_awvalid = core_m_axi_awvalid && rst_n_sync;
+  assign m_axi_wvalid = core_m_axi_wvalid && rst_n_sync;
+  assign m_axi_bready = core_m_axi_bready && rst_n_sync;
+  assign m_axi_arvalid = core_m_axi_arvalid && rst_n_sync;
+  assign m_axi_rready = core_m_axi_rready && rst_n_sync;
 
   // host queues and sequencer
   logic [CONTEXTS-1:0] job_valid;
@@ -167,6 +194,11 @@ module rf_falcon #(
   rf_axi_ch_e fault_channel;
   logic [ADDR_W-1:0] fault_addr;
   logic [1:0] fault_client;
+  logic fault;
+  logic [RD-1:0] rd_cancel;
+  logic [WR-1:0] wr_cancel;
+  logic [RD-1:0] rd_idle;
+  logic [WR-1:0] wr_idle;
 
   // sponges
   logic [RF_SPONGES-1:0] spg_flush;
@@ -236,19 +268,19 @@ module rf_falcon #(
       .s_axil_wstrb(s_axil_wstrb),
       .s_axil_arprot(s_axil_arprot),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(core_s_axil_awready),
       .s_axil_wdata(s_axil_wdata),
       .s_axil_wvalid(s_axil_wvalid),
-      .s_axil_wready(s_axil_wready),
+      .s_axil_wready(core_s_axil_wready),
       .s_axil_bresp(s_axil_bresp),
-      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bvalid(core_s_axil_bvalid),
       .s_axil_bready(s_axil_bready),
       .s_axil_araddr(s_axil_araddr),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(core_s_axil_arready),
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
-      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rvalid(core_s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
       .const_wr_valid(const_wr_valid),
       .const_wr_ready(const_wr_ready),
@@ -278,6 +310,7 @@ module rf_falcon #(
       .restart_limit(restart_limit),
       .dma_timeout(dma_timeout),
       .dispatch_enable(dispatch_enable),
+      .fault(fault),
       .rd_cmd_valid(rd_cmd_valid[RF_DMA_HOST]),
       .rd_cmd_ready(rd_cmd_ready[RF_DMA_HOST]),
       .rd_cmd(rd_cmd[RF_DMA_HOST]),
@@ -298,7 +331,7 @@ module rf_falcon #(
       .fault_channel(fault_channel),
       .fault_addr(fault_addr),
       .fault_client(fault_client),
-      .irq(irq)
+      .irq(core_irq)
   );
 
   rf_seq #(
@@ -312,6 +345,7 @@ module rf_falcon #(
       .abort_valid(abort_valid),
       .abort_queue(abort_queue),
       .abort_index(abort_index),
+      .fault(fault),
       .done_valid(done_valid),
       .done_ready(done_ready),
       .done(done),
@@ -339,6 +373,8 @@ module rf_falcon #(
       .v_dma_beat_valid(rd_beat_valid[RF_DMA_V]),
       .v_dma_beat_ready(rd_beat_ready[RF_DMA_V]),
       .v_dma_beat(rd_beat[RF_DMA_V]),
+      .v_dma_cancel(rd_cancel[RF_DMA_V]),
+      .v_dma_idle(rd_idle[RF_DMA_V]),
       .v_spg_flush(spg_flush[SPG_V]),
       .v_spg_cmd_valid(spg_cmd_valid[SPG_V]),
       .v_spg_cmd_ready(spg_cmd_ready[SPG_V]),
@@ -350,6 +386,7 @@ module rf_falcon #(
       .v_spg_coef_valid(spg_coef_valid[SPG_V]),
       .v_spg_coef_ready(spg_coef_ready[SPG_V]),
       .v_spg_coef(spg_coef[SPG_V]),
+      .v_ntt_flush(ntt_flush[NTT_V]),
       .v_ntt_cmd_valid(ntt_cmd_valid[NTT_V]),
       .v_ntt_cmd_ready(ntt_cmd_ready[NTT_V]),
       .v_ntt_cmd(ntt_cmd[NTT_V]),
@@ -389,6 +426,7 @@ module rf_falcon #(
       .done_valid(f_done_valid),
       .done(f_done),
       .restart_limit(restart_limit),
+      .fault(fault),
       .const_logn(logn_f),
       .scalars(scalars_f),
       .exp_coefs(exp_coefs),
@@ -397,7 +435,7 @@ module rf_falcon #(
       .tw_index(fft_tw_index),
       .tw_data(fft_tw_data),
       .trng_valid(trng_valid),
-      .trng_ready(trng_ready),
+      .trng_ready(core_trng_ready),
       .trng_data(trng_data),
       .rd_cmd_valid(rd_cmd_valid[RF_DMA_F]),
       .rd_cmd_ready(rd_cmd_ready[RF_DMA_F]),
@@ -413,6 +451,10 @@ module rf_falcon #(
       .wr_beat(wr_beat[RF_DMA_F]),
       .wr_resp_valid(wr_resp_valid[RF_DMA_F]),
       .wr_resp(wr_resp[RF_DMA_F]),
+      .rd_cancel(rd_cancel[RF_DMA_F]),
+      .wr_cancel(wr_cancel[RF_DMA_F]),
+      .rd_idle(rd_idle[RF_DMA_F]),
+      .wr_idle(wr_idle[RF_DMA_F]),
       .t_flush(spg_flush[SPG_F]),
       .t_cmd_valid(spg_cmd_valid[SPG_F]),
       .t_cmd_ready(spg_cmd_ready[SPG_F]),
@@ -442,6 +484,7 @@ module rf_falcon #(
       .s_state_out(spg_state_out[SPG_SEED]),
       .s_state_pos(spg_state_pos[SPG_SEED]),
       .s_state_in(spg_state_in[SPG_SEED]),
+      .ntt_flush(ntt_flush[NTT_F]),
       .ntt_cmd_valid(ntt_cmd_valid[NTT_F]),
       .ntt_cmd_ready(ntt_cmd_ready[NTT_F]),
       .ntt_cmd(ntt_cmd[NTT_F]),
@@ -468,8 +511,11 @@ module rf_falcon #(
   assign spg_state_in[SPG_V] = '0;
 
   // the V job loads its operands and never stores
-  assign ntt_flush = '0;
   assign ntt_out_ready[NTT_V] = 1'b1;
+
+  // the host client is never cancelled
+  assign rd_cancel[RF_DMA_HOST] = 1'b0;
+  assign wr_cancel[RF_DMA_HOST] = 1'b0;
 
   rf_keccak #(
       .CFG(CFG)
@@ -583,6 +629,10 @@ module rf_falcon #(
       .wr_beat(wr_beat),
       .wr_resp_valid(wr_resp_valid),
       .wr_resp(wr_resp),
+      .rd_cancel(rd_cancel),
+      .wr_cancel(wr_cancel),
+      .rd_idle(rd_idle),
+      .wr_idle(wr_idle),
       .rd_addr_issued(rd_addr_issued),
       .wr_addr_issued(wr_addr_issued),
       .fault_valid(fault_valid),
@@ -597,17 +647,17 @@ module rf_falcon #(
       .m_axi_awlock(dma_awlock),
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot(m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(core_m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata(m_axi_wdata),
       .m_axi_wstrb(m_axi_wstrb),
       .m_axi_wlast(m_axi_wlast),
-      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wvalid(core_m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_bready(m_axi_bready),
+      .m_axi_bready(core_m_axi_bready),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
@@ -616,14 +666,14 @@ module rf_falcon #(
       .m_axi_arlock(dma_arlock),
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot(m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(core_m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid(m_axi_rid),
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready)
+      .m_axi_rready(core_m_axi_rready)
   );
 
 `ifndef SYNTHESIS

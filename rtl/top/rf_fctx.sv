@@ -27,6 +27,7 @@ module rf_fctx #(
     output logic done_valid,
     output done_t done,
     input logic [15:0] restart_limit,
+    input logic fault,
 
     // rf_const
     output logic [3:0] const_logn,
@@ -57,6 +58,10 @@ module rf_fctx #(
     output dma_wbeat_t wr_beat,
     input logic wr_resp_valid,
     input dma_wresp_t wr_resp,
+    output logic rd_cancel,
+    output logic wr_cancel,
+    input logic rd_idle,
+    input logic wr_idle,
 
     // sponge 0, target and tape
     output logic t_flush,
@@ -92,6 +97,7 @@ module rf_fctx #(
     output logic [rf_pkg::RF_KECCAK_W-1:0] s_state_in,
 
     // F partition of rf_ntt
+    output logic ntt_flush,
     output logic ntt_cmd_valid,
     input logic ntt_cmd_ready,
     output ntt_cmd_t ntt_cmd,
@@ -114,20 +120,14 @@ module rf_fctx #(
   import rf_pkg::*;
 
   localparam logic [10:0] TW_INVSQRT2 = 11'd2;
-
-  typedef enum logic [1:0] {
-    JOB_IDLE,
-    JOB_CONST,
-    JOB_RUN
-  } job_state_e;
+  localparam int unsigned MAX_N = rf_max_n(CFG);
+  localparam int unsigned PASS_DEPTH = 8;
 
   // job dispatch, with one read of gm[2] for the leaf engine
-  job_state_e job_state;
   job_t job_q;
-  logic key_job;
   logic keyx_start;
   logic sign_start;
-  logic [RF_TW_LATENCY:0] tw_pipe;
+  logic tw_first;
   rf_f64_t invsqrt2;
   logic job_flush;
   logic keyx_busy;
@@ -136,62 +136,77 @@ module rf_fctx #(
   logic sign_done_valid;
   done_t keyx_done;
   done_t sign_done;
-
-  assign job_ready = job_state == JOB_IDLE;
-  assign busy = job_state != JOB_IDLE;
-  assign const_logn = job_q.logn;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_state <= JOB_IDLE;
-      job_q <= '0;
-      key_job <= 1'b0;
-      keyx_start <= 1'b0;
-      sign_start <= 1'b0;
-      tw_pipe <= '0;
-      invsqrt2 <= '0;
-      job_flush <= 1'b0;
-      done_valid <= 1'b0;
-      done <= '0;
-    end else begin
-      keyx_start <= 1'b0;
-      sign_start <= 1'b0;
-      job_flush <= 1'b0;
-      done_valid <= 1'b0;
-      tw_pipe <= {tw_pipe[RF_TW_LATENCY-1:0], 1'b0};
-      unique case (job_state)
-        JOB_IDLE: begin
-          if (job_valid) begin
-            job_q <= job;
-            key_job <= job.desc.opcode == RF_OP_LOAD_KEY;
-            tw_pipe <= {{RF_TW_LATENCY{1'b0}}, 1'b1};
-            job_flush <= 1'b1;
-            job_state <= JOB_CONST;
-          end
-        end
-        JOB_CONST: begin
-          if (tw_pipe[RF_TW_LATENCY]) begin
-            invsqrt2   <= tw_data[0].re;
-            keyx_start <= key_job;
-            sign_start <= !key_job;
-            job_state  <= JOB_RUN;
-          end
-        end
-        default: begin
-          if (keyx_done_valid || sign_done_valid) begin
-            done_valid <= 1'b1;
-            done <= keyx_done_valid ? keyx_done : sign_done;
-            job_flush <= 1'b1;
-            job_state <= JOB_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  // rf_fft passes, one at a time, done returned to the issuer
-  logic fft_cmd_valid;
+  logic flows_on;
+  logic flow_abort;
+  logic halting;
+  logic unit_flush;
+  logic wiping;
+  logic wipe_pass_valid;
+  logic wipe_ntt_valid;
+  logic [1:0] wipe_part;
+  logic fft_done_own;
   logic fft_cmd_ready;
+  logic sampz_tape_valid;
+  logic sampz_tape_ready;
+  rec_t sampz_tape;
+
+  // the sampler's tape buffer is overwritten with zero records, since a flush
+  // only resets its pointers. The last record offered stays unaccepted and is
+  // dropped by the flush that ends the wipe.
+  assign sampz_tape_valid = wiping || tape_valid;
+  assign sampz_tape = wiping ? '0 : tape;
+  assign tape_ready = sampz_tape_ready && !wiping;
+
+  assign const_logn = job_q.logn;
+  assign rd_cancel = flow_abort || !flows_on;
+  assign wr_cancel = flow_abort || !flows_on;
+  assign ntt_flush = unit_flush;
+
+  rf_fctx_job #(
+      .CFG(CFG),
+      .job_t(job_t),
+      .done_t(done_t)
+  ) u_job (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job(job),
+      .busy(busy),
+      .job_abort(job_abort),
+      .fault(fault),
+      .done_valid(done_valid),
+      .done(done),
+      .job_q(job_q),
+      .tw_first(tw_first),
+      .tw_re(tw_data[0].re),
+      .invsqrt2(invsqrt2),
+      .keyx_start(keyx_start),
+      .sign_start(sign_start),
+      .keyx_done_valid(keyx_done_valid),
+      .keyx_done(keyx_done),
+      .sign_done_valid(sign_done_valid),
+      .sign_done(sign_done),
+      .flows_on(flows_on),
+      .flow_abort(flow_abort),
+      .halting(halting),
+      .job_flush(job_flush),
+      .unit_flush(unit_flush),
+      .wiping(wiping),
+      .wipe_pass_valid(wipe_pass_valid),
+      .pass_ready(fft_cmd_ready),
+      .pass_done(fft_done_own),
+      .wipe_ntt_valid(wipe_ntt_valid),
+      .wipe_part(wipe_part),
+      .ntt_ready(ntt_cmd_ready),
+      .ntt_done(ntt_done_valid),
+      .tape_full(!sampz_tape_ready),
+      .rd_idle(rd_idle),
+      .wr_idle(wr_idle)
+  );
+
+  // rf_fft passes, each done returned to its issuer
+  logic fft_cmd_valid;
   rf_pass_cmd_t fft_cmd;
   logic fft_done_valid;
   rf_pass_done_t fft_done;
@@ -201,22 +216,56 @@ module rf_fctx #(
   rf_pass_cmd_t sign_pass_cmd;
   logic tree_pass_valid;
   rf_pass_cmd_t tree_pass_cmd;
-  logic [2:0] pass_owner;
-  logic [2:0] pass_pick;
+  logic [3:0] pass_owner;
+  logic [3:0] pass_pick;
+  logic owner_room;
+  logic owner_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the owner count is read by the assertions only
+  logic [$clog2(PASS_DEPTH+1)-1:0] owner_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rf_pass_cmd_t wipe_pass_cmd;
+
+  always_comb begin
+    wipe_pass_cmd = '0;
+    wipe_pass_cmd.op = RF_PASS_CLEAR;
+    wipe_pass_cmd.logn = 4'(CFG.max_logn + 2);
+  end
 
   always_comb begin
     pass_pick = '0;
-    if (tree_pass_valid) pass_pick = 3'b100;
-    else if (sign_pass_valid) pass_pick = 3'b010;
-    else if (keyx_pass_valid) pass_pick = 3'b001;
+    if (wipe_pass_valid) pass_pick = 4'b1000;
+    else if (!flows_on) pass_pick = '0;
+    else if (tree_pass_valid) pass_pick = 4'b0100;
+    else if (sign_pass_valid) pass_pick = 4'b0010;
+    else if (keyx_pass_valid) pass_pick = 4'b0001;
     fft_cmd_valid = |pass_pick;
-    fft_cmd = pass_pick[2] ? tree_pass_cmd : pass_pick[1] ? sign_pass_cmd : keyx_pass_cmd;
+    if (!owner_room) begin
+      pass_pick = '0;
+      fft_cmd_valid = 1'b0;
+    end
+    fft_cmd = pass_pick[3] ? wipe_pass_cmd : pass_pick[2] ? tree_pass_cmd :
+        pass_pick[1] ? sign_pass_cmd : keyx_pass_cmd;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pass_owner <= '0;
-    else if (fft_cmd_valid && fft_cmd_ready) pass_owner <= pass_pick;
-  end
+  // passes may overlap in rf_fft and finish in issue order, so their issuers queue here
+  rf_fifo #(
+      .data_t(logic [3:0]),
+      .DEPTH (PASS_DEPTH)
+  ) u_pass_owner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(unit_flush),
+      .in_valid(fft_cmd_valid && fft_cmd_ready),
+      .in_ready(owner_room),
+      .in_data(pass_pick),
+      .out_valid(owner_valid),
+      .out_ready(fft_done_valid),
+      .out_data(pass_owner),
+      .count(owner_count)
+  );
+
+  assign fft_done_own = fft_done_valid && pass_owner[3];
 
   // rf_fpu
   logic [P-1:0] fpu_pass_valid;
@@ -261,8 +310,8 @@ module rf_fctx #(
   rf_cplx_t fft_tw_data[P];
 
   for (genvar p = 0; p < P; p++) begin : g_tw
-    assign tw_req_valid[p] = fft_tw_valid[p] || (p == 0 && tw_pipe[0]);
-    assign tw_index[p] = (p == 0 && tw_pipe[0]) ? TW_INVSQRT2 : fft_tw_index[p];
+    assign tw_req_valid[p] = fft_tw_valid[p] || (p == 0 && tw_first);
+    assign tw_index[p] = (p == 0 && tw_first) ? TW_INVSQRT2 : fft_tw_index[p];
     assign fft_tw_data[p] = tw_data[p];
   end
 
@@ -285,7 +334,7 @@ module rf_fctx #(
   logic [2:0] read_count;
   logic read_room;
 
-  assign own_region_valid = keyx_busy ? keyx_region_valid : sign_region_valid;
+  assign own_region_valid = (keyx_busy ? keyx_region_valid : sign_region_valid) && flows_on;
   assign own_region_req = keyx_busy ? keyx_region_req : sign_region_req;
   assign fft_region_ready = !own_region_valid;
   assign region_valid = own_region_valid || fft_region_valid;
@@ -338,7 +387,7 @@ module rf_fctx #(
   logic sign_coef_valid;
   rf_coef_beat_t sign_coef;
 
-  assign fft_coef_in_valid = keyx_busy ? keyx_coef_valid : sign_coef_valid;
+  assign fft_coef_in_valid = (keyx_busy ? keyx_coef_valid : sign_coef_valid) && flows_on;
   assign fft_coef_in = keyx_busy ? keyx_coef : sign_coef;
 
   rf_fft #(
@@ -346,7 +395,7 @@ module rf_fctx #(
   ) u_fft (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(1'b0),
+      .flush(unit_flush),
       .cmd_valid(fft_cmd_valid),
       .cmd_ready(fft_cmd_ready),
       .cmd(fft_cmd),
@@ -401,9 +450,9 @@ module rf_fctx #(
   ) u_tree (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(job_flush),
+      .flush(job_flush || unit_flush),
       .invsqrt2(invsqrt2),
-      .cmd_valid(tree_cmd_valid),
+      .cmd_valid(tree_cmd_valid && flows_on),
       .cmd_ready(tree_cmd_ready),
       .cmd(tree_cmd),
       .done_valid(tree_done_valid),
@@ -442,9 +491,9 @@ module rf_fctx #(
       .pair_req(pair_req),
       .pair_rsp_valid(pair_rsp_valid),
       .pair_rsp(pair_rsp),
-      .tape_valid(tape_valid),
-      .tape_ready(tape_ready),
-      .tape(tape),
+      .tape_valid(sampz_tape_valid),
+      .tape_ready(sampz_tape_ready),
+      .tape(sampz_tape),
       .sigma_min(scalars.sigma_min),
       .inv_2sigma2_max(scalars.inv_2sigma2_max),
       .inv_ln2(scalars.inv_ln2),
@@ -466,6 +515,12 @@ module rf_fctx #(
   logic keyx_absorb_valid;
   byte_beat_t keyx_absorb;
   logic sign_s_flush;
+  logic sign_trng_ready;
+  logic sign_wr_cmd_valid;
+  logic sign_wr_beat_valid;
+  logic sign_t_flush;
+  logic sign_t_cmd_valid;
+  logic sign_t_absorb_valid;
   logic sign_s_cmd_valid;
   spg_cmd_t sign_s_cmd;
   logic sign_s_absorb_valid;
@@ -495,7 +550,8 @@ module rf_fctx #(
       .rst_n(rst_n),
       .start(keyx_start),
       .job(job_q),
-      .job_abort(job_abort),
+      .job_abort(flow_abort),
+      .kill(fault),
       .busy(keyx_busy),
       .done_valid(keyx_done_valid),
       .done(keyx_done),
@@ -506,6 +562,7 @@ module rf_fctx #(
       .dma_beat_valid(rd_beat_valid && keyx_busy),
       .dma_beat_ready(keyx_rd_beat_ready),
       .dma_beat(rd_beat),
+      .dma_idle(rd_idle),
       .spg_flush(keyx_spg_flush),
       .spg_cmd_valid(keyx_spg_cmd_valid),
       .spg_cmd_ready(s_cmd_ready),
@@ -521,6 +578,7 @@ module rf_fctx #(
       .pass_ready(fft_cmd_ready && pass_pick[0]),
       .pass_cmd(keyx_pass_cmd),
       .pass_done(fft_done_valid && pass_owner[0]),
+      .pass_done_tag(fft_done.tag),
       .coef_valid(keyx_coef_valid),
       .coef_ready(fft_coef_in_ready && keyx_busy),
       .coef(keyx_coef),
@@ -532,12 +590,12 @@ module rf_fctx #(
       .region_valid(keyx_region_valid),
       .region_req(keyx_region_req),
       .ntt_cmd_valid(keyx_ntt_valid),
-      .ntt_cmd_ready(ntt_cmd_ready && keyx_busy),
+      .ntt_cmd_ready(ntt_cmd_ready && keyx_busy && flows_on),
       .ntt_cmd(keyx_ntt_cmd),
       .ntt_done_valid(ntt_done_valid && keyx_busy),
       .ntt_done(ntt_done),
       .ntt_load_valid(keyx_load_valid),
-      .ntt_load_ready(ntt_load_ready && keyx_busy),
+      .ntt_load_ready(ntt_load_ready && keyx_busy && flows_on),
       .ntt_load(keyx_load),
       .ntt_store_valid(ntt_store_valid && keyx_busy),
       .ntt_store_ready(ntt_store_ready),
@@ -563,14 +621,15 @@ module rf_fctx #(
       .rst_n(rst_n),
       .start(sign_start),
       .job(job_q),
-      .job_abort(job_abort),
+      .job_abort(flow_abort),
+      .kill(fault),
       .busy(sign_busy),
       .done_valid(sign_done_valid),
       .done(sign_done),
       .scalars(scalars),
       .restart_limit(restart_limit),
       .trng_valid(trng_valid),
-      .trng_ready(trng_ready),
+      .trng_ready(sign_trng_ready),
       .trng_data(trng_data),
       .rd_cmd_valid(sign_rd_cmd_valid),
       .rd_cmd_ready(rd_cmd_ready),
@@ -578,20 +637,22 @@ module rf_fctx #(
       .rd_beat_valid(rd_beat_valid && sign_busy),
       .rd_beat_ready(sign_rd_beat_ready),
       .rd_beat(rd_beat),
-      .wr_cmd_valid(wr_cmd_valid),
+      .wr_cmd_valid(sign_wr_cmd_valid),
       .wr_cmd_ready(wr_cmd_ready),
       .wr_cmd(wr_cmd),
-      .wr_beat_valid(wr_beat_valid),
+      .wr_beat_valid(sign_wr_beat_valid),
       .wr_beat_ready(wr_beat_ready),
       .wr_beat(wr_beat),
       .wr_resp_valid(wr_resp_valid),
       .wr_resp(wr_resp),
-      .t_flush(t_flush),
-      .t_cmd_valid(t_cmd_valid),
+      .rd_idle(rd_idle),
+      .wr_idle(wr_idle),
+      .t_flush(sign_t_flush),
+      .t_cmd_valid(sign_t_cmd_valid),
       .t_cmd_ready(t_cmd_ready),
       .t_cmd(t_cmd),
       .t_cmd_done(t_cmd_done),
-      .t_absorb_valid(t_absorb_valid),
+      .t_absorb_valid(sign_t_absorb_valid),
       .t_absorb_ready(t_absorb_ready),
       .t_absorb(t_absorb),
       .t_coef_valid(t_coef_valid),
@@ -613,6 +674,7 @@ module rf_fctx #(
       .pass_ready(fft_cmd_ready && pass_pick[1]),
       .pass_cmd(sign_pass_cmd),
       .pass_done(fft_done_valid && pass_owner[1]),
+      .pass_done_tag(fft_done.tag),
       .coef_in_valid(sign_coef_valid),
       .coef_in_ready(fft_coef_in_ready && !keyx_busy),
       .coef_in(sign_coef),
@@ -629,27 +691,43 @@ module rf_fctx #(
       .tree_done_valid(tree_done_valid),
       .tree_done(tree_done),
       .ntt_cmd_valid(sign_ntt_valid),
-      .ntt_cmd_ready(ntt_cmd_ready && !keyx_busy),
+      .ntt_cmd_ready(ntt_cmd_ready && !keyx_busy && flows_on),
       .ntt_cmd(sign_ntt_cmd),
       .ntt_done_valid(ntt_done_valid && !keyx_busy),
       .ntt_done(ntt_done),
       .ntt_load_valid(sign_load_valid),
-      .ntt_load_ready(ntt_load_ready && !keyx_busy),
+      .ntt_load_ready(ntt_load_ready && !keyx_busy && flows_on),
       .ntt_load(sign_load)
   );
 
-  // shared ports, steered by the flow that holds the job
-  assign rd_cmd_valid = keyx_busy ? keyx_rd_cmd_valid : sign_rd_cmd_valid;
+  // shared ports, steered by the flow that holds the job and closed outside it
+  ntt_cmd_t wipe_ntt_cmd;
+
+  always_comb begin
+    wipe_ntt_cmd = '0;
+    wipe_ntt_cmd.op = RF_NTT_CLEAR;
+    wipe_ntt_cmd.logn = 4'(CFG.max_logn);
+    wipe_ntt_cmd.a = RF_NADDR_W'(wipe_part) << $clog2(MAX_N);
+  end
+
+  assign rd_cmd_valid = (keyx_busy ? keyx_rd_cmd_valid : sign_rd_cmd_valid) && flows_on;
   assign rd_cmd = keyx_busy ? keyx_rd_cmd : sign_rd_cmd;
-  assign rd_beat_ready = keyx_busy ? keyx_rd_beat_ready : sign_rd_beat_ready;
-  assign s_flush = keyx_spg_flush || sign_s_flush;
-  assign s_cmd_valid = keyx_busy ? keyx_spg_cmd_valid : sign_s_cmd_valid;
+  assign rd_beat_ready = (keyx_busy ? keyx_rd_beat_ready : sign_rd_beat_ready) || !flows_on;
+  assign wr_cmd_valid = sign_wr_cmd_valid && flows_on;
+  assign wr_beat_valid = sign_wr_beat_valid && flows_on;
+  assign trng_ready = sign_trng_ready && flows_on;
+  assign t_flush = sign_t_flush || unit_flush;
+  assign t_cmd_valid = sign_t_cmd_valid && flows_on;
+  assign t_absorb_valid = sign_t_absorb_valid && flows_on;
+  assign s_flush = keyx_spg_flush || sign_s_flush || unit_flush;
+  assign s_cmd_valid = (keyx_busy ? keyx_spg_cmd_valid : sign_s_cmd_valid) && flows_on;
   assign s_cmd = keyx_busy ? keyx_spg_cmd : sign_s_cmd;
-  assign s_absorb_valid = keyx_busy ? keyx_absorb_valid : sign_s_absorb_valid;
+  assign s_absorb_valid = (keyx_busy ? keyx_absorb_valid : sign_s_absorb_valid) && flows_on;
   assign s_absorb = keyx_busy ? keyx_absorb : sign_s_absorb;
-  assign ntt_cmd_valid = keyx_busy ? keyx_ntt_valid : sign_ntt_valid;
-  assign ntt_cmd = keyx_busy ? keyx_ntt_cmd : sign_ntt_cmd;
-  assign ntt_load_valid = keyx_busy ? keyx_load_valid : sign_load_valid;
+  assign ntt_cmd_valid = wipe_ntt_valid ||
+    ((keyx_busy ? keyx_ntt_valid : sign_ntt_valid) && flows_on);
+  assign ntt_cmd = wipe_ntt_valid ? wipe_ntt_cmd : keyx_busy ? keyx_ntt_cmd : sign_ntt_cmd;
+  assign ntt_load_valid = (keyx_busy ? keyx_load_valid : sign_load_valid) && flows_on;
   assign ntt_load = keyx_busy ? keyx_load : sign_load;
 
 `ifndef SYNTHESIS
@@ -662,12 +740,21 @@ module rf_fctx #(
   a_read_order_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_push |-> read_room && read_count < 3'd4);
+  a_pass_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_done_valid && !unit_flush |-> owner_valid);
   a_read_order_known :
   assert property (@(posedge clk) disable iff (!rst_n) region_rsp_valid |-> read_owner_valid);
   a_job_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |=> busy);
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(keyx_done_valid && sign_done_valid));
+
+  a_wipe_owns_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wiping |-> !(fft_cmd_valid && !pass_pick[3]) && !t_cmd_valid && !s_cmd_valid);
+  a_quiet_after_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    halting |-> !done_valid && !rd_cmd_valid && !wr_cmd_valid && !trng_ready);
 `endif
 
 endmodule

@@ -77,6 +77,7 @@ module tb_rf_hostq;
   logic [15:0] restart_limit;
   logic [31:0] dma_timeout;
   logic dispatch_enable;
+  logic fault;
   logic irq;
 
   // DMA clients
@@ -188,6 +189,7 @@ module tb_rf_hostq;
     .restart_limit(restart_limit),
     .dma_timeout(dma_timeout),
     .dispatch_enable(dispatch_enable),
+    .fault(fault),
     .rd_cmd_valid(rd_cmd_valid[RF_DMA_HOST]),
     .rd_cmd_ready(rd_cmd_ready[RF_DMA_HOST]),
     .rd_cmd(rd_cmd[RF_DMA_HOST]),
@@ -604,7 +606,7 @@ module tb_rf_hostq;
           lite_aw_seen[4:0] == RF_REG_Q_TAIL[4:0] && fetch_q.size() != 0 &&
           fetch_q[0] == int'((lite_aw_seen - RF_REG_QUEUE_BASE) >> 5))
         doorbells_in_fetch++;
-      if (u_dut.abort_write && u_dut.abort_meets_write) aborts_meeting_write++;
+      if (u_dut.u_regs.abort_write && u_dut.u_regs.abort_meets_write) aborts_meeting_write++;
       if (lite_bvalid && !lite_b_prev && lite_aw_seen == RF_REG_ABORT) begin
         int unsigned q;
         int unsigned index;

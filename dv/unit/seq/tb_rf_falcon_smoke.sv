@@ -389,8 +389,8 @@ module tb_rf_falcon_smoke;
         reg_read(queue_reg(queue, RF_REG_Q_HEAD), head);
         reg_read(RF_REG_CONST_VALID, valid);
         $display("contexts busy %b, job_valid %b, verify run %0d sponge step %0d ntt step %0d",
-          u_dut.ctx_busy, u_dut.job_valid, u_dut.u_seq.u_verify.run, u_dut.u_seq.u_verify.k_step,
-          u_dut.u_seq.u_verify.n_step);
+          u_dut.ctx_busy, u_dut.job_valid, u_dut.u_seq.u_vctx.u_verify.run, u_dut.u_seq.u_vctx.u_verify.k_step,
+          u_dut.u_seq.u_vctx.u_verify.n_step);
         fail($sformatf("%s: no completion, STATUS %h HEAD %0d CONST_VALID %0d CPL_TAIL %0d",
           entry.name, status, head, valid, value));
         return;

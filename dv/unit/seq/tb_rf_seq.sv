@@ -67,6 +67,10 @@ module tb_rf_seq;
   logic spg_coef_valid;
   logic spg_coef_ready;
   logic [15:0] spg_coef;
+  logic fault = 1'b0;
+  logic dma_cancel;
+  logic dma_idle;
+  logic ntt_flush;
   logic ntt_cmd_valid;
   logic ntt_cmd_ready;
   rf_ntt_cmd_t ntt_cmd;
@@ -87,6 +91,7 @@ module tb_rf_seq;
     .abort_valid(abort_valid),
     .abort_queue(abort_queue),
     .abort_index(abort_index),
+    .fault(fault),
     .done_valid(done_valid),
     .done_ready(done_ready),
     .done(done),
@@ -114,6 +119,8 @@ module tb_rf_seq;
     .v_dma_beat_valid(dma_beat_valid),
     .v_dma_beat_ready(dma_beat_ready),
     .v_dma_beat(dma_beat),
+    .v_dma_cancel(dma_cancel),
+    .v_dma_idle(dma_idle),
     .v_spg_flush(spg_flush),
     .v_spg_cmd_valid(spg_cmd_valid),
     .v_spg_cmd_ready(spg_cmd_ready),
@@ -125,6 +132,7 @@ module tb_rf_seq;
     .v_spg_coef_valid(spg_coef_valid),
     .v_spg_coef_ready(spg_coef_ready),
     .v_spg_coef(spg_coef),
+    .v_ntt_flush(ntt_flush),
     .v_ntt_cmd_valid(ntt_cmd_valid),
     .v_ntt_cmd_ready(ntt_cmd_ready),
     .v_ntt_cmd(ntt_cmd),
@@ -288,13 +296,23 @@ module tb_rf_seq;
   rf_dma_cmd_t dma_cmds[$];
   int dma_cmd_count = 0;
 
+  bit dma_streaming = 1'b0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle++;
+  int beats_after_cancel = 0;
+
   always @(posedge clk) begin
     if (rst_n && dma_cmd_valid && dma_cmd_ready) begin
-      dma_cmds.push_back(dma_cmd);
+      if (!dma_cancel) dma_cmds.push_back(dma_cmd);
       dma_cmd_count++;
     end
-    dma_cmd_ready <= $urandom_range(1, 0);
+    if (dma_cancel) dma_cmds.delete();
+    if (dma_cancel && dma_beat_valid && dma_beat_ready) beats_after_cancel++;
+    dma_cmd_ready <= $urandom_range(1, 0) || dma_cancel;
   end
+
+  assign dma_idle = dma_cmds.size() == 0 && !dma_streaming;
 
   initial begin
     dma_beat_valid = 1'b0;
@@ -304,6 +322,7 @@ module tb_rf_seq;
       if (dma_cmds.size() != 0 && rst_n) begin
         automatic rf_dma_cmd_t cmd = dma_cmds.pop_front();
         automatic longint pos = 0;
+        dma_streaming = 1'b1;
         do begin
           automatic rf_dma_rbeat_t beat = '0;
           automatic int take = (cmd.len - pos > 16) ? 16 : int'(cmd.len - pos);
@@ -319,7 +338,8 @@ module tb_rf_seq;
           dma_beat_valid = 1'b1;
           do @(negedge clk); while (!dma_beat_ready_q && rst_n);
           dma_beat_valid = 1'b0;
-        end while (pos < cmd.len && rst_n);
+        end while (pos < cmd.len && rst_n && !dma_cancel);
+        dma_streaming = 1'b0;
       end
     end
   end
@@ -394,7 +414,7 @@ module tb_rf_seq;
   int ntt_left;
   int ntt_wait;
 
-  assign ntt_cmd_ready = !ntt_busy;
+  assign ntt_cmd_ready = !ntt_busy && !ntt_flush;
   assign ntt_load_ready = ntt_busy && ntt_now.op == RF_NTT_LOAD && ($urandom_range(3, 0) != 0);
 
   always @(posedge clk or negedge rst_n) begin
@@ -404,7 +424,9 @@ module tb_rf_seq;
       ntt_done <= '0;
     end else begin
       ntt_done_valid <= 1'b0;
-      if (ntt_cmd_valid && ntt_cmd_ready) begin
+      if (ntt_flush) begin
+        ntt_busy <= 1'b0;
+      end else if (ntt_cmd_valid && ntt_cmd_ready) begin
         ntt_now <= ntt_cmd;
         ntt_ops.push_back(ntt_cmd.op);
         ntt_busy <= 1'b1;
@@ -593,6 +615,8 @@ module tb_rf_seq;
     send(j);
     expect_done(j, want, 0);
     if (want != RF_ST_DMA_ERROR) check_verify_operands(logn, j);
+    // a slave error clears every quarter of the partition
+    if (want == RF_ST_DMA_ERROR) repeat (3) full.push_back(RF_NTT_CLEAR);
     if (!ops_are(full)) fail($sformatf("tag %h: NTT command sequence", tag));
     if (flushes != flushes_before + 1) fail($sformatf("tag %h: sponge not flushed once", tag));
   endtask
@@ -865,18 +889,19 @@ module tb_rf_seq;
     err_hi = '0;
     $display("VERIFY statuses done");
 
-    // VERIFY abort stops between NTT steps
+    // VERIFY abort in mid-message stops the read and clears every quarter
     j = make_job(RF_OP_VERIFY, 6, 0, 0, 2, 32'hD000_0009);
     j.desc.key_addr = 64'h40000;
     j.desc.sig_addr = 64'h50000;
     j.desc.msg_addr = 64'h60000;
-    j.desc.msg_len = 32'd300;
+    j.desc.msg_len = 32'd30000;
     ntt_ops.delete();
+    beats_after_cancel = 0;
     fork
       send(j);
       begin
-        wait (ntt_ops.size() == 3);
-        @(negedge clk);
+        wait (u_seq.u_vctx.u_verify.k_step == 3'd2 && spg_absorb_valid && spg_absorb_ready);
+        repeat (40) @(negedge clk);
         abort_valid = 1'b1;
         abort_queue = j.queue_id;
         abort_index = j.index;
@@ -884,9 +909,18 @@ module tb_rf_seq;
         abort_valid = 1'b0;
       end
     join
-    expect_done(j, RF_ST_ABORTED, 0);
-    if (ntt_ops[ntt_ops.size() - 1] != RF_NTT_CLEAR) fail("aborted VERIFY did not clear its partition");
-    if (ntt_ops.size() > 5) fail("aborted VERIFY ran on past its safe point");
+    begin
+      automatic int dma_at_abort = dma_cmd_count;
+      automatic int abort_time = cycle;
+      expect_done(j, RF_ST_ABORTED, 0);
+      if (cycle - abort_time > 100) fail($sformatf("aborted VERIFY took %0d cycles", cycle - abort_time));
+      if (dma_cmd_count != dma_at_abort) fail("aborted VERIFY issued a DMA command");
+    end
+    if (ntt_ops.size() < 4) fail("aborted VERIFY did not clear its partition");
+    for (int i = 0; i < 4; i++) begin
+      if (ntt_ops[ntt_ops.size() - 4 + i] != RF_NTT_CLEAR) fail("aborted VERIFY did not clear every quarter");
+    end
+    if (ntt_ops.size() > 9) fail("aborted VERIFY ran on past the abort");
 
     // VERIFY alongside an F job and a ZEROIZE, completions in any order
     f_sign_delay = 2000;
@@ -931,6 +965,7 @@ module tb_rf_seq;
     repeat (300) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
+    fault = 1'b0;
     dma_cmds.delete();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
@@ -953,6 +988,43 @@ module tb_rf_seq;
     expect_done(j, RF_ST_OK, 0);
     run_verify(4, 33, -1, -1, 1'b1, RF_ST_OK, 32'hF000_0005, 1);
     $display("reset in mid-traffic done");
+
+    // bus fault during a VERIFY: no completion, partition and sponge wiped
+    j = make_job(RF_OP_VERIFY, 6, 0, 0, 2, 32'hE000_0010);
+    j.desc.key_addr = 64'h40000;
+    j.desc.sig_addr = 64'h50000;
+    j.desc.msg_addr = 64'h60000;
+    j.desc.msg_len = 32'd30000;
+    ntt_ops.delete();
+    fork
+      send(j);
+      begin
+        wait (u_seq.u_vctx.u_verify.k_step == 3'd2);
+        repeat (30) @(negedge clk);
+        fault = 1'b1;
+      end
+    join
+    begin
+      automatic int flushes_before = flushes;
+      repeat (2000) @(posedge clk);
+      if (dones.size() != 0) fail("a VERIFY completed after the bus fault");
+      if (int'(u_seq.u_vctx.u_verify.run) != 5) fail("V context not halted after the bus fault");
+      if (ntt_ops.size() < 4) fail("bus fault did not clear the V partition");
+      for (int i = 0; i < 4; i++) begin
+        if (ntt_ops[ntt_ops.size() - 4 + i] != RF_NTT_CLEAR) fail("bus fault did not clear every quarter");
+      end
+      if (flushes == flushes_before) fail("bus fault did not flush sponge 1");
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    fault = 1'b0;
+    dma_cmds.delete();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    wait (wipe_done);
+    run_verify(4, 33, -1, -1, 1'b1, RF_ST_OK, 32'hE000_0011, 1);
+    $display("bus fault wipe done");
+
 
     repeat (20) @(posedge clk);
     if (dones.size() != 0) fail($sformatf("%0d unexpected completions", dones.size()));
