@@ -163,10 +163,18 @@ def main():
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, aborted, msg=msg, abort=1200, restarts=-1)
     done, _ = model.sign_det(region, 0, msg)
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_det.hex" % case)
+    # an abort at the first signature beat stops the write and completes ABORTED
+    job(OP_SIGN_DET, region, logn, case, 0xFFFF, aborted, msg=msg, abort=-1, restarts=-1)
+    job(OP_SIGN_DET, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_det.hex" % case)
     failed = engine.Completion(engine.DMA_ERROR)
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, failed, msg=msg, error="read", restarts=-1)
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, failed, msg=msg, error="write", restarts=-1)
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_det.hex" % case)
+
+    # a bus fault in the middle of a SIGN_DET stops both flows with no completion; it is the
+    # last job, because the context then holds until reset
+    job(OP_SIGN_DET, region, logn, case, 0xFFFF, aborted, msg=msg, abort=1500, error="fault",
+        restarts=-1)
 
     with open(os.path.join(args.out, "jobs.txt"), "w") as out:
         out.write("\n".join(jobs) + "\n")

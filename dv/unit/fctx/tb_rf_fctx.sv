@@ -16,13 +16,20 @@ module tb_rf_fctx #(
   localparam int unsigned CONST_WORDS = 8192;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
   int errors = 0;
   string dir;
   int unsigned job_timeout;
 
   always #1 clk = ~clk;
+
+  // reset falls before the first clock edge, so that every flop with an asynchronous reset is
+  // cleared at power-on and a random initial state never reaches an assertion
+  initial begin
+    #0;
+    rst_n = 1'b0;
+  end
   always @(posedge clk) cycle <= cycle + 1;
 
   // cycle watchdog over the whole run, so a hang outside a job is a failure too
@@ -67,6 +74,12 @@ module tb_rf_fctx #(
   rf_dma_wbeat_t wr_beat;
   logic wr_resp_valid;
   rf_dma_wresp_t wr_resp;
+  logic fault;
+  logic rd_cancel;
+  logic wr_cancel;
+  logic rd_idle;
+  logic wr_idle;
+  logic ntt_flush;
   logic t_flush;
   logic t_cmd_valid;
   logic t_cmd_ready;
@@ -125,6 +138,7 @@ module tb_rf_fctx #(
     .done_valid(done_valid),
     .done(done),
     .restart_limit(restart_limit),
+    .fault(fault),
     .const_logn(const_logn),
     .scalars(scalars),
     .exp_coefs(exp_coefs),
@@ -149,6 +163,10 @@ module tb_rf_fctx #(
     .wr_beat(wr_beat),
     .wr_resp_valid(wr_resp_valid),
     .wr_resp(wr_resp),
+    .rd_cancel(rd_cancel),
+    .wr_cancel(wr_cancel),
+    .rd_idle(rd_idle),
+    .wr_idle(wr_idle),
     .t_flush(t_flush),
     .t_cmd_valid(t_cmd_valid),
     .t_cmd_ready(t_cmd_ready),
@@ -178,6 +196,7 @@ module tb_rf_fctx #(
     .s_state_out(s_state_out),
     .s_state_pos(s_state_pos),
     .s_state_in(s_state_in),
+    .ntt_flush(ntt_flush),
     .ntt_cmd_valid(ntt_cmd_valid),
     .ntt_cmd_ready(ntt_cmd_ready),
     .ntt_cmd(ntt_cmd),
@@ -318,7 +337,7 @@ module tb_rf_fctx #(
   ) u_ntt (
     .clk(clk),
     .rst_n(rst_n),
-    .flush('0),
+    .flush({1'b0, ntt_flush}),
     .cmd_valid({1'b0, ntt_cmd_valid}),
     .cmd_ready(ntt_cmd_ready_all),
     .cmd({rf_ntt_cmd_t'('0), ntt_cmd}),
@@ -393,6 +412,12 @@ module tb_rf_fctx #(
   rf_dma_wbeat_t dma_wr_beat[WR];
   logic [WR-1:0] dma_wr_resp_valid;
   rf_dma_wresp_t dma_wr_resp[WR];
+  logic [RD-1:0] dma_rd_cancel;
+  logic [WR-1:0] dma_wr_cancel;
+  logic [RD-1:0] dma_rd_idle;
+  logic [WR-1:0] dma_wr_idle;
+  logic [RD-1:0] dma_rd_addr_issued;
+  logic [WR-1:0] dma_wr_addr_issued;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [63:0] fault_addr;
@@ -403,12 +428,14 @@ module tb_rf_fctx #(
       dma_rd_cmd_valid[c] = (c == RF_DMA_F) ? rd_cmd_valid : 1'b0;
       dma_rd_cmd[c] = (c == RF_DMA_F) ? rd_cmd : '0;
       dma_rd_beat_ready[c] = (c == RF_DMA_F) ? rd_beat_ready : 1'b0;
+      dma_rd_cancel[c] = (c == RF_DMA_F) ? rd_cancel : 1'b0;
     end
     for (int c = 0; c < WR; c++) begin
       dma_wr_cmd_valid[c] = (c == RF_DMA_F) ? wr_cmd_valid : 1'b0;
       dma_wr_cmd[c] = (c == RF_DMA_F) ? wr_cmd : '0;
       dma_wr_beat_valid[c] = (c == RF_DMA_F) ? wr_beat_valid : 1'b0;
       dma_wr_beat[c] = (c == RF_DMA_F) ? wr_beat : '0;
+      dma_wr_cancel[c] = (c == RF_DMA_F) ? wr_cancel : 1'b0;
     end
   end
   assign rd_cmd_ready = dma_rd_cmd_ready[RF_DMA_F];
@@ -418,6 +445,8 @@ module tb_rf_fctx #(
   assign wr_beat_ready = dma_wr_beat_ready[RF_DMA_F];
   assign wr_resp_valid = dma_wr_resp_valid[RF_DMA_F];
   assign wr_resp = dma_wr_resp[RF_DMA_F];
+  assign rd_idle = dma_rd_idle[RF_DMA_F];
+  assign wr_idle = dma_wr_idle[RF_DMA_F];
 
   logic [3:0] awid;
   logic [63:0] awaddr;
@@ -475,6 +504,12 @@ module tb_rf_fctx #(
     .wr_beat(dma_wr_beat),
     .wr_resp_valid(dma_wr_resp_valid),
     .wr_resp(dma_wr_resp),
+    .rd_cancel(dma_rd_cancel),
+    .wr_cancel(dma_wr_cancel),
+    .rd_idle(dma_rd_idle),
+    .wr_idle(dma_wr_idle),
+    .rd_addr_issued(dma_rd_addr_issued),
+    .wr_addr_issued(dma_wr_addr_issued),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),
@@ -667,12 +702,14 @@ module tb_rf_fctx #(
     logic [31:0] words[CONST_WORDS];
     int jobs;
     longint unsigned start_cycle;
+    longint unsigned abort_cycle;
 
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "missing +vectors=<dir>");
     if (!$value$plusargs("timeout=%d", job_timeout)) job_timeout = 400000;
     job_valid = 1'b0;
     job = '0;
     job_abort = 1'b0;
+    fault = 1'b0;
     restart_limit = 16'hffff;
     tb_region_valid = 1'b0;
     tb_region_req = '0;
@@ -743,7 +780,7 @@ module tb_rf_fctx #(
       end else if (error == "write") begin
         u_mem.add_error(SIG_BASE + STRIDE * longint'(case_id) + 64'd16,
                         SIG_BASE + STRIDE * longint'(case_id) + 64'd31, 1'b1, 2'b10);
-      end else if (error != "-") begin
+      end else if (error != "-" && error != "fault") begin
         $fatal(1, "jobs.txt line %0d: unknown error kind %s", jobs, error);
       end
 
@@ -767,14 +804,43 @@ module tb_rf_fctx #(
       @(negedge clk);
       job_valid = 1'b0;
       start_cycle = cycle;
+      abort_cycle = 0;
+
+      // a bus fault ends the script, because the context then holds until reset
+      if (error == "fault") begin
+        repeat (abort_after) @(posedge clk);
+        @(negedge clk);
+        fault = 1'b1;
+        repeat (2) @(posedge clk);
+        #0;
+        if (dut.u_sign.busy || dut.u_keyx.busy) begin
+          $display("ERROR: job %0d: the flows are still busy two cycles after the fault", jobs);
+          errors++;
+        end
+        repeat (2000) begin
+          @(posedge clk);
+          if (done_valid) begin
+            $display("ERROR: job %0d completed after a bus fault", jobs);
+            errors++;
+          end
+        end
+        $display("job %0d: opcode %0d logn %0d stopped by a bus fault after %0d cycles", jobs, opcode,
+                 logn, abort_after);
+        break;
+      end
+
       while (!done_valid && cycle - start_cycle < job_timeout) begin
-        // the abort is a level from the request until the completion, as rf_seq drives it
-        if (abort_after != 0 && cycle - start_cycle == longint'(abort_after)) begin
+        // the abort is a level from the request until the completion, as rf_seq drives it;
+        // a negative offset aborts at the first signature beat instead
+        if (!job_abort && ((abort_after > 0 && cycle - start_cycle == longint'(abort_after)) ||
+                           (abort_after < 0 && wr_beat_valid && wr_beat_ready))) begin
           @(negedge clk);
           job_abort = 1'b1;
+          abort_cycle = cycle;
         end
         @(posedge clk);
       end
+      if (job_abort) $display("  abort to completion in %0d cycles", cycle - abort_cycle);
       got_done = done_valid;
       result = done;
       @(negedge clk);

@@ -23,3 +23,16 @@ perf-fctx:
 	mkdir -p $(BUILD)/fctx_perf/vectors
 	$(PYTHON) $(ROOT)/dv/unit/fctx/gen_cases.py --out $(BUILD)/fctx_perf/vectors --seed 7 --logn 9 10 --no-limit-case
 	$(call rf_verilate,fctx_perf,-f $(ROOT)/dv/unit/fctx/tb.f,tb_rf_fctx,,+vectors=$(BUILD)/fctx_perf/vectors +watchdog=50000000 +timeout=2000000)
+
+# LOAD_KEY at logn 2 to 10 from random initial states, outside the suite because it runs for
+# tens of minutes; SWEEP_JOBS simulator processes share the seeds
+SWEEP_FIRST ?= 1
+SWEEP_SEEDS ?= 50
+SWEEP_KEYS ?= 3
+SWEEP_JOBS ?= 2
+.PHONY: sweep-loadkey
+sweep-loadkey:
+	mkdir -p $(BUILD)/sweep
+	$(PYTHON) $(ROOT)/dv/unit/fctx/gen_sweep.py --out $(BUILD)/sweep/vectors --keys $(SWEEP_KEYS)
+	$(VERILATOR) $(VFLAGS) --binary -j 2 --quiet -Mdir $(BUILD)/sweep/obj --top-module tb_rf_fctx $(ROOT)/rtl/lint.vlt -f $(ROOT)/dv/unit/fctx/tb.f >$(BUILD)/sweep/build.log 2>&1 || (tail -40 $(BUILD)/sweep/build.log; echo BUILD FAILED; exit 1)
+	$(PYTHON) $(ROOT)/dv/unit/fctx/run_sweep.py --bin $(BUILD)/sweep/obj/Vtb_rf_fctx --vectors $(BUILD)/sweep/vectors --logs $(BUILD)/sweep/logs --first $(SWEEP_FIRST) --seeds $(SWEEP_SEEDS) --keys $(SWEEP_KEYS) --jobs $(SWEEP_JOBS) | tee $(BUILD)/sweep/summary.log
