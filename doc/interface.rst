@@ -812,8 +812,8 @@ Status codes
    * - 3
      - ``ABORTED``
      - The descriptor was aborted before dispatch, or the job was aborted in
-       flight and stopped at a safe point, or an F job was stopped because a
-       ``ZEROIZE`` took its key region.
+       flight, or an F job was stopped because a ``ZEROIZE`` took its key
+       region.
    * - 4
      - ``INVALID``
      - The descriptor cannot run: unknown opcode, logn outside 2 to
@@ -1019,11 +1019,8 @@ The effect of a pending bit depends on how far the descriptor has got.
      - The descriptor is fetched and completes ``ABORTED`` without running.
        A fetch that fails completes ``DMA_ERROR`` instead.
    * - Dispatched, job in flight
-     - The job stops at its next safe point, drains its outstanding transfers
-       and operations, clears the work memory, its NTT partition and its
-       sponges, wipes a key region it was expanding, and completes
-       ``ABORTED``. A job that finishes before it reaches a safe point
-       completes with its normal status.
+     - The job is stopped within the bounds of `Stopping a job`_, whatever
+       step it is in, and completes ``ABORTED``.
    * - Completion entry formed but not yet written
      - The entry is written unchanged.
    * - Any state, opcode ``ZEROIZE``
@@ -1031,17 +1028,104 @@ The effect of a pending bit depends on how far the descriptor has got.
        no abort had been written, and the bit is cleared when its entry is
        written.
 
+Stopping a job
+~~~~~~~~~~~~~~
+
+The bounds below count from t0, the first cycle in which ``s_axil_bvalid`` is
+high for the write to ``ABORT``. The abort reaches the job's context by
+t0 + 2. A job whose completion entry is already formed by then completes with
+its normal status. An entry is formed when the job has received the last
+response of its transfers and has finished the wipe of its context. Every
+other job of the F or V context completes ``ABORTED``. A job that received a
+slave error before the abort reached it completes either ``DMA_ERROR`` or
+``ABORTED``.
+
+An abort applies at any step of a job, including the key expansion of a
+``LOAD_KEY``, the message hash, ffSampling and the signature write of a
+``SIGN`` or ``SIGN_DET``, and the message read of a ``VERIFY``. The context
+stops issuing transfers for the job and flushes the operations in flight.
+A read burst whose address has already been presented or queued in the
+master is completed on the bus, and its data is discarded. A write burst whose
+address has already been presented or queued is completed with zero data and
+all strobes set. The master queues at most two addresses per direction. No
+other burst of the job follows. When every response owed to the job has
+returned, the context wipes what it holds (see below) and then forms the
+entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 28 28
+
+   * - Bound
+     - Limit
+     - From
+     - To
+   * - Stop
+     - At most 2 read and 2 write bursts
+     - t0 + 4
+     - Bursts of the job whose address is presented (``m_axi_arvalid`` or
+       ``m_axi_awvalid`` rises) after the start cycle.
+   * - Completion of a ``SIGN``, ``SIGN_DET`` or ``VERIFY``
+     - 2^(MAX_LOGN+1) + 192 cycles (2,240 at ``MAX_LOGN`` 10)
+     - The later of t0 + 96 and td
+     - The first cycle in which ``m_axi_awvalid`` is high for the write of
+       the job's completion entry.
+   * - Completion of a ``LOAD_KEY``
+     - 2^(MAX_LOGN+2) + 192 cycles (4,288 at ``MAX_LOGN`` 10)
+     - The later of t0 + 96 and td
+     - As above.
+
+td is the cycle of the last R beat or B response on the master for a burst of
+the job, or t0 when the job has none outstanding. The completion bounds assume
+that the completion FIFO holds no other entry and that the ring is not full.
+Otherwise the entries ahead of it are written first.
+
+The wipe depends on the context. When the entry's write starts, these stores
+hold zero:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Context
+     - Stores wiped
+   * - F
+     - The work memory, the F partition of the NTT memory (all 4 x 2^MAX_LOGN
+       coefficients), sponges 0 and 2, the ffSampling stack and leaf
+       registers, and the sampler and tape registers.
+   * - V
+     - The V partition of the NTT memory (all 4 x 2^MAX_LOGN coefficients)
+       and sponge 1.
+
+An aborted ``LOAD_KEY`` also wipes the regions it was expanding, which end
+empty. An aborted ``SIGN`` or ``SIGN_DET`` leaves its key region valid. Once
+the signature write of a ``SIGN`` or ``SIGN_DET`` has begun, an abort stops
+the write after the bursts already presented or queued, the job completes
+``ABORTED``,
+and the signature buffer holds undefined data. A job never completes ``OK``
+with part of its output written.
+
+A ``ZEROIZE`` of a region that the running F job uses stops the F job in the
+same way. For this case t0 is the cycle of the last R beat of the
+``ZEROIZE`` descriptor fetch, provided the ``ZEROIZE`` is dispatched at once
+(its queue has no job in flight, context Z is free and dispatch is enabled),
+and the stop bound counts from t0 + 12. The F job completes ``ABORTED`` and its entry
+is written before the entry of the ``ZEROIZE``, which completes ``OK`` after
+the region wipe. A ``SIGN`` or ``SIGN_DET`` on that region dispatched after
+the ``ZEROIZE`` completes ``INVALID``. A ``LOAD_KEY`` stopped this way leaves
+the region empty and wiped.
+
 Errors
 ------
 
 A slave error on a job's transfer ends that job with ``DMA_ERROR``. The job
-first waits for all responses it is owed. A slave error on a descriptor fetch
-completes that descriptor with ``DMA_ERROR`` and a zero tag, without dispatch.
-A slave error on a completion write sets ``STATUS.CPL_ERROR`` and
-``IRQ_STATUS.CPL_ERROR`` and stops the completion writer. The failed entry
-does not count as written. ``CPL_TAIL`` and the queue's ``HEAD`` stay where
-they were. Later completions wait in the FIFO, the contexts stall once it is
-full, and only a reset restarts the ring.
+first waits for all responses it is owed and wipes its context as after an
+abort. A slave error on a descriptor fetch completes that descriptor with
+``DMA_ERROR`` and a zero tag, without dispatch. A slave error on a completion
+write sets ``STATUS.CPL_ERROR`` and ``IRQ_STATUS.CPL_ERROR`` and stops the
+completion writer. The failed entry does not count as written. ``CPL_TAIL``
+and the queue's ``HEAD`` stay where they were. Later completions wait in the
+FIFO, the contexts stall once it is full, and only a reset restarts the ring.
 
 Bus timeout
 ~~~~~~~~~~~
@@ -1058,10 +1142,17 @@ The engine records the channel, the queue and index of the descriptor that owns
 the transfer (the entry's queue and index for a completion write) and the
 burst address in ``FAULT`` and ``FAULT_ADDR``, sets ``STATUS.FAULT`` and
 ``IRQ_STATUS.FAULT``, and stops dispatch. The master issues no new address and
-keeps ``m_axi_rready`` and ``m_axi_bready`` high. Jobs in flight do not
-complete, and no further completion entry is written. The engine wipes the work
-memory, the NTT memory, the sponges and the tape buffer without using the
-master, and then waits for reset. Register reads keep working.
+keeps ``m_axi_rready`` and ``m_axi_bready`` high. Register reads keep working.
+
+Jobs in flight in the F and V contexts are dropped without a completion entry,
+and no further completion entry is written. Without using the master, both
+contexts then wipe everything they hold: the work memory, both partitions of
+the NTT memory, sponges 0, 1 and 2, the ffSampling stack and leaf registers,
+and the sampler and tape registers. The wipe has finished 2^(MAX_LOGN+1) + 256
+cycles after the count expires (2,304 cycles at ``MAX_LOGN`` 10), whether or
+not a job was running. The key regions and the constant store keep their
+contents until reset, which wipes the regions. The engine then waits for
+reset.
 
 Cycle count
 -----------
