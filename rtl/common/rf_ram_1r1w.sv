@@ -11,12 +11,35 @@ module rf_ram_1r1w #(
     output logic [WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] array[DEPTH];
+`ifdef RF_ASAP7_MACROS
+  localparam bit UseMacro = WIDTH * DEPTH > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  // read and write of one address in one cycle returns the old value
-  always_ff @(posedge clk) begin
-    if (write) array[waddr] <= wdata;
-    if (read) rdata <= array[raddr];
+  if (UseMacro) begin : g_macro
+`ifdef RF_ASAP7_MACROS
+    rf_ram_1r1w_asap7 #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_tiles (
+        .clk  (clk),
+        .write(write),
+        .waddr(waddr),
+        .wdata(wdata),
+        .read (read),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] array[DEPTH];
+
+    // read and write of one address in one cycle returns the old value
+    always_ff @(posedge clk) begin
+      if (write) array[waddr] <= wdata;
+      if (read) rdata <= array[raddr];
+    end
   end
 
 `ifndef SYNTHESIS

@@ -10,12 +10,11 @@ module rf_ram_sp_asap7 #(
     output logic [WIDTH-1:0] rdata
 );
 
-  localparam int unsigned TILE_W = (WIDTH <= 32) ? 32 : (WIDTH <= 64) ? 64 : 256;
+  localparam int unsigned TILE_W = (WIDTH <= 32) ? 32 : (WIDTH <= 64) ? 64 : (WIDTH <= 128) ? 128 : 256;
   localparam int unsigned TILE_D = 256;
   localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
   localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
   localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   logic [COLS*TILE_W-1:0] wide_wdata;
   logic [COLS*TILE_W-1:0] tile_rdata[ROWS];
@@ -24,7 +23,7 @@ module rf_ram_sp_asap7 #(
   logic [7:0] tile_addr;
 
   assign wide_wdata = (COLS * TILE_W)'(wdata);
-  assign tile_addr  = addr[7:0];
+  assign tile_addr  = 8'(addr);
 
   if (ROWS > 1) begin : g_sel
     assign row_sel = SEL_W'(addr >> 8);
@@ -55,6 +54,15 @@ module rf_ram_sp_asap7 #(
         );
       end else if (TILE_W == 64) begin : g_64
         fakeram_256x64 u_macro (
+            .clk(clk),
+            .ce_in(ce),
+            .we_in(write),
+            .addr_in(tile_addr),
+            .wd_in(wide_wdata[c*TILE_W+:TILE_W]),
+            .rd_out(tile_rdata[r][c*TILE_W+:TILE_W])
+        );
+      end else if (TILE_W == 128) begin : g_128
+        fakeram_256x128 u_macro (
             .clk(clk),
             .ce_in(ce),
             .we_in(write),
