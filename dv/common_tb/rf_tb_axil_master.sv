@@ -134,6 +134,64 @@ module rf_tb_axil_master #(
     busy = 1'b0;
   endtask
 
+  // a write and a read presented in the same cycle, each completing on its own channels
+  logic [ADDR_W-1:0] pair_read_addr;
+  logic [1:0] pair_write_resp;
+  logic [DATA_W-1:0] pair_read_data;
+  logic [1:0] pair_read_resp;
+
+  task automatic write_and_read(input logic [ADDR_W-1:0] waddr, input logic [DATA_W-1:0] wdata,
+                                input logic [ADDR_W-1:0] raddr, output logic [1:0] wresp,
+                                output logic [DATA_W-1:0] rdata, output logic [1:0] rresp);
+    acquire();
+    write_addr = waddr;
+    write_data = wdata;
+    pair_read_addr = raddr;
+    m_axil_awaddr = write_addr;
+    m_axil_awvalid = 1'b1;
+    m_axil_wdata = write_data;
+    m_axil_wstrb = '1;
+    m_axil_wvalid = 1'b1;
+    m_axil_araddr = pair_read_addr;
+    m_axil_arvalid = 1'b1;
+    fork
+      begin
+        fork
+          begin
+            wait_for("aw");
+            @(negedge clk);
+            m_axil_awvalid = 1'b0;
+          end
+          begin
+            wait_for("w");
+            @(negedge clk);
+            m_axil_wvalid = 1'b0;
+          end
+        join
+        m_axil_bready = 1'b1;
+        wait_for("b");
+        pair_write_resp = m_axil_bresp;
+        @(negedge clk);
+        m_axil_bready = 1'b0;
+      end
+      begin
+        wait_for("ar");
+        @(negedge clk);
+        m_axil_arvalid = 1'b0;
+        m_axil_rready = 1'b1;
+        wait_for("r");
+        pair_read_data = m_axil_rdata;
+        pair_read_resp = m_axil_rresp;
+        @(negedge clk);
+        m_axil_rready = 1'b0;
+      end
+    join
+    wresp = pair_write_resp;
+    rdata = pair_read_data;
+    rresp = pair_read_resp;
+    busy = 1'b0;
+  endtask
+
   // checked forms for register tests
   task automatic write_ok(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data);
     logic [1:0] resp;

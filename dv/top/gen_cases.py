@@ -11,16 +11,24 @@ unless noted:
                        one descriptor and its expected completion (alt is a
                        second accepted status or ff, flags bit 0 marks the
                        signature buffer as free to hold undefined data,
+                       bit 1 expects a zero tag in the completion,
                        key_logn is the logn a job works at, for the cycle
                        summary only)
   O id bytes           expected signature buffer contents of job id when it
                        completes OK, padded to 16 bytes
+  A id restarts bytes  a second accepted outcome of job id, OK with this
+                       restart count and these buffer contents
+  S id name            job id is a SIGN_DET whose signature bytes the
+                       testbench writes to <test>.sig under this name, for
+                       the comparison across builds
   R id addr len        byte range job id may read (whole 16-byte blocks)
   W id addr len        byte range job id may write
   T word               64-bit TRNG word, in stream order
-  P name value         test parameter (value in hex)
+  P name value         test parameter (value in hex), always with
+                       P build, the BUILD register value of the build the
+                       file is written for
 
-Everything is reproducible from the test name and --seed.
+Everything is reproducible from the test name, --seed and --build.
 """
 
 import argparse
@@ -31,6 +39,8 @@ import random
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+# the group files import this module by name, and must see the build chosen here
+sys.modules.setdefault("gen_cases", sys.modules[__name__])
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from rfmodel import consts, engine, ntru, ntt  # noqa: E402
@@ -51,10 +61,16 @@ LIMIT = engine.LIMIT
 NO_ALT = 0xFF
 
 FLAG_UNDEFINED = 1
+FLAG_ZERO_TAG = 2
 
 DATA_BASE = 0x0000_0001_8000_0000
 TRNG_WORDS = engine.TRNG_BYTES // 8
 CFG = dict(engine.DEFAULT_CFG)
+BUILD_FIELDS = ("sampler_lanes", "fp_pipes", "key_slots", "max_logn")
+
+
+def build_value(cfg):
+    return cfg["max_logn"] << 24 | cfg["key_slots"] << 16 | cfg["fp_pipes"] << 8 | cfg["sampler_lanes"]
 
 
 def plain_check(h, msg, sig, logn):
@@ -220,14 +236,19 @@ class Case:
                         key_addr=key_addr, sig_addr=sig_addr, sig_len=sig_len, restarts=done.restarts,
                         flags=flags, out=out, reads=reads, writes=writes, key_logn=logn)
 
-    def sign_det(self, queue, slot, half, msg=None, msg_addr=None, sig_offset=0, key_addr=0, expect=None):
+    def sign_det(self, queue, slot, half, msg=None, msg_addr=None, sig_offset=0, key_addr=0, expect=None,
+                 compare=None):
         if msg is None:
             msg, msg_addr = self.message()
         if sig_offset:
             done, sig = engine.Completion(INVALID), b""
         else:
             done, sig = self.model.sign_det(slot, half, msg)
-        return self._sign_job(queue, OP_SIGN_DET, slot, half, done, sig, msg, msg_addr, sig_offset, key_addr, expect)
+        ident = self._sign_job(queue, OP_SIGN_DET, slot, half, done, sig, msg, msg_addr, sig_offset, key_addr,
+                               expect)
+        if compare is not None and done.status == OK:
+            self.lines.append("S %x %s" % (ident, compare))
+        return ident
 
     def sign(self, queue, slot, half, msg=None, msg_addr=None):
         if msg is None:
@@ -274,8 +295,12 @@ class Case:
         assert done.status == OK
         return sig
 
+    def alternate(self, ident, restarts, sig, sig_len):
+        self.lines.append("A %x %x %s" % (ident, restarts, (sig + bytes(sig_len - len(sig))).hex()))
+
     def write(self, out_dir):
         with open(os.path.join(out_dir, self.name + ".txt"), "w") as out:
+            out.write("P build %x\n" % build_value(CFG))
             out.write("\n".join(self.lines) + "\n")
 
 
@@ -657,10 +682,14 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true", help="print the test names and stop")
+    parser.add_argument("--build", default="2,2,2,10",
+                        help="SAMPLER_LANES,FP_PIPES,KEY_SLOTS,MAX_LOGN of the testbench build")
+    parser.add_argument("--only", nargs="+", help="write these tests only")
     args = parser.parse_args()
     if args.list:
         print("\n".join(list(TESTS) + list(group_tests())))
         return
+    CFG.update(zip(BUILD_FIELDS, (int(value) for value in args.build.split(","))))
     os.makedirs(args.out, exist_ok=True)
 
     image = consts.image(CFG)
@@ -670,6 +699,11 @@ def main():
 
     tests = dict(TESTS)
     tests.update(group_tests())
+    if args.only:
+        missing = [name for name in args.only if name not in tests]
+        if missing:
+            raise SystemExit("no such test: %s" % " ".join(missing))
+        tests = {name: tests[name] for name in args.only}
     for name, build in tests.items():
         case = Case(name, args.seed)
         build(case)

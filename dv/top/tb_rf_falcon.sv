@@ -1,4 +1,9 @@
-module tb_rf_falcon;
+module tb_rf_falcon #(
+  parameter int unsigned SAMPLER_LANES = 2,
+  parameter int unsigned FP_PIPES = 2,
+  parameter int unsigned KEY_SLOTS = 2,
+  parameter int unsigned MAX_LOGN = 10
+);
   import rf_pkg::*;
 
   localparam int unsigned MAX_JOBS = 320;
@@ -10,8 +15,9 @@ module tb_rf_falcon;
   localparam logic [63:0] RING_BASE = 64'h0000_0001_0000_0000;
   localparam logic [63:0] RING_STRIDE = 64'h0000_0000_0000_1000;
   localparam logic [63:0] CPL_BASE = 64'h0000_0001_0001_0000;
-  localparam logic [31:0] BUILD_DEFAULT = 32'h0A02_0202;
+  localparam logic [31:0] BUILD_VALUE = {8'(MAX_LOGN), 8'(KEY_SLOTS), 8'(FP_PIPES), 8'(SAMPLER_LANES)};
   localparam int FLAG_UNDEFINED = 1;
+  localparam int FLAG_ZERO_TAG = 2;
   localparam int DESC_OWNER = 32'h0001_0000;
   localparam int NO_OWNER = -1;
 
@@ -82,7 +88,9 @@ module tb_rf_falcon;
   logic [63:0] trng_data;
   logic irq;
 
-  rf_falcon u_dut (
+  rf_falcon #(
+    .CFG('{sampler_lanes: SAMPLER_LANES, fp_pipes: FP_PIPES, key_slots: KEY_SLOTS, max_logn: MAX_LOGN})
+  ) u_dut (
     .clk(clk),
     .rst_n(rst_n),
     .s_axil_awvalid(s_axil_awvalid),
@@ -264,6 +272,10 @@ module tb_rf_falcon;
   int j_key_logn[MAX_JOBS];
   int j_out_first[MAX_JOBS];
   int j_out_len[MAX_JOBS];
+  int j_alt_first[MAX_JOBS];
+  int j_alt_len[MAX_JOBS];
+  int j_alt_restarts[MAX_JOBS];
+  string j_compare[MAX_JOBS];
   logic [7:0] out_bytes[$];
   addr_t range_lo[$];
   int range_len[$];
@@ -288,6 +300,8 @@ module tb_rf_falcon;
   int j_status_seen[MAX_JOBS];
   int j_msg_beats[MAX_JOBS];
   int j_data_reads[MAX_JOBS];
+  bit j_alt_used[MAX_JOBS];
+  int completion_order[$];
 
   // rings as firmware keeps them
   int ring_job[QUEUES][RING];
@@ -419,6 +433,10 @@ module tb_rf_falcon;
         j_key_logn[id] = int'(wide[16]);
         j_out_first[id] = 0;
         j_out_len[id] = 0;
+        j_alt_first[id] = 0;
+        j_alt_len[id] = 0;
+        j_alt_restarts[id] = -1;
+        j_compare[id] = "";
         job_count++;
       end else if (kind == "O") begin
         void'($fscanf(fd, "%h %s", id, text));
@@ -426,6 +444,16 @@ module tb_rf_falcon;
         j_out_first[id] = out_bytes.size();
         j_out_len[id] = data.size();
         foreach (data[k]) out_bytes.push_back(data[k]);
+      end else if (kind == "A") begin
+        void'($fscanf(fd, "%h %h %s", id, value, text));
+        hex_bytes(text, data);
+        j_alt_restarts[id] = int'(value);
+        j_alt_first[id] = out_bytes.size();
+        j_alt_len[id] = data.size();
+        foreach (data[k]) out_bytes.push_back(data[k]);
+      end else if (kind == "S") begin
+        void'($fscanf(fd, "%h %s", id, text));
+        j_compare[id] = text;
       end else if (kind == "R" || kind == "W") begin
         int length;
         void'($fscanf(fd, "%h %h %h", id, addr, length));
@@ -444,6 +472,11 @@ module tb_rf_falcon;
       end
     end
     $fclose(fd);
+    if (param("build") != longint'(BUILD_VALUE)) begin
+      $display("TEST FAILED %s: case file written for build %h, the testbench is build %h", test_name,
+               param("build"), BUILD_VALUE);
+      $fatal(1, "case file of another build");
+    end
   endtask
 
   // TRNG: a fixed stream that stalls at random
@@ -456,17 +489,23 @@ module tb_rf_falcon;
     return 64'hA5A5_0000_0000_0000 | 64'(pos);
   endfunction
 
+  // a probe offers the word at trng_probe_pos from the release of reset until it is taken
+  logic trng_offer;
+  bit trng_probe = 1'b0;
+  int trng_probe_pos = 0;
+
   assign trng_data = trng_word(trng_pos);
+  assign trng_valid = trng_offer || (trng_probe && rst_n && trng_pos == trng_probe_pos);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trng_valid <= 1'b0;
+      trng_offer <= 1'b0;
     end else begin
       if (trng_valid && trng_ready) begin
         trng_pos <= trng_pos + 1;
         trng_taken <= trng_taken + 1;
       end
-      if (!(trng_valid && !trng_ready)) trng_valid <= $urandom_range(99, 0) >= trng_stall_pct;
+      if (!(trng_valid && !trng_ready)) trng_offer <= $urandom_range(99, 0) >= trng_stall_pct;
     end
   end
 
@@ -789,41 +828,66 @@ module tb_rf_falcon;
     while (service_busy) @(negedge clk);
   endtask
 
-  // reset with the AXI4-Lite master idle; `probe` presents a read in the first cycle after release
-  task automatic apply_reset(int cycles, bit probe, logic [15:0] probe_addr, logic [31:0] probe_value);
+  // reset with the AXI4-Lite master idle, then a transfer presented in the first cycle after release
+  localparam int PROBE_NONE = 0;
+  localparam int PROBE_READ = 1;
+  localparam int PROBE_WRITE = 2;
+  localparam int PROBE_BOTH = 3;
+  localparam int PROBE_TRNG = 4;
+  int trng_restart = -1;
+
+  task automatic reset_with_probe(int cycles, int kind, logic [15:0] write_addr, logic [31:0] write_value,
+                                  logic [15:0] read_addr, logic [31:0] read_value);
     logic [31:0] data;
     logic [1:0] resp;
+    logic [1:0] write_resp;
+    int saved;
     quiet_service();
     #3 rst_n = 1'b0;
     hold_dispatch = 1'b1;
+    trng_probe = 1'b0;
     clear_run_state();
     repeat (cycles) @(negedge clk);
-    if (probe) begin
-      int saved;
-      saved = u_lite.delay_max;
-      u_lite.delay_max = 0;
-      fork
-        begin
-          @(negedge clk);
-          rst_n = 1'b1;
+    if (trng_restart >= 0) trng_pos = trng_restart;
+    trng_restart = -1;
+    saved = u_lite.delay_max;
+    u_lite.delay_max = 0;
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+        if (kind == PROBE_TRNG) begin
+          trng_probe_pos = trng_pos;
+          trng_probe = 1'b1;
         end
-        u_lite.read(probe_addr, data, resp);
-      join
-      u_lite.delay_max = saved;
-      if (resp != 2'b00 || data != probe_value) begin
-        fail($sformatf("read of %h in the first cycle after reset returned %h (response %0d), expected %h",
-                       probe_addr, data, resp, probe_value));
       end
-    end else begin
-      @(negedge clk);
-      rst_n = 1'b1;
+      begin
+        case (kind)
+          PROBE_READ: u_lite.read(read_addr, data, resp);
+          PROBE_WRITE: u_lite.write(write_addr, write_value, write_resp);
+          PROBE_BOTH: u_lite.write_and_read(write_addr, write_value, read_addr, write_resp, data, resp);
+          default: ;
+        endcase
+      end
+    join
+    u_lite.delay_max = saved;
+    if ((kind == PROBE_READ || kind == PROBE_BOTH) && (resp != 2'b00 || data != read_value)) begin
+      fail($sformatf("read of %h in the first cycle after reset returned %h (response %0d), expected %h",
+                     read_addr, data, resp, read_value));
+    end
+    if ((kind == PROBE_WRITE || kind == PROBE_BOTH) && write_resp != 2'b00) begin
+      fail($sformatf("write of %h in the first cycle after reset got response %0d", write_addr, write_resp));
     end
     wait_cycles(2);
   endtask
 
+  task automatic apply_reset(int cycles, bit probe, logic [15:0] probe_addr, logic [31:0] probe_value);
+    reset_with_probe(cycles, probe ? PROBE_READ : PROBE_NONE, '0, '0, probe_addr, probe_value);
+  endtask
+
   task automatic check_reset_values();
     reg_expect(RF_REG_ID, '1, RF_ID_VALUE, "ID");
-    reg_expect(RF_REG_BUILD, '1, BUILD_DEFAULT, "BUILD");
+    reg_expect(RF_REG_BUILD, '1, BUILD_VALUE, "BUILD");
     reg_expect(RF_REG_CTRL, '1, 32'h0, "CTRL reset");
     reg_expect(RF_REG_CONST_VALID, '1, 32'h0, "CONST_VALID reset");
     reg_expect(RF_REG_RESTART_LIMIT, '1, 32'hFFFF, "RESTART_LIMIT reset");
@@ -975,17 +1039,34 @@ module tb_rf_falcon;
 
   // completion entries
 
-  function automatic bit buffer_matches(int id, output string detail);
+  function automatic bit bytes_match(int id, int first, int length, output string detail);
     detail = "";
-    for (int k = 0; k < j_out_len[id]; k++) begin
+    for (int k = 0; k < length; k++) begin
       logic [7:0] seen;
       seen = u_mem.read_byte(j_sig_addr[id] + addr_t'(k));
-      if (seen !== out_bytes[j_out_first[id] + k]) begin
-        detail = $sformatf("byte %0d is %h, expected %h", k, seen, out_bytes[j_out_first[id] + k]);
+      if (seen !== out_bytes[first + k]) begin
+        detail = $sformatf("byte %0d is %h, expected %h", k, seen, out_bytes[first + k]);
         return 1'b0;
       end
     end
     return 1'b1;
+  endfunction
+
+  function automatic bit buffer_matches(int id, output string detail);
+    return bytes_match(id, j_out_first[id], j_out_len[id], detail);
+  endfunction
+
+  // signature bytes as the engine wrote them, written to <test>.sig when the test passes and compared
+  // across builds after the run
+  string signature_lines[$];
+
+  function automatic void dump_signature(int id);
+    string line;
+    line = $sformatf("%s slot %0d half %0d queue %0d ", j_compare[id], j_slot[id], j_half[id], j_queue[id]);
+    for (int k = 0; k < j_out_len[id]; k++) begin
+      line = {line, $sformatf("%h", u_mem.read_byte(j_sig_addr[id] + addr_t'(k)))};
+    end
+    signature_lines.push_back(line);
   endfunction
 
   function automatic void record_cycles(int id, longint count);
@@ -1011,6 +1092,7 @@ module tb_rf_falcon;
     longint interval;
     int blocks;
     string detail;
+    bit use_alt;
     for (int k = 0; k < 16; k++) entry[8*k+:8] = u_mem.read_byte(CPL_BASE + addr_t'(16 * slot + k));
     status = int'(entry[3:0]);
     q = int'(entry[15:8]);
@@ -1031,6 +1113,7 @@ module tb_rf_falcon;
     end
     if (index != q_next[q]) fail($sformatf("queue %0d completed index %0d before index %0d", q, index, q_next[q]));
     j_done[id] = 1'b1;
+    completion_order.push_back(id);
     q_next[q] = (index + 1) % RING;
     q_open[q]--;
     ring_job[q][index] = -1;
@@ -1042,15 +1125,28 @@ module tb_rf_falcon;
     j_cycles_seen[id] = seen_cycles;
     if (j_op[id] == 2) signs_live--;
 
-    if (status != j_status[id] && status != j_alt[id]) begin
+    if (status != j_status[id] && status != j_alt[id] && !(status == 0 && j_alt_len[id] != 0)) begin
       fail($sformatf("job %0d (%s): status %s, expected %s", id, op_name(j_op[id]), status_name(status),
                      status_name(j_status[id])));
     end
-    if (entry[127:96] != j_tag[id]) fail($sformatf("job %0d: tag %h, expected %h", id, entry[127:96], j_tag[id]));
+    if ((j_flags[id] & FLAG_ZERO_TAG) != 0) begin
+      if (entry[127:96] != 0) fail($sformatf("job %0d: tag %h, expected zero", id, entry[127:96]));
+    end else if (entry[127:96] != j_tag[id]) begin
+      fail($sformatf("job %0d: tag %h, expected %h", id, entry[127:96], j_tag[id]));
+    end
+
+    // an alternate outcome is judged on its own restart count and bytes
+    use_alt = 1'b0;
+    if (status == 0 && j_alt_len[id] != 0 && !(j_status[id] == 0 && buffer_matches(id, detail))) use_alt = 1'b1;
+    j_alt_used[id] = use_alt;
 
     // restarts are defined for a SIGN that ran to a verdict, and zero elsewhere
     if (j_op[id] == 2 || j_op[id] == 3) begin
-      if ((status == 0 || status == 1 || status == 5) && int'(entry[47:32]) != j_restarts[id]) begin
+      if (use_alt) begin
+        if (int'(entry[47:32]) != j_alt_restarts[id]) begin
+          fail($sformatf("job %0d: restarts %0d, expected %0d", id, entry[47:32], j_alt_restarts[id]));
+        end
+      end else if ((status == 0 || status == 1 || status == 5) && int'(entry[47:32]) != j_restarts[id]) begin
         fail($sformatf("job %0d: restarts %0d, expected %0d", id, entry[47:32], j_restarts[id]));
       end
       if (status == 4 && entry[47:32] != 0) fail($sformatf("job %0d: INVALID with restarts %0d", id, entry[47:32]));
@@ -1060,11 +1156,17 @@ module tb_rf_falcon;
 
     // output buffer
     if ((j_op[id] == 2 || j_op[id] == 3) && status == 0) begin
-      if (j_out_len[id] == 0) begin
+      if (use_alt) begin
+        if (!bytes_match(id, j_alt_first[id], j_alt_len[id], detail)) begin
+          fail($sformatf("job %0d (%s): signature matches neither model outcome, %s", id, op_name(j_op[id]),
+                         detail));
+        end
+      end else if (j_out_len[id] == 0) begin
         fail($sformatf("job %0d: completed OK but the model has no signature for it", id));
       end else if (!buffer_matches(id, detail)) begin
         fail($sformatf("job %0d (%s): signature differs from the model, %s", id, op_name(j_op[id]), detail));
       end
+      if (j_compare[id] != "") dump_signature(id);
       // each message block is read once, also across norm restarts
       blocks = j_msg_len[id] == 0 ? 0 : int'(((j_msg_addr[id] & 64'hF) + 64'(j_msg_len[id]) + 15) >> 4);
       if (j_msg_beats[id] != blocks) begin
@@ -1145,6 +1247,12 @@ module tb_rf_falcon;
       $display("TEST FAILED %s: %0d errors", test_name, errors);
       $fatal(1, "test failed");
     end
+    if (signature_lines.size() != 0) begin
+      int fd;
+      fd = $fopen({test_name, ".sig"}, "w");
+      foreach (signature_lines[k]) $fdisplay(fd, "%s", signature_lines[k]);
+      $fclose(fd);
+    end
     $display("TEST PASSED %s (%0d jobs, %0d cycles)", test_name, job_count, cycle);
     $finish;
   endtask
@@ -1163,6 +1271,7 @@ module tb_rf_falcon;
       j_wrote[id] = 1'b0;
       j_msg_beats[id] = 0;
       j_data_reads[id] = 0;
+      j_alt_used[id] = 1'b0;
       j_index[id] = -1;
       j_ar_cycle[id] = 0;
       j_rlast_cycle[id] = 0;
@@ -1176,3 +1285,5 @@ module tb_rf_falcon;
   end
 
 endmodule
+
+bind rf_falcon rf_wipe_probe #(.CFG(CFG)) u_wipe_probe (.clk(clk));

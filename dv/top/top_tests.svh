@@ -470,27 +470,31 @@ function automatic longint budget(string name);
   endcase
 endfunction
 
+// a fork branch per test, because verilator compiles each branch as its own coroutine and the tests
+// inlined into one function take the compiler many minutes
 task automatic run_test();
   if (!$test$plusargs("watchdog=")) watchdog_limit = cycle + budget(test_name);
   case (test_name)
-    "verify_good_and_tampered": test_verify_good_and_tampered();
-    "zeroize_then_sign_invalid": test_zeroize_then_sign_invalid();
-    "invalid_descriptors": test_invalid_descriptors();
-    "load_key_regions": test_load_key_regions();
-    "sign_det_messages": test_sign_det_messages();
-    "sign_trng": test_sign_trng();
-    "bad_key_invalid": test_bad_key_invalid();
-    "restart_limit_one": test_restart_limit_one();
-    "two_degrees": test_two_degrees();
-    "reset_mid_traffic": test_reset_mid_traffic();
-    "abort_cases": test_abort_cases();
-    "const_write_wipes_keys": test_const_write_wipes_keys();
-    "slave_error_on_signature_write": test_slave_error_on_signature_write();
-    "full_completion_ring": test_full_completion_ring();
-    "bus_timeout": test_bus_timeout();
+    "verify_good_and_tampered": fork test_verify_good_and_tampered(); join
+    "zeroize_then_sign_invalid": fork test_zeroize_then_sign_invalid(); join
+    "invalid_descriptors": fork test_invalid_descriptors(); join
+    "load_key_regions": fork test_load_key_regions(); join
+    "sign_det_messages": fork test_sign_det_messages(); join
+    "sign_trng": fork test_sign_trng(); join
+    "bad_key_invalid": fork test_bad_key_invalid(); join
+    "restart_limit_one": fork test_restart_limit_one(); join
+    "two_degrees": fork test_two_degrees(); join
+    "reset_mid_traffic": fork test_reset_mid_traffic(); join
+    "abort_cases": fork test_abort_cases(); join
+    "const_write_wipes_keys": fork test_const_write_wipes_keys(); join
+    "slave_error_on_signature_write": fork test_slave_error_on_signature_write(); join
+    "full_completion_ring": fork test_full_completion_ring(); join
+    "bus_timeout": fork test_bus_timeout(); join
     default: begin
       bit found;
-      run_group_test(found);
+      fork
+        run_group_test(found);
+      join
       if (!found) begin
         $display("TEST FAILED %s: no such test", test_name);
         $fatal(1, "unknown test");
