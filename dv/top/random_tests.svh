@@ -1,6 +1,662 @@
+localparam int RANDOM_NO_ALT = 'hFF;
+localparam int RANDOM_AFTER_POST = 0;
+localparam int RANDOM_AFTER_FETCH = 1;
+localparam int RANDOM_AFTER_READ = 2;
+localparam int RANDOM_AFTER_WRITE = 3;
+localparam int RANDOM_OK = 0;
+localparam int RANDOM_VERIFY_FAIL = 1;
+localparam int RANDOM_ABORTED = 3;
+localparam int RANDOM_INVALID = 4;
+localparam int RANDOM_LIMIT = 5;
+
+// key versions each region may hold, bit 0 for empty
+int random_region[2][2];
+bit random_rotation_known;
+int random_rotation;
+
+int random_ahead[MAX_JOBS];
+int random_last[QUEUES];
+bit random_abort_issued[MAX_JOBS];
+bit random_abort_strict[MAX_JOBS];
+longint random_abort_t0[MAX_JOBS];
+int random_abort_target = -1;
+longint random_abort_base[MAX_JOBS];
+int random_abort_plan[$];
+bit random_block[QUEUES][RING];
+bit random_abort_busy = 1'b0;
+bit random_abort_pause = 1'b0;
+int random_maybe_dropped = 0;
+bit random_stop = 1'b0;
+bit random_service_busy = 1'b0;
+bit random_aborter_busy = 1'b0;
+bit random_weighted = 1'b0;
+longint random_pause_until[QUEUES];
+longint random_hold_until = 0;
+
+// bursts of each job on the master: when an address was last presented and when a response last arrived
+int random_read_owner[ID_COUNT][$];
+int random_write_owner[ID_COUNT][$];
+longint random_last_rise[MAX_JOBS];
+longint random_last_response[MAX_JOBS];
+logic random_bvalid_q;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int k = 0; k < ID_COUNT; k++) begin
+      random_read_owner[k].delete();
+      random_write_owner[k].delete();
+    end
+  end else begin
+    int range;
+    int owner;
+    if (m_axi_arvalid && m_axi_arready) begin
+      owner = ring_queue_of(m_axi_araddr) >= 0 ? NO_OWNER :
+        range_owner(m_axi_araddr, (int'(m_axi_arlen) + 1) * 16, 1'b0, range);
+      random_read_owner[m_axi_arid].push_back(owner);
+      if (owner >= 0) random_last_rise[owner] = longint'(ar_issue_cycle());
+    end
+    if (m_axi_rvalid && m_axi_rready && random_read_owner[m_axi_rid].size() != 0) begin
+      owner = random_read_owner[m_axi_rid][0];
+      if (owner >= 0) random_last_response[owner] = cycle;
+      if (m_axi_rlast) void'(random_read_owner[m_axi_rid].pop_front());
+    end
+    if (m_axi_awvalid && m_axi_awready) begin
+      owner = in_cpl_ring(m_axi_awaddr) ? NO_OWNER :
+        range_owner(m_axi_awaddr, (int'(m_axi_awlen) + 1) * 16, 1'b1, range);
+      random_write_owner[m_axi_awid].push_back(owner);
+      if (owner >= 0) random_last_rise[owner] = longint'(aw_issue_cycle());
+    end
+    if (m_axi_bvalid && m_axi_bready && random_write_owner[m_axi_bid].size() != 0) begin
+      owner = random_write_owner[m_axi_bid].pop_front();
+      if (owner >= 0) random_last_response[owner] = cycle;
+    end
+    // t0 of an abort is the first cycle of its write response
+    if (s_axil_bvalid && !random_bvalid_q && random_abort_target >= 0 && u_lite.write_addr == RF_REG_ABORT) begin
+      random_abort_t0[random_abort_target] = cycle;
+    end
+  end
+  random_bvalid_q <= s_axil_bvalid;
+end
+
+// summary counts
+int random_seen[6];
+int random_aborts_sent = 0;
+int random_aborts_strict = 0;
+int random_aborts_forced = 0;
+int random_aborts_open = 0;
+int random_zeroize_races = 0;
+int random_rotation_lost = 0;
+int random_trng_full = 0;
+int random_trng_partial = 0;
+int random_drop_checks = 0;
+int random_versions_open = 0;
+int random_bounds_checked = 0;
+
 function automatic bit random_test_known(string name);
+  return name.len() > 8 && name.substr(0, 7) == "random_s";
+endfunction
+
+function automatic longint random_param(string name, longint fallback);
+  return params.exists(name) ? params[name] : fallback;
+endfunction
+
+function automatic bit random_has_region(int id);
+  return j_slot[id] < 2 && j_half[id] < 2;
+endfunction
+
+function automatic int random_padded(int length);
+  return (length + 15) / 16 * 16;
+endfunction
+
+function automatic string random_status_names(int mask);
+  string text;
+  text = "";
+  for (int s = 0; s < 6; s++) begin
+    if (mask[s]) text = {text, text == "" ? "" : " or ", status_name(s)};
+  end
+  return text;
+endfunction
+
+// a ZEROIZE of the job's region can only have cut the job off, or made its region invalid at dispatch, if it
+// was fetched before the job's entry was written, has not completed, and the job ahead of it in its queue had
+// completed before this job
+function automatic bit random_zeroize_near(int id, int slot);
+  for (int z = 0; z < job_count; z++) begin
+    if (z != id && j_op[z] == 5 && j_posted[z] && !j_done[z] && j_slot[z] == j_slot[id] &&
+        j_half[z] == j_half[id] && j_fetched[z] && j_ar_cycle[z] <= longint'(cpl_aw_cycle[slot]) &&
+        (random_ahead[z] < 0 || j_done[random_ahead[z]])) begin
+      return 1'b1;
+    end
+  end
   return 1'b0;
 endfunction
 
+// what an abort may do to the job: 0 nothing, 1 either outcome, 2 ABORTED only; the abort reaches the
+// context two cycles after t0, a job whose entry was formed by then keeps its status, and an entry is formed
+// only after the job's last response
+function automatic int random_abort_effect(int id, int slot);
+  longint t0;
+  if (!random_abort_issued[id] || j_op[id] == 5) return 0;
+  if (random_abort_strict[id]) return 2;
+  t0 = random_abort_t0[id];
+  if (t0 == 0 || longint'(cpl_aw_cycle[slot]) <= t0 + 2) return 0;
+  if (random_last_response[id] > t0 + 2) return 2;
+  return 1;
+endfunction
+
+function automatic bit random_bytes_match(int id, longint addr, int length);
+  for (int k = 0; k < length; k++) begin
+    if (u_mem.read_byte(j_sig_addr[id] + addr_t'(k)) !== u_mem.read_byte(addr_t'(addr) + addr_t'(k))) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+function automatic void random_take_bytes(int id, longint addr, int length);
+  j_out_first[id] = out_bytes.size();
+  j_out_len[id] = length;
+  for (int k = 0; k < length; k++) out_bytes.push_back(u_mem.read_byte(addr_t'(addr) + addr_t'(k)));
+endfunction
+
+// SIGN and SIGN_DET: the outcome of every key version the region may hold and, for SIGN, of every
+// rotation of the TRNG block still possible
+function automatic int random_resolve_sign(int id, int slot, int status, int restarts);
+  int accepted;
+  int region;
+  int count;
+  int pick;
+  bit good;
+  bit near;
+  int effect;
+  region = random_region[j_slot[id]][j_half[id]];
+  effect = random_abort_effect(id, slot);
+  near = random_zeroize_near(id, slot);
+  if (near) random_zeroize_races++;
+  if ($countones(region) > 1) random_versions_open++;
+  accepted = 0;
+  if (region[0] || near) accepted |= 1 << RANDOM_INVALID;
+  if (near || effect != 0) accepted |= 1 << RANDOM_ABORTED;
+  count = int'(random_param($sformatf("n%0x", id), 0));
+  pick = -1;
+  good = 1'b0;
+  for (int k = 0; k < count; k++) begin
+    longint word;
+    int version;
+    int rotation;
+    int cand_status;
+    int cand_restarts;
+    int length;
+    bit fits;
+    word = param($sformatf("c%0x_%0x", id, k));
+    cand_status = int'(word & 'hFF);
+    cand_restarts = int'((word >> 8) & 'hFFFF);
+    version = int'((word >> 24) & 'hFF);
+    rotation = int'((word >> 32) & 'hFF);
+    length = random_padded(40 + (2 << ((word >> 40) & 'hFF)));
+    if (!region[version]) continue;
+    if (j_op[id] == 2 && random_rotation_known && rotation != random_rotation) continue;
+    accepted |= 1 << cand_status;
+    if (cand_status != status || good) continue;
+    if (status == RANDOM_OK) fits = random_bytes_match(id, param($sformatf("a%0x_%0x", id, k)), length);
+    else fits = cand_restarts == restarts;
+    if (fits || pick < 0) begin
+      pick = k;
+      good = fits;
+    end
+  end
+
+  if (effect == 2) accepted = 1 << RANDOM_ABORTED;
+  if (pick >= 0 && accepted[status]) begin
+    longint word;
+    word = param($sformatf("c%0x_%0x", id, pick));
+    j_restarts[id] = int'((word >> 8) & 'hFFFF);
+    if (status == RANDOM_OK) begin
+      random_take_bytes(id, param($sformatf("a%0x_%0x", id, pick)), random_padded(40 + (2 << ((word >> 40) & 'hFF))));
+      if (good) begin
+        random_region[j_slot[id]][j_half[id]] = 1 << ((word >> 24) & 'hFF);
+        if (j_op[id] == 2) begin
+          random_rotation_known = 1'b1;
+          random_rotation = int'((word >> 32) & 'hFF);
+        end
+      end
+    end
+  end
+  if (status == RANDOM_VERIFY_FAIL || status == RANDOM_LIMIT) j_flags[id] |= FLAG_UNDEFINED;
+  if (status == RANDOM_INVALID && !near && accepted[RANDOM_INVALID]) random_region[j_slot[id]][j_half[id]] = 1;
+
+  // a SIGN that ran to a verdict took 13 words, an aborted one any number up to 13
+  if (j_op[id] == 2) begin
+    if (status == RANDOM_OK || status == RANDOM_VERIFY_FAIL || status == RANDOM_LIMIT) random_trng_full++;
+    if (status == RANDOM_ABORTED && !random_abort_strict[id]) begin
+      random_trng_partial++;
+      if (random_rotation_known) random_rotation_lost++;
+      random_rotation_known = 1'b0;
+    end
+  end
+  return accepted;
+endfunction
+
+function automatic int random_resolve_load(int id, int slot, int status);
+  int accepted;
+  int version;
+  bit near;
+  int effect;
+  version = int'(param($sformatf("v%0x", id)));
+  effect = random_abort_effect(id, slot);
+  near = random_zeroize_near(id, slot);
+  if (near) random_zeroize_races++;
+  accepted = version != 0 ? 1 << RANDOM_OK : 1 << RANDOM_INVALID;
+  if (near || effect != 0) accepted |= 1 << RANDOM_ABORTED;
+  if (effect == 2) accepted = 1 << RANDOM_ABORTED;
+  if (accepted[status] && !(status == RANDOM_ABORTED && random_abort_strict[id])) begin
+    case (status)
+      RANDOM_OK: random_region[j_slot[id]][j_half[id]] = 1 << version;
+      RANDOM_INVALID: random_region[j_slot[id]][j_half[id]] = 1;
+      default: random_region[j_slot[id]][j_half[id]] |= 1;
+    endcase
+  end
+  return accepted;
+endfunction
+
+// the verdict every job may reach, from the entry about to be processed; returns the job or -1
+function automatic int random_resolve(int slot);
+  logic [127:0] entry;
+  int q;
+  int index;
+  int id;
+  int status;
+  int accepted;
+  for (int k = 0; k < 16; k++) entry[8*k+:8] = u_mem.read_byte(CPL_BASE + addr_t'(16 * slot + k));
+  status = int'(entry[3:0]);
+  q = int'(entry[15:8]);
+  index = int'(entry[23:16]);
+  if (q >= QUEUES || index >= RING || ring_job[q][index] < 0) return -1;
+  id = ring_job[q][index];
+  if (j_done[id]) return -1;
+
+  if (j_op[id] == 5 && random_has_region(id)) begin
+    accepted = 1 << RANDOM_OK;
+    if (status == RANDOM_OK) random_region[j_slot[id]][j_half[id]] = 1;
+  end else if ((j_op[id] == 2 || j_op[id] == 3) && params.exists($sformatf("n%0x", id))) begin
+    accepted = random_resolve_sign(id, slot, status, int'(entry[47:32]));
+  end else if (j_op[id] == 1 && params.exists($sformatf("v%0x", id))) begin
+    accepted = random_resolve_load(id, slot, status);
+  end else begin
+    case (random_abort_effect(id, slot))
+      0: accepted = 1 << j_status[id];
+      1: accepted = (1 << j_status[id]) | (1 << RANDOM_ABORTED);
+      default: accepted = 1 << RANDOM_ABORTED;
+    endcase
+  end
+
+  if (status < 6) random_seen[status]++;
+  j_alt[id] = RANDOM_NO_ALT;
+  if (status < 6 && accepted[status]) begin
+    j_status[id] = status;
+  end else begin
+    fail($sformatf("job %0d (%s, queue %0d, index %0d, slot %0d half %0d): status %s, accepted %s", id,
+                   op_name(j_op[id]), q, index, j_slot[id], j_half[id], status_name(status),
+                   random_status_names(accepted)));
+    j_status[id] = status;
+  end
+  return id;
+endfunction
+
+function automatic void random_process(int slot);
+  int id;
+  id = random_resolve(slot);
+  if (id >= 0 && !random_abort_strict[id]) begin
+    case (random_abort_effect(id, slot))
+      1: random_aborts_open++;
+      2: random_aborts_forced++;
+      default: ;
+    endcase
+  end
+  process_entry(slot);
+  if (id < 0 || !j_done[id]) return;
+  if (random_abort_t0[id] != 0 && random_last_rise[id] > random_abort_t0[id] + 16) begin
+    fail($sformatf("job %0d (%s): a burst address was presented %0d cycles after t0 of its abort", id,
+                   op_name(j_op[id]), random_last_rise[id] - random_abort_t0[id]));
+  end
+  random_check_stop(id, slot);
+
+  // INVALID makes no memory access, except the key read of a LOAD_KEY whose key fails its checks,
+  // and a descriptor aborted before dispatch does not run
+  if ((j_status_seen[id] == RANDOM_INVALID && !(j_op[id] == 1 && params.exists($sformatf("v%0x", id)))) ||
+      random_abort_strict[id]) begin
+    if (j_data_reads[id] != 0 || j_wrote[id]) begin
+      fail($sformatf("job %0d (%s) completed %s after %0d data reads%s", id, op_name(j_op[id]),
+                     status_name(j_status_seen[id]), j_data_reads[id], j_wrote[id] ? " and a write" : ""));
+    end
+  end
+endfunction
+
+// no other completion entry was written between t0 and this job's entry, so none was ahead of it
+function automatic bit random_entry_alone(int slot, longint t0);
+  for (int back = 1; back < CPL_RING; back++) begin
+    int other;
+    other = (slot + CPL_RING - back) % CPL_RING;
+    if (longint'(cpl_aw_cycle[other]) < t0) return 1'b1;
+    if (longint'(cpl_aw_cycle[other]) <= longint'(cpl_aw_cycle[slot])) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// completion bound of a job stopped in flight, counted from the later of t0 + 96 and its last response
+function automatic void random_check_stop(int id, int slot);
+  longint t0;
+  longint from;
+  longint limit;
+  t0 = random_abort_t0[id];
+  if (t0 == 0 || random_abort_strict[id] || j_status_seen[id] != RANDOM_ABORTED || j_op[id] < 1 || j_op[id] > 4) return;
+  if (!random_entry_alone(slot, t0)) return;
+  from = t0 + 96;
+  if (random_last_response[id] > from) from = random_last_response[id];
+  limit = j_op[id] == 1 ? (longint'(1) << (MAX_LOGN + 2)) + 192 : (longint'(1) << (MAX_LOGN + 1)) + 192;
+  random_bounds_checked++;
+  if (longint'(cpl_aw_cycle[slot]) - from > limit) begin
+    fail($sformatf("job %0d (%s): entry write began %0d cycles after the later of t0 + 96 and its last response, bound %0d",
+                   id, op_name(j_op[id]), longint'(cpl_aw_cycle[slot]) - from, limit));
+  end
+endfunction
+
+// firmware completion handler
+task automatic random_service();
+  logic [31:0] irq_status;
+  logic [31:0] tail;
+  random_service_busy = 1'b1;
+  while (!random_stop) begin
+    @(posedge clk);
+    if (!irq) continue;
+    wait_cycles($urandom_range(60, 0));
+    reg_read(RF_REG_IRQ_STATUS, irq_status);
+    if (irq_status[RF_IRQ_CPL]) reg_write(RF_REG_IRQ_STATUS, 32'h1 << RF_IRQ_CPL);
+    reg_read(RF_REG_CPL_TAIL, tail);
+    while (cpl_read != int'(tail[7:0])) begin
+      random_process(cpl_read);
+      cpl_read = (cpl_read + 1) % CPL_RING;
+    end
+    reg_write(RF_REG_CPL_HEAD, 32'(cpl_read));
+  end
+  random_service_busy = 1'b0;
+endtask
+
+task automatic random_abort(int id);
+  int q;
+  int index;
+  if (j_done[id]) return;
+  q = j_queue[id];
+  index = j_index[id];
+  random_block[q][index] = 1'b1;
+  random_abort_busy = 1'b1;
+  random_abort_issued[id] = 1'b1;
+  random_abort_target = id;
+  reg_write(RF_REG_ABORT, (32'(q) << 8) | 32'(index));
+  random_abort_target = -1;
+  random_aborts_sent++;
+  if (j_entry_seen[id]) begin
+    random_maybe_dropped++;
+  end else if (j_op[id] != 5 && !(j_fetched[id] && j_rlast_cycle[id] != 0 && j_rlast_cycle[id] >= j_ar_cycle[id])) begin
+    // the bit was set before the descriptor had arrived, so the job cannot have run
+    random_abort_strict[id] = 1'b1;
+    random_aborts_strict++;
+  end
+  random_block[q][index] = 1'b0;
+  random_abort_busy = 1'b0;
+endtask
+
+function automatic bit random_abort_due(int id);
+  longint word;
+  int mode;
+  bit reached;
+  word = param($sformatf("abort%0x", id));
+  mode = int'(word & 'hFF);
+  case (mode)
+    RANDOM_AFTER_POST: reached = 1'b1;
+    RANDOM_AFTER_FETCH: reached = j_fetched[id];
+    RANDOM_AFTER_READ: reached = j_data_reads[id] != 0;
+    RANDOM_AFTER_WRITE: reached = j_wrote[id];
+    default: reached = 1'b1;
+  endcase
+  if ((reached || j_entry_seen[id]) && random_abort_base[id] == 0) random_abort_base[id] = cycle;
+  return random_abort_base[id] != 0 && cycle >= random_abort_base[id] + (word >> 8);
+endfunction
+
+task automatic random_aborter();
+  random_aborter_busy = 1'b1;
+  while (!random_stop) begin
+    int due;
+    @(negedge clk);
+    if (random_abort_pause) continue;
+    due = -1;
+    for (int k = 0; k < random_abort_plan.size(); k++) begin
+      if (j_done[random_abort_plan[k]] || random_abort_due(random_abort_plan[k])) begin
+        due = k;
+        break;
+      end
+    end
+    if (due >= 0) begin
+      int id;
+      id = random_abort_plan[due];
+      random_abort_plan.delete(due);
+      random_abort(id);
+    end
+  end
+  random_aborter_busy = 1'b0;
+endtask
+
+// post_group, except that an index with an abort write in progress is not reused
+task automatic random_post(int ids[$]);
+  bit pending[QUEUES];
+  for (int q = 0; q < QUEUES; q++) pending[q] = 1'b0;
+  foreach (ids[k]) begin
+    int id;
+    int q;
+    id = ids[k];
+    q = j_queue[id];
+    if (q_open[q] >= RING - 1 || random_block[q][q_tail[q]]) begin
+      for (int p = 0; p < QUEUES; p++) begin
+        if (pending[p]) reg_write(qreg(p, RF_REG_Q_TAIL), 32'(q_tail[p]));
+        pending[p] = 1'b0;
+      end
+      while (q_open[q] >= RING - 1 || random_block[q][q_tail[q]]) @(negedge clk);
+    end
+    random_ahead[id] = random_last[q] >= 0 && !j_done[random_last[q]] ? random_last[q] : -1;
+    random_last[q] = id;
+    put_descriptor(id);
+    ring_job[q][q_tail[q]] = id;
+    j_index[id] = q_tail[q];
+    j_posted[id] = 1'b1;
+    q_tail[q] = (q_tail[q] + 1) % RING;
+    q_open[q]++;
+    q_busy[q]++;
+    ctx_busy[context_of(j_op[id])]++;
+    if (j_op[id] == 2) signs_live++;
+    pending[q] = 1'b1;
+  end
+  for (int q = 0; q < QUEUES; q++) if (pending[q]) reg_write(qreg(q, RF_REG_Q_TAIL), 32'(q_tail[q]));
+  foreach (ids[k]) if (params.exists($sformatf("abort%0x", ids[k]))) random_abort_plan.push_back(ids[k]);
+endtask
+
+function automatic logic [31:0] random_ctrl(bit dispatch);
+  return (32'(dispatch) << RF_CTRL_DISPATCH) | (32'(random_weighted) << RF_CTRL_WEIGHTED);
+endfunction
+
+// paused queues and held dispatch come back on time
+task automatic random_housekeeping();
+  for (int q = 0; q < QUEUES; q++) begin
+    if (random_pause_until[q] != 0 && cycle >= random_pause_until[q]) begin
+      reg_write(qreg(q, RF_REG_Q_ENABLE), 32'h1);
+      random_pause_until[q] = 0;
+    random_last[q] = -1;
+    end
+  end
+  if (random_hold_until != 0 && cycle >= random_hold_until) begin
+    reg_write(RF_REG_CTRL, random_ctrl(1'b1));
+    hold_dispatch = 1'b0;
+    random_hold_until = 0;
+  end
+endtask
+
+task automatic random_wait(longint count);
+  longint deadline;
+  deadline = cycle + count;
+  while (cycle < deadline) begin
+    @(negedge clk);
+    if (cycle % 64 == 0) random_housekeeping();
+  end
+endtask
+
+// an abort of the free entry at TAIL is always outside the window
+task automatic random_drop_check();
+  logic [31:0] data;
+  int q;
+  random_abort_pause = 1'b1;
+  while (random_abort_busy) @(negedge clk);
+  reg_read(RF_REG_STATUS, data);
+  if (data[RF_STATUS_ABORT_DROPPED] && random_maybe_dropped == 0) begin
+    fail("STATUS.ABORT_DROPPED is set, but every abort so far was written before its entry");
+  end
+  reg_write(RF_REG_STATUS, 32'h1 << RF_STATUS_ABORT_DROPPED);
+  reg_write(RF_REG_IRQ_STATUS, 32'h1 << RF_IRQ_ABORT_DROPPED);
+  random_maybe_dropped = 0;
+  q = $urandom_range(QUEUES - 1, 0);
+  random_block[q][q_tail[q]] = 1'b1;
+  reg_write(RF_REG_ABORT, (32'(q) << 8) | 32'(q_tail[q]));
+  reg_expect(RF_REG_STATUS, 32'h1 << RF_STATUS_ABORT_DROPPED, 32'h1 << RF_STATUS_ABORT_DROPPED,
+             $sformatf("abort of queue %0d index %0d at TAIL dropped", q, q_tail[q]));
+  reg_expect(RF_REG_IRQ_STATUS, 32'h1 << RF_IRQ_ABORT_DROPPED, 32'h1 << RF_IRQ_ABORT_DROPPED,
+             "IRQ_STATUS.ABORT_DROPPED after a dropped abort");
+  reg_write(RF_REG_STATUS, 32'h1 << RF_STATUS_ABORT_DROPPED);
+  reg_write(RF_REG_IRQ_STATUS, 32'h1 << RF_IRQ_ABORT_DROPPED);
+  random_block[q][q_tail[q]] = 1'b0;
+  random_drop_checks++;
+  random_abort_pause = 1'b0;
+endtask
+
+task automatic random_events(int id);
+  longint value;
+  if (params.exists($sformatf("traffic%0x", id))) begin
+    value = params[$sformatf("traffic%0x", id)];
+    u_mem.set_traffic(int'(value & 'hFF), int'((value >> 8) & 'hFF), int'((value >> 16) & 'hFF));
+    for (int c = 0; c < 5; c++) begin
+      int pct;
+      pct = int'(value & 'hFF) - $urandom_range(20, 0);
+      u_mem.ready_pct[c] = pct < 10 ? 10 : pct;
+    end
+    u_mem.interleave = value[24];
+  end
+  if (params.exists($sformatf("weights%0x", id))) reg_write(RF_REG_WEIGHTS, 32'(params[$sformatf("weights%0x", id)]));
+  if (params.exists($sformatf("mode%0x", id))) begin
+    random_weighted = params[$sformatf("mode%0x", id)] != 0;
+    reg_write(RF_REG_CTRL, random_ctrl(random_hold_until == 0));
+  end
+  if (params.exists($sformatf("stall%0x", id))) begin
+    value = params[$sformatf("stall%0x", id)];
+    if (value >= 100) begin
+      // a TRNG that stops for a while, then resumes at the old rate
+      int saved;
+      saved = trng_stall_pct;
+      trng_stall_pct = 100;
+      random_wait(1500);
+      trng_stall_pct = saved;
+    end else begin
+      trng_stall_pct = int'(value);
+    end
+  end
+  if (params.exists($sformatf("pause%0x", id))) begin
+    value = params[$sformatf("pause%0x", id)];
+    reg_write(qreg(int'(value & 3), RF_REG_Q_ENABLE), 32'h0);
+    random_pause_until[int'(value & 3)] = cycle + (value >> 8);
+  end
+  if (params.exists($sformatf("hold%0x", id)) && random_hold_until == 0) begin
+    hold_dispatch = 1'b1;
+    reg_write(RF_REG_CTRL, random_ctrl(1'b0));
+    random_hold_until = cycle + params[$sformatf("hold%0x", id)];
+  end
+  if (params.exists($sformatf("drop%0x", id))) random_drop_check();
+endtask
+
 task automatic run_random_test();
+  int id;
+  int live;
+  logic [31:0] data;
+  longint start;
+  quiet_service();
+  watchdog_limit = cycle + 3_000_000;
+  for (int slot = 0; slot < 2; slot++) for (int half = 0; half < 2; half++) random_region[slot][half] = 1;
+  random_rotation_known = 1'b1;
+  random_rotation = 0;
+  for (int q = 0; q < QUEUES; q++) begin
+    random_pause_until[q] = 0;
+    random_last[q] = -1;
+    for (int k = 0; k < RING; k++) random_block[q][k] = 1'b0;
+  end
+  for (int k = 0; k < MAX_JOBS; k++) begin
+    random_abort_issued[k] = 1'b0;
+    random_abort_strict[k] = 1'b0;
+    random_abort_base[k] = 0;
+    random_abort_t0[k] = 0;
+    random_last_rise[k] = 0;
+    random_last_response[k] = 0;
+  end
+  for (int s = 0; s < 6; s++) random_seen[s] = 0;
+  fork
+    random_service();
+    random_aborter();
+  join_none
+
+  // post with gaps, groups and episodes
+  step = "random traffic";
+  id = 0;
+  while (id < job_count) begin
+    int ids[$];
+    random_events(id);
+    random_wait(random_param($sformatf("gap%0x", id), 0));
+    ids.push_back(id);
+    id++;
+    while (id < job_count && params.exists($sformatf("group%0x", id))) begin
+      ids.push_back(id);
+      id++;
+    end
+    random_post(ids);
+  end
+
+  step = "drain";
+  start = cycle;
+  do begin
+    random_wait(200);
+    live = 0;
+    for (int k = 0; k < job_count; k++) if (job_live(k)) live++;
+  end while (live != 0 && cycle - start < 1_500_000);
+  if (live != 0) begin
+    fail($sformatf("%0d jobs still without a completion", live));
+    dump_live();
+  end
+  random_stop = 1'b1;
+  while (random_service_busy || random_aborter_busy) @(negedge clk);
+
+  step = "final state";
+  check_heads();
+  reg_expect(RF_REG_CPL_TAIL, 32'hFF, 32'(cpl_read), "CPL_TAIL after the last entry");
+  poll(RF_REG_STATUS, 32'h1 << RF_STATUS_IDLE, 32'h1 << RF_STATUS_IDLE, 20_000, "idle after the traffic");
+  reg_expect(RF_REG_STATUS, (32'h1 << RF_STATUS_FAULT) | (32'h1 << RF_STATUS_CPL_ERROR), 32'h0,
+             "no bus fault and no completion error");
+  reg_read(RF_REG_STATUS, data);
+  if (data[RF_STATUS_ABORT_DROPPED] && random_maybe_dropped == 0) begin
+    fail("STATUS.ABORT_DROPPED is set, but every abort since the last check was written before its entry");
+  end
+  if (trng_taken < TRNG_BLOCK * random_trng_full || trng_taken > TRNG_BLOCK * (random_trng_full + random_trng_partial)) begin
+    fail($sformatf("%0d TRNG words taken, expected %0d to %0d for %0d finished and %0d aborted SIGN jobs", trng_taken,
+                   TRNG_BLOCK * random_trng_full, TRNG_BLOCK * (random_trng_full + random_trng_partial),
+                   random_trng_full, random_trng_partial));
+  end
+  $display("RANDOM %s: OK %0d, VERIFY_FAIL %0d, DMA_ERROR %0d, ABORTED %0d, INVALID %0d, LIMIT %0d", test_name,
+           random_seen[0], random_seen[1], random_seen[2], random_seen[3], random_seen[4], random_seen[5]);
+  $display("RANDOM %s: %0d aborts written, %0d before the fetch, %0d in flight with ABORTED required, %0d with either outcome, %0d possibly dropped since the last check",
+           test_name, random_aborts_sent, random_aborts_strict, random_aborts_forced, random_aborts_open,
+           random_maybe_dropped);
+  $display("RANDOM %s: %0d ZEROIZE races, %0d F jobs with more than one key possible, %0d rotations lost", test_name,
+           random_zeroize_races, random_versions_open, random_rotation_lost);
+  $display("RANDOM %s: %0d TRNG words, %0d drop checks, %0d completion bounds of stopped jobs checked", test_name,
+           trng_taken, random_drop_checks, random_bounds_checked);
 endtask
