@@ -6,7 +6,7 @@ started, by working concrete cases through it and recomputing its budgets. Each
 finding below is a case that the plan got wrong, with the fix now in
 doc/architecture.rst and doc/interface.rst and the test or run that covers it.
 DR-10 to DR-12 record three interface rules that were settled afterwards in the
-same way. Each covering test is named with the make target that runs it, and
+same way, and DR-13 a fault of the plan found once the walker was built. Each covering test is named with the make target that runs it, and
 its result on the current tree is recorded in doc/test_plan.rst. A case marked
 "not written yet" is planned there and has no test.
 
@@ -91,8 +91,9 @@ its result on the current tree is recorded in doc/test_plan.rst. A case marked
        is issued. ``reset_mid_traffic`` resets the engine and the memory model
        with bursts in flight. ``test-dma`` and ``test-hostq`` check the
        timeout at unit level, and ``top_smoke`` resets during a logn 9 VERIFY.
-       No test checks the wipe of the internal memories after a fault, and
-       doc/known_issues.rst records that the F context is not wiped.
+       ``bus_fault_sign`` and ``bus_fault_verify`` (``make test``) time out
+       each channel in mid-SIGN and mid-VERIFY and check through the wipe probe
+       that every store of both contexts holds zero after the stated bound.
    * - DR-5
      - A pair waits 2.25 rounds on average at an acceptance of about 0.58 per
        trial. A 78-cycle trial without speculation gives about 183 cycles per
@@ -103,10 +104,10 @@ its result on the current tree is recorded in doc/test_plan.rst. A case marked
        cycles per lane, for about 105 cycles per pair.
      - Unit test ``test-sampz`` times every trial of lane 0 at exactly 78
        cycles and fails if the mean random pair at two lanes exceeds 105
-       cycles. The start interval of 13 cycles is not checked. The performance
-       run ``perf_sign`` over 1,000 messages is not written yet, and ``make
-       perf-fctx`` measures single jobs in the F context outside ``make
-       test``. Formal property F5 (fixed trial latency) is written, result not
+       cycles. The start interval of 13 cycles is not checked. ``make perf``
+       measures SIGN from descriptor fetch to completion write over fixed-seed
+       messages at logn 9 and 10; it has been run with 100 messages per
+       degree, not 1,000 (doc/known_issues.rst). Formal property F5 (fixed trial latency) is written, result not
        recorded here.
    * - DR-6
      - A ZEROIZE of a region that a LOAD_KEY is expanding waits for the aborted
@@ -123,9 +124,12 @@ its result on the current tree is recorded in doc/test_plan.rst. A case marked
        under a running SIGN of a MAX_LOGN key. The F job completes ABORTED
        before the ZEROIZE completes OK, both regions of the MAX_LOGN key are
        wiped, and a ZEROIZE naming half 1 of it returns INVALID. At the top
-       level only idle keys are zeroized (``zeroize_then_sign_invalid`` and
-       ``abort_cases``), and ``zeroize_during_load_key``,
-       ``zeroize_mid_sampling`` and ``zeroize_max_logn_key`` are not written
+       level ``zeroize_mid_sampling`` (``make test``, logn 2 and 3, and its
+       logn 9 form in ``make test-full``) cuts a running SIGN_DET off, checks
+       the order of the two entries and that a SIGN_DET queued behind returns
+       INVALID, and ``max_logn_half_one`` (``make test-full`` and the
+       MAX_LOGN 9 builds of ``make test``) runs a SIGN and a ZEROIZE naming
+       half 1 of a MAX_LOGN key. ``zeroize_during_load_key`` is not written
        yet. Formal property F2 (region exclusion) is written, result not
        recorded here.
    * - DR-7
@@ -156,9 +160,10 @@ its result on the current tree is recorded in doc/test_plan.rst. A case marked
      - Unit test ``test-ntt`` runs logn 10 work on the F partition beside
        VERIFY checks at logn 9 and 10 on the V partition, with the wait bound
        of the V job asserted inside ``rf_ntt``, and checks the batch inversion
-       and its zero flag. Coverage is partial, because a VERIFY during a logn
-       10 SIGN or LOAD_KEY at the top level is not run
-       (``verify_during_f_ntt``, not written yet).
+       and its zero flag. The top-level test ``verify_during_f_jobs`` (``make
+       test-full``) runs VERIFY jobs at logn 9 and 10 inside a logn 10
+       LOAD_KEY and a logn 10 SIGN and checks every count against the
+       target (at most 8,330 and 15,626 cycles seen).
    * - DR-9
      - Two queues each hold a VERIFY. The second waits about 10,000 cycles in
        its head buffer and reports about 20,000 against an 18,000 target. The
@@ -217,3 +222,22 @@ its result on the current tree is recorded in doc/test_plan.rst. A case marked
        and a SIGN or SIGN_DET on an old key returns INVALID. ``test-const``
        checks that every accepted write clears ``CONST_VALID`` and requests the
        wipe, and ``seq_unit`` that the wipe empties every region.
+   * - DR-13
+     - The plan had the walker issue tb0 and merge passes while the samplers
+       draw the next subtree. At any moment the only passes still to run lie
+       on the path from the current leaf to the root, and each needs the
+       sample being drawn, so no such pass exists. A walker built to the plan
+       waits for every pass to drain and the promised overlap never happens.
+     - Medium
+     - The overlap is placed in the chains between samples. ``rf_fft`` takes
+       the next pass while earlier ones drain and holds a read of a row only
+       while a write of that row is pending. The walker issues the next pass
+       as soon as the current one is taken, the leaf engine reads its values
+       as soon as they are written and issues on every FP pipe, and
+       ``rf_keyx`` and ``rf_sign`` issue their pass chains the same way.
+     - ``test-fft-p1`` and ``test-fft-p2`` run back-to-back dependent passes
+       at row distances 0, 1 and 2 and fail unless the passes overlapped.
+       ``test-tree-sys-p1``, ``test-tree-sys-p2`` and ``test-fctx`` stay
+       bit-exact against the model on one, two and four lanes. ``make
+       perf-fctx`` gave SIGN at logn 9 as 110,617 cycles before and 104,293
+       after the change.

@@ -14,22 +14,31 @@ Targets and measurements
 
    * - Item
      - Reason
-   * - Timing at 333 MHz is unchecked
-     - No synthesis or layout target exists yet (``make synth`` and
-       ``make pnr`` are not written). The stage splits were chosen for 3 ns,
-       but no timing report backs them. The paths most at risk are the BerExp
-       high-half sum and the table compare with its count in rf_sampz, the
-       second Barrett stage (a 28 x 32 product) in rf_ntt, and the read
-       multiplexer of the flop-based RAM model in rf_fft.
+   * - Timing at 333 MHz is not met
+     - ``make synth`` of the default full-size build gave a worst setup slack
+       of -2,000.9 ps (TNS -238,196 ps) at the slow corner. All 244 failing
+       endpoints are in rf_keyx, on the path from the pass-state register
+       through the LDL stack write select (18 logic levels). The first
+       synthesis, before the memory and area changes, gave -2,902.7 ps on the
+       same path. Every other unit has positive slack (rf_ntt memory +147 ps is
+       the tightest). The figures are taken before placement, with
+       high-fanout nets unbuffered and the paths from the reset synchronizer
+       and the asynchronous reset checks left out. The synthesized RTL
+       predates the last changes to rf_keyx, rf_sign, rf_seq and rf_fctx
+       (prompt abort, bus-fault wipe and pass chaining), which have not been
+       synthesized. ``make pnr`` is not written, so no layout has been run.
    * - SIGN mean over 1,000 messages is not measured
-     - ``make perf-fctx`` times one SIGN and one SIGN_DET per degree inside
-       the F context (109,920 and 110,617 cycles at logn 9). The 1,000-message
-       mean from descriptor fetch to completion write has not been run.
+     - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
+       messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well
+       inside the targets, but the 1,000-message run (about 330 million
+       simulated cycles, six to ten hours on one process) has not been done.
+       The run used the design before the final abort and dispatch changes.
+       ``make perf-fctx`` on the final design gives one SIGN at 104,293 and
+       206,451 cycles.
    * - LOAD_KEY at logn 10 is over its budget
-     - One LOAD_KEY at logn 10 takes 515,181 cycles inside the F context
-       (``make perf-fctx``). That is within the 600,000-cycle requirement but
-       over the 440,000-cycle budget of doc/architecture.rst. The batch
-       inversion runs as a serial chain of about 12,500 cycles at n = 1,024.
+     - ``make perf`` gives 445,792 cycles from descriptor fetch to completion
+       write (four keys). That is within the 600,000-cycle requirement but
+       over the 440,000-cycle budget of doc/architecture.rst.
    * - Coverage is not measured
      - No coverage target exists, so the 90 % line and branch goal and the
        cover points of doc/test_plan.rst are unchecked.
@@ -43,27 +52,45 @@ Features and behaviour
 
    * - Item
      - Reason
-   * - A bus fault does not wipe the F context
-     - rf_fctx has no bus-fault input, so after a timeout the work memory, the
-       F partition of rf_ntt and sponges 0 and 2 keep their contents until
-       reset. The fault record, the interrupt and the dispatch stop work.
-   * - Abort waits for ffSampling
-     - An abort of a SIGN or SIGN_DET takes effect only after rf_tree has
-       finished the current ffSampling, and an abort that arrives once the
-       signature write has started is ignored. A VERIFY is aborted only
-       between NTT steps, so an abort during a long message waits for the
-       whole message.
-   * - No pass overlaps sampling
-     - rf_tree waits for each pass before it issues the next, and rf_fft runs
-       one pass at a time. The leaf engine uses FP pipe 0 only.
+   * - Tape buffer not zero after one aborted LOAD_KEY
+     - Top-level test ``abort_latency`` fails and is listed in
+       ``dv/top/known_failures.txt``. An abort of a logn 2 LOAD_KEY at 20 % of
+       its run, after a SIGN_DET earlier in the test, completes ABORTED within
+       the bounds, but the tape buffer is not zero when the entry's write
+       starts. The same abort at logn 3, and at 50 % and 80 % of the run,
+       leaves it zero. The cause is not yet found.
+   * - Only part of the NTT partition is cleared after a normal job
+     - After a SIGN, LOAD_KEY or VERIFY that completes normally, only the
+       first quarter of the context's NTT partition is cleared. Quarters 1 to
+       3 can keep key-dependent values until the next job overwrites them or
+       an abort, fault or reset wipes them. doc/interface.rst requires the
+       full wipe only after an abort, a slave error or a bus fault.
+   * - Squared-norm accumulator survives a bus fault
+     - The norm accumulator of rf_sign keeps the squared norm of the last
+       attempt after a bus fault, because it is cleared only while idle. It
+       holds no key material.
+   * - The rf_fft flush takes 66 cycles to go idle
+     - A divider request that was waiting at the flush must still be taken by
+       the divider, which requires a held request. Without that rule the bound
+       would be about 35 cycles. The abort bounds of doc/interface.rst include
+       it.
    * - Descriptor fetch and completion writes are serial
      - rf_hostq fetches one descriptor at a time across the queues and writes
        one completion entry at a time, waiting for its write response.
    * - Unexplained NaN seen once
      - One early build of rf_fctx returned INVALID for a valid key after a
-       leaf scaling by sigma_max produced NaN. The run could not be repeated
-       on later builds or with five random initial states, and the cause is
-       unknown.
+       leaf scaling by sigma_max produced NaN. The cause is still unknown.
+       ``make sweep-loadkey`` runs LOAD_KEY at every logn from 2 to 10 with
+       random initial state and checks every row against the model. It was run
+       over seeds 1 to 80 with three keys. Seeds 51 to 80 and eleven reruns
+       of earlier seeds pass on the final design. On an earlier design ten of
+       seeds 1 to 50 stopped at the first clock edge on the address assertion
+       of the walker stack, because the testbench gave reset no falling edge
+       and the stack enables saw the random power-up state. Both the
+       testbench and the stack enables were fixed. No NaN and no INVALID was
+       seen. rf_fpu now asserts that a NaN result follows only a NaN,
+       infinite or very large operand or an invalid operation, and rf_keyx that
+       a NaN leaf is always rejected.
 
 Verification gaps
 -----------------
@@ -74,20 +101,42 @@ Verification gaps
 
    * - Item
      - Reason
-   * - The top level runs the default build only
-     - Deterministic output across lane counts and FP pipes is shown at the
-       subsystem level (``make test-tree-sys-p1``, ``make test-tree-sys-p2``,
-       ``make test-sampz``). The F context on the smallest build is tested by
-       ``make test-fctx-small``, which is not part of ``make test``.
-   * - Corner cases not run at the top level
-     - A VERIFY at logn 9 or 10 started during a logn 10 SIGN or LOAD_KEY
-       (the wait bound is asserted in rf_ntt's own test), a norm restart while
-       another queue's VERIFY is in flight, crafted centers near an integer at
-       the first two and last two SamplerZ calls (run only on rf_sampz alone),
-       a SIGN or ZEROIZE naming half 1 of a MAX_LOGN key (a LOAD_KEY naming it is run), a key with a leaf outside
-       [sigma_min, sigma_max], descriptor-fetch and completion-write errors
-       (run only on rf_hostq alone), and simultaneous AXI4-Lite reads and
-       writes.
-   * - Area is not optimized
-     - The FFT twiddle table is held once per FP pipe (two 128 Kbit copies),
-       and the RAM wrapper places 128-bit arrays on 256-bit macros.
+   * - Interface rules left open
+     - doc/interface.rst does not yet say whether a LOAD_KEY dispatched while
+       a ZEROIZE still wipes its region waits, runs or ends ABORTED, how many
+       TRNG words a SIGN aborted in flight takes (an INVALID SIGN takes none),
+       how the completion bounds of an abort grow with entries already in the
+       completion FIFO, whether a descriptor aborted in the head buffer
+       occupies its context for the cycle count, and from which beat the zero
+       data of a write burst cut by an abort starts. It also does not say
+       when a finished job stops counting as in flight for dispatch, or
+       whether a read that meets a write of the same register sees the old or
+       the new value (the design returns the old one). The random, abort and
+       corner tests accept every outcome these rules could allow.
+   * - Write data before address at the top level
+     - The memory model's mode that holds AWREADY until WVALID runs in the
+       rf_dma unit test only. The top-level bus monitor reports a W beat before
+       its AW as an error, so the mode is not used there.
+   * - Crafted centers use the work-memory layout
+     - ``make test-centers`` places the crafted target by a hierarchical
+       write into the flop model of the work memory, so it depends on the
+       work-memory layout and cannot run on the macro build. A change of the
+       layout makes it fail, not pass.
+   * - Aborts not combined with other events
+     - An abort that meets a slave error, an abort of a logn 10 LOAD_KEY and
+       the pre-wipe of a LOAD_KEY into a region being zeroized are not run at
+       the top level.
+   * - One unexplained top-level failure
+     - An early form of ``lite_read_write_together`` failed once on an
+       earlier design: with a logn 2 LOAD_KEY, a SIGN_DET and a ZEROIZE of the
+       same region in flight beside simultaneous AXI4-Lite reads and writes,
+       the LOAD_KEY completed ABORTED and the SIGN_DET INVALID, although every
+       register response was right. Both outcomes may be ones the ordering
+       rules allow for a ZEROIZE that cuts the LOAD_KEY off. The same jobs and
+       accesses, kept as round 0 of the current test, and eight other seeds
+       did not repeat it.
+   * - Small SIGN jobs slow beside a large VERIFY
+     - A logn 2 or 3 SIGN takes about 12,600 cycles while a logn 10 VERIFY
+       runs, against 2,000 to 5,000 alone, and a logn 10 LOAD_KEY about
+       52,000 cycles more (``verify_during_f_jobs``). No requirement bounds
+       either.

@@ -22,7 +22,7 @@ Top-level testbench
 -------------------
 
 The top-level testbench (``dv/top/tb_rf_falcon.sv``) instantiates
-``rf_falcon`` at the default build with the AXI4 memory model and the
+``rf_falcon`` at the build given by its parameters with the AXI4 memory model and the
 AXI4-Lite driver of ``dv/common_tb`` and a TRNG model. The memory model applies
 random latency and back-pressure on every channel, injects ``SLVERR`` or
 ``DECERR`` by address range, and can stop answering a channel to provoke a
@@ -59,10 +59,67 @@ A bus monitor fails the test on any of the following:
 
 The concurrent forms of the proof properties (``formal/<block>/*_sva.sv``) are
 bound into the units of this testbench, so every top-level test also checks
-them in simulation. ``make test-top`` builds the testbench once, runs the
-fifteen tests and judges them against ``dv/top/known_failures.txt``, which is
-empty.
+them in simulation. ``make test-top`` builds the testbench at the default
+build, runs the tests of ``TOP_TESTS`` (``dv/top/unit.mk`` and the group
+fragments ``dv/top/*.mk``), two at a time, and judges them against
+``dv/top/known_failures.txt``. A line of that list names a test, or
+``test@build`` for one build only, with its reason.
 ``make test-top-<name>`` runs one test and counts any failure.
+
+Wipe probe
+~~~~~~~~~~
+
+``dv/top/rf_wipe_probe.sv`` reads the stores of the F and V contexts through
+hierarchical references and reports for each whether it holds zero. The
+testbench binds it into ``rf_falcon``:
+
+.. code-block:: systemverilog
+
+   bind rf_falcon rf_wipe_probe #(.CFG(CFG)) u_wipe_probe (.clk(clk));
+
+Scanning the memories in every cycle would slow every test, so the flags are
+refreshed only while the probe's variable ``sample`` is set. The work memory
+and NTT flags combine a per-bank scan and follow their stores two cycles
+behind, and the other flags one cycle behind. A test sets
+``u_dut.u_wipe_probe.sample``, waits three cycles and reads the flags. The
+probe reads the flop model of the RAM wrappers and does not build with
+``RF_ASAP7_MACROS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Signal
+     - High when
+   * - ``work_memory_zero``
+     - Every row of every bank of the rf_fft work memory is zero.
+   * - ``ntt_f_zero``
+     - All 4 x 2^MAX_LOGN coefficients of the F partition of the NTT memory
+       are zero.
+   * - ``ntt_v_zero``
+     - The same for the V partition.
+   * - ``sponge0_zero``, ``sponge1_zero``, ``sponge2_zero``
+     - The 1,600-bit state and the byte queue of that sponge are zero.
+   * - ``tree_stack_zero``
+     - Every frame of the ffSampling stack in rf_tree is zero.
+   * - ``leaf_registers_zero``
+     - The operand, butterfly and result registers of the leaf engine in
+       rf_tree are zero.
+   * - ``tape_buffer_zero``
+     - The tape record buffer of rf_sampz and the record FIFO of sponge 0 are
+       zero.
+   * - ``sampler_registers_zero``
+     - Both centers of the pair in rf_sampz, with their floor and float
+       values, the leaf value and both accepted offsets are zero.
+   * - ``all_zero``
+     - Every flag above is high.
+
+After an aborted F job, or one cut off by a ``ZEROIZE``, every flag but
+``ntt_v_zero`` and ``sponge1_zero`` must be high once the completion entry has
+been written, unless a VERIFY is running. After an aborted ``VERIFY``,
+``ntt_v_zero`` and ``sponge1_zero`` must be high. After a bus fault,
+``all_zero`` must be high within the bound of the Bus timeout section of
+doc/interface.rst.
 
 Unit tests
 ----------
@@ -192,8 +249,11 @@ Unit tests
        that make no access, LOAD_KEY and SIGN through the key regions, a
        MAX_LOGN key across both regions, ZEROIZE and abort during LOAD_KEY and
        SIGN, a failed key check, VERIFY operands and statuses, a VERIFY abort
-       between NTT steps, a constant write that empties every region, and
-       reset in mid-traffic.
+       in mid-message (no DMA command after the abort, completion within 100
+       cycles, all four quarters of the partition cleared), a constant write
+       that empties every region, reset in mid-traffic, and a bus fault during
+       a VERIFY (no completion, partition cleared, sponge 1 flushed, context
+       held until reset).
      - passes
    * - ``rf_falcon``
      - ``top_smoke``
@@ -239,6 +299,64 @@ The unit checks below are planned.
      - ffSampling at logn 9, with centers crafted near an integer at the first
        two and the last two SamplerZ calls.
      - planned
+
+Crafted centers
+~~~~~~~~~~~~~~~
+
+The crafted-center test in ``dv/unit/centers`` drives the F context as
+``test-fctx`` does and exercises SamplerZ at the centers where a rounding
+difference between two signings of one message can reveal the key ("Do Not
+Disturb a Sleeping Falcon", Sections 4.3 and 5.1). These are the two calls of
+the first pair in walk order and the two calls of the last pair. Each SIGN_DET
+job replaces the target in the work memory with a crafted one, which puts both
+centers of one of these pairs 3 ulps or 1 ulp below an integer, on an integer,
+1 ulp or 3 ulps above an integer, or on a half-integer. A key of each logn gets
+twelve such jobs after its LOAD_KEY.
+
+``gen_centers.py`` takes the target of a message from ``rfmodel`` and moves it
+by e B^-1, where B is the basis of the key and no coefficient of e exceeds 0.4.
+The rounded t B is unchanged, so verify-after-sign still holds for the hashed
+c. The centers of the first pair are coefficients n/2 - 1 and n - 1 of t1.
+Those of the last pair move with the projections of the shift of t B on (g, -f)
+and x^(n/2) (g, -f), as long as the other samples stay the same. Single entries
+of t0 or t1 are then moved by a few ulps until the forward computation of
+``rfmodel`` gives exactly the wanted centers. Messages are tried in order, and
+the generator fails when no message reaches a relation. The first message that
+works for each case is stored in the generator as the start of its search. The
+generator prints the wanted and the reached relation of every crafted call.
+
+From the start of each SIGN_DET the testbench watches the t0 and t1 entries of
+the work memory. In the cycle in which an entry first holds the model's value,
+the testbench writes the crafted value into the RAM model, before any later pass
+can read it. No idle cycle lies between the target passes and the copies for the
+walker, so the value cannot be placed at a fixed point of the job. An entry that
+never holds the model's value is an error, which also checks the engine's
+target. The testbench follows the bank map of ``rf_fft_mem`` and the flop model
+of ``rf_ram_sp``, so it does not build with ``RF_ASAP7_MACROS``. Every pair at
+the sampler port (both centers, the leaf, both results and the round count), the
+status, the restart count and the signature must equal the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 14 34
+
+   * - Target
+     - Builds
+     - logn
+     - Status
+   * - ``test-centers``
+     - 1, 2 and 4 lanes, each at 1 and 2 pipes
+     - 2 and 3
+     - passes
+   * - ``test-centers-full``
+     - The same six builds
+     - 2, 3 and 9
+     - Outside ``make test``, no result recorded
+
+A build with its logn 2 and 3 run took up to 102 seconds under a load of 15 to
+20 on eight cores, and ``make test-centers`` took 3 to 8.5 minutes for the six
+builds, depending on how much of each earlier build Verilator could reuse. The
+logn 9 runs of ``make test-centers-full`` took 78 to 149 seconds per build.
 
 Top-level tests
 ---------------
@@ -310,8 +428,8 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
      - passes
    * - ``abort_cases``
      - DR-7 and DR-11. Aborts in the head buffer, in flight and before the
-       fetch complete ABORTED, or normally for a job that finished before a
-       safe point. A ZEROIZE aborted twice in the head buffer and once in
+       fetch complete ABORTED, or normally for a job whose entry was
+       formed before the abort reached it. A ZEROIZE aborted twice in the head buffer and once in
        flight completes OK and wipes its key. Aborts of an empty queue and of
        a completed index are dropped, flagged and raise ``irq``, and write no
        completion.
@@ -355,14 +473,6 @@ The top-level tests below are planned.
        ``IRQ_STATUS & IRQ_ENABLE``. The register map is checked today by
        ``test-hostq``.
      - planned
-   * - ``sign_det_every_logn``
-     - LOAD_KEY, SIGN_DET and VERIFY at every logn from 2 to 10, signatures
-       equal to the model bit for bit.
-     - planned
-   * - ``sign_det_builds``
-     - One set of SIGN_DET jobs at one, two and four lanes, one and two pipes,
-       and in every slot and half, all equal to the model.
-     - planned
    * - ``message_alignment``
      - Every message offset from 0 to 15.
      - planned
@@ -375,68 +485,183 @@ The top-level tests below are planned.
      - DR-2. SIGN then SIGN_DET of one message at one, two and four lanes,
        all equal to the model's SIGN_DET.
      - planned
-   * - ``load_key_bad_keys``
-     - DR-3. LOAD_KEY of a key with a leaf outside [sigma_min, sigma_max]
-       returns INVALID.
-     - planned
    * - ``zeroize_during_load_key``
      - DR-6. ZEROIZE of a region while a LOAD_KEY expands it, and a ZEROIZE
        of another region completing while a LOAD_KEY pre-wipes its own.
-     - planned
-   * - ``zeroize_mid_sampling``
-     - DR-6. ZEROIZE of the region of a SIGN in mid-ffSampling. The SIGN
-       completes ABORTED before the ZEROIZE completes OK.
-     - planned
-   * - ``zeroize_max_logn_key``
-     - DR-6. ZEROIZE of a MAX_LOGN key, then SIGN on either half returns
-       INVALID, and ZEROIZE or SIGN naming half 1 returns INVALID.
-     - planned
-   * - ``abort_mid_sampling``
-     - Abort of a SIGN in mid-ffSampling completes ABORTED, and a following
-       SIGN_DET equals the model.
-     - planned
-   * - ``verify_during_f_ntt``
-     - DR-8. VERIFY at logn 9 and 10 started during a logn 10
-       verify-after-sign and during a logn 10 LOAD_KEY, each within its cycle
-       target.
      - planned
    * - ``cycle_count_queued``
      - DR-9. VERIFY jobs waiting in two queues, each ``cycles`` field equal
        to the testbench's own count less the head-buffer wait.
      - planned
-   * - ``sign_crafted_centers``
-     - Keys and messages chosen with the model at logn 2 and 3 so that each of
-       the first two and the last two SamplerZ calls has a center within a few
-       ulps of an integer. SIGN_DET equals the model at every lane and pipe
-       count.
-     - planned
+
+The tests that were planned here for ZEROIZE and abort in mid-ffSampling,
+crafted centers, random traffic and performance now exist. They are
+``zeroize_mid_sampling``, ``abort_mid_sampling``, ``abort_latency``,
+``abort_signature_write``, ``bus_fault_sign`` and ``bus_fault_verify``
+(``make test``, logn 9 forms in ``make test-full``), ``make test-centers``
+(below), ``random_s1`` to ``random_s3`` (``make test``) and ``make perf``.
+``make perf`` runs outside CI. It reports SIGN and VERIFY of every message and
+LOAD_KEY per key, each against its target. The mean cycles per sampler pair
+cannot be seen at the ports and is reported by ``make test-sampz`` only.
+``abort_latency`` fails and is listed in ``dv/top/known_failures.txt`` and
+doc/known_issues.rst.
+
+Builds, degrees and corner cases
+--------------------------------
+
+The testbench takes ``SAMPLER_LANES``, ``FP_PIPES``, ``KEY_SLOTS`` and
+``MAX_LOGN`` as module parameters and hands them to ``rf_falcon`` as its
+configuration struct. ``make test-top`` builds it at the default build.
+``make test-top-builds`` builds three more with ``-G`` overrides, each in its
+own folder, and generates their cases with ``gen_cases.py --build``, so the
+model knows the slot count and ``MAX_LOGN`` of the build. A case file records
+the build it was written for, and the testbench stops when it runs on another
+build. Every boot checks the ``BUILD`` register against the parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 30 30
+
+   * - Build (lanes, pipes, slots, ``MAX_LOGN``)
+     - Folder
+     - ``make test``
+     - ``make test-full`` adds
+   * - 2, 2, 2, 10 (default)
+     - ``top``
+     - every test of ``make test-top``
+     - ``degree_9``, ``degree_10``, ``max_logn_half_one``,
+       ``verify_during_f_jobs``
+   * - 1, 1, 1, 9
+     - ``top-1-1-1-9``
+     - ``build_sign_det``, ``degree_2``, ``degree_3``,
+       ``max_logn_half_one``
+     - ``degree_4`` to ``degree_9``
+   * - 4, 2, 3, 10
+     - ``top-4-2-3-10``
+     - ``build_sign_det``, ``degree_2``, ``degree_3``
+     - ``degree_4`` to ``degree_10``
+   * - 4, 1, 4, 9
+     - ``top-4-1-4-9``
+     - ``build_sign_det``, ``degree_2``, ``degree_3``,
+       ``max_logn_half_one``
+     - ``degree_4`` to ``degree_9``
+
+Each SIGN_DET of ``build_sign_det`` and of the degree tests carries a name
+made of its key and message. A test that passes writes the signature bytes
+that the engine wrote, one line per job, to ``<test>.sig`` in its build
+folder. After the runs, ``run_tests.py --compare`` reads the files of every
+build and fails on a missing or empty file, on a name that one build lacks,
+and on two signatures of one name that differ, whatever their build, slot,
+half or queue. ``make test-top-builds`` compares ``build_sign_det``,
+``degree_2`` and ``degree_3`` over the four builds, and ``make test-full``
+compares ``degree_4`` to ``degree_10`` over the builds that run them.
+
+The degree and build tests below also run through ``make test-top`` at the
+default build, ``degree_9`` and ``degree_10`` through ``make test-full``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 60 12
+
+   * - Test
+     - Checks
+     - Status
+   * - ``degree_2`` to ``degree_10``
+     - LOAD_KEY of a key of that logn, SIGN_DET of a 40 + logn byte message,
+       a SIGN, and VERIFY of the SIGN_DET signature and of one with a changed
+       s2 bit, with the F and V jobs posted together over three queues. Up to
+       logn 8 the message is signed again from a fourth queue. Every entry
+       and signature equals the model.
+     - passes, ``degree_9`` and ``degree_10`` in ``make test-full``
+   * - ``build_sign_det``
+     - Keys of logn 2 and 3 in every region of the build, then swapped, and
+       four messages of 0, 33, 48 and 137 bytes signed in each region from a
+       queue that turns with the region and the message.
+     - passes
+
+Corner tests
+~~~~~~~~~~~~
+
+The corner tests run through ``make test-top`` at the default build, except
+where the table names ``make test-full``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 60 12
+
+   * - Test
+     - Checks
+     - Status
+   * - ``verify_during_f_jobs``
+     - DR-8. VERIFY jobs at logn 9 and 10, posted one after another from a
+       second queue while a logn 10 LOAD_KEY and then a logn 10 SIGN run.
+       Every VERIFY must complete within 9,000 cycles at logn 9 and 18,000 at
+       logn 10, by its ``cycles`` field and by the testbench's own count at
+       the ports, and each F job must hold at least one VERIFY of each
+       degree from start to end.
+     - passes in ``make test-full``
    * - ``restart_during_verify``
-     - A SIGN whose message needs a norm restart, while a VERIFY from another
-       queue is in flight. Both equal the model.
-     - planned
-   * - ``load_key_queued_sign``
-     - LOAD_KEY into a slot that a SIGN in another queue names, in both
-       orders. The SIGN uses the key present at its dispatch.
-     - planned
+     - Two SIGN_DET jobs whose messages need a norm restart and a SIGN whose
+       TRNG words need one, each started while a logn 10 VERIFY from another
+       queue runs and finished before it. Restart counts and signatures equal
+       the model.
+     - passes
+   * - ``max_logn_half_one``
+     - A key of logn ``MAX_LOGN`` in half 0, then SIGN, SIGN_DET, ZEROIZE and
+       LOAD_KEY naming half 1 return INVALID without taking a TRNG word, the
+       key still signs, and after a ZEROIZE of half 0 both halves return
+       INVALID. On the ``MAX_LOGN`` 9 builds in ``make test``, on the default
+       build in ``make test-full``.
+     - passes
+   * - ``leaf_out_of_range``
+     - LOAD_KEY at logn 2 and 3 of a key scaled by 2 (every leaf above its
+       range) and of f = 1, g = 0, F = 0, G = q (leaves on both sides). Both
+       pass the inverse and NTRU checks in the model, return INVALID, and
+       leave the region empty. A good key then loads and signs.
+     - passes
    * - ``fetch_and_completion_errors``
-     - A descriptor fetch error completes DMA_ERROR with a zero tag, and a
-       completion write error sets ``CPL_ERROR`` and stops the ring. Both are
-       checked today by ``test-hostq``.
-     - planned
+     - ``SLVERR`` and ``DECERR`` on descriptor fetches complete
+       ``DMA_ERROR`` with a zero tag and no buffer access, and the next job of
+       each queue completes normally. ``SLVERR`` on a completion write sets
+       ``STATUS.CPL_ERROR`` and ``IRQ_STATUS.CPL_ERROR``, leaves ``CPL_TAIL``
+       and the queue's ``HEAD`` in place and holds back a later completion
+       until reset. Descriptor fetches hung on AR and on R raise the bus fault
+       within the timeout window, with queue, index and the ring entry
+       address. Completion-write timeouts are run by ``bus_timeout``.
+     - passes
+   * - ``lite_read_write_together``
+     - A write and a read presented in the same cycle on the AXI4-Lite port
+       while a LOAD_KEY, a SIGN_DET and a ZEROIZE run, in four rounds that
+       start 0 to 3,000 cycles into the LOAD_KEY: different registers,
+       unmapped offsets (both ``SLVERR``), the constant window with dispatch
+       on (both ``SLVERR``), and one register written and read at once, where
+       the read may return the old or the new value. No access may clear
+       ``CONST_VALID`` or ``WIPE_DONE``, and every job must complete as the
+       model says.
+     - passes
+   * - ``load_key_queued_sign``
+     - Four rounds of a SIGN or SIGN_DET and a LOAD_KEY of the same region
+       posted in two queues and released together, in both queue orders. The
+       signing job must match the model with the old key or with the new
+       key, or return INVALID, and the LOAD_KEY must complete OK.
+     - passes
    * - ``weighted_dispatch``
-     - Dispatch order under weighted round robin with unequal weights, checked
-       today by ``test-hostq``.
-     - planned
-   * - ``random_traffic``
-     - A random mix of every opcode over four queues with back-pressure and
-       latency on every channel, all against the model.
-     - planned
-   * - ``perf_sign``, ``perf_verify``, ``perf_load_key``
-     - Mean SIGN cycles over 1,000 fixed-seed 48-byte messages at logn 9 and
-       10 with two lanes, VERIFY and LOAD_KEY cycles, and the mean cycles per
-       sampler pair, each against its target. The full SIGN measurement
-       exceeds the CI budget, so CI will run its first 16 messages.
-     - planned
+     - Twenty VERIFY jobs in each queue, held back until every queue has a
+       head, then released with weights 4, 3, 2 and 1. While every queue
+       waits, the queue holding the turn must take exactly its weight in
+       consecutive dispatches.
+     - passes
+   * - ``strict_dispatch``
+     - Ten VERIFY jobs in each queue, released together under strict
+       priority, must complete queue by queue from queue 0.
+     - passes
+   * - ``reset_first_cycle``
+     - Three resets with SIGN, VERIFY and LOAD_KEY in flight. A write in the
+       first cycle after the first, a write and a read together after the
+       second, and a TRNG word offered from the first cycle after the third,
+       which must not be taken before a SIGN asks for it. The next SIGN then
+       takes that word first and signs as the model does.
+     - passes
 
 Cover points
 ------------
@@ -558,9 +783,12 @@ if the mutant does not build or its line is gone, and later draws only add
 rows. A surviving mutant gets a new test or is shown equivalent, and at most
 two are waived, each with a reason.
 
-The table holds 30 rows (M01 to M31 without M20) over the units ``rf_fpu``,
+The table holds 30 rows (M01 to M32 without M10 and M20) over the units ``rf_fpu``,
 ``rf_keccak``, ``rf_ntt``, ``rf_const``, ``rf_fft``, ``rf_hostq``,
 ``rf_dma``, ``rf_sampz``, ``rf_tree``, ``rf_seq``, ``rf_keyx`` and
-``rf_sign``, 15 in control logic and 15 in datapath. On the current tree 29
-mutants are killed. M31 in ``rf_sampz`` survives and is waived as equivalent,
-with the argument given in its row.
+``rf_sign``, 15 in control logic and 15 in datapath. M10 left the table when the
+per-pipe twiddle copies it mutated were replaced by one shared table, and M32
+was drawn in its place. Rows whose lines moved into new files when units were
+split follow them (``scripts/mutants.py relocate``). M31 in ``rf_sampz`` and
+M32 in ``rf_const`` survive and are waived as equivalent, each with the
+argument given in its row. No equivalence checker was run on either.

@@ -185,12 +185,27 @@ def relocate(_args):
     """follow rows whose line moved or was reformatted; the fault itself is unchanged"""
     rows = read_table()
     for row in rows:
-        lines = open(os.path.join(ROOT, row["file"])).read().split("\n")
+        path = os.path.join(ROOT, row["file"])
+        lines = open(path).read().split("\n") if os.path.exists(path) else []
         index = int(row["line"]) - 1
         if index < len(lines) and lines[index].strip() == row["old"]:
             continue
         key = " ".join(row["old"].split())
         hits = [i for i, text in enumerate(lines) if " ".join(text.split()) == key]
+        if not hits:
+            # a split moves the line into another file of the same unit
+            folder = os.path.dirname(row["file"])
+            for name in sorted(os.listdir(os.path.join(ROOT, folder))):
+                if not name.endswith(".sv"):
+                    continue
+                other = open(os.path.join(ROOT, folder, name)).read().split("\n")
+                found = [i for i, text in enumerate(other) if " ".join(text.split()) == key]
+                if found:
+                    if hits:
+                        hits = []
+                        break
+                    hits, lines = found, other
+                    row["file"] = os.path.join(folder, name)
         if len(hits) != 1:
             print(f"{row['id']}: line gone")
             continue

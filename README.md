@@ -42,14 +42,21 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
 - LOAD_KEY with key checks, SIGN, SIGN_DET, VERIFY and ZEROIZE, run in three
   contexts so a signing job, a verification and a zeroization can be in flight
   together.
+- An abort stops a job at any step within a stated bound, including ffSampling,
+  the message read of a VERIFY and the signature write. A bus timeout wipes
+  every internal store without using the master.
 - Binary64 datapath with one rounding per operation, exact subnormals and no
   fused operations, in the order of doc/falcon_math.rst.
+- Pass chaining: rf_fft takes the next pass while earlier ones drain and holds
+  a read only while a write of the same row is pending, so the walker, the
+  leaf engine, rf_keyx and rf_sign issue dependent passes back to back.
 - SamplerZ lanes with a fixed 78-cycle trial, speculative issue and a tape
   that gives the same output for one, two or four lanes.
 - SHAKE256 with three interleaved sponges. SIGN_DET reads its message once and
   hashes it into the target and the seed at the same time.
 - Build parameters in one configuration struct (`rf_pkg::rf_cfg_t`):
   SAMPLER_LANES 1, 2, 4, FP_PIPES 1, 2, KEY_SLOTS 1 to 4, MAX_LOGN 9, 10.
+  Every array over 4,096 bits is placed in SRAM macros behind the RAM wrappers.
 - A C register header in `sw/include/rf_regs.h`.
 
 ## Layout
@@ -62,6 +69,7 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
 | `dv/common_tb/` | AXI4 memory model and AXI4-Lite driver |
 | `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) |
 | `formal/` | SymbiYosys proofs |
+| `syn/` | configuration and constraints of the OpenROAD flow on ASAP7 |
 | `doc/` | specification, architecture, arithmetic order, design review, test plan, known issues |
 | `sw/include/` | register header |
 
@@ -72,16 +80,27 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit and on the engine at the default and corner builds; waivers are in `rtl/lint.vlt`, each with its reason |
-| `make test` | the model self-test, every unit testbench and the top-level tests, on fixed seeds with assertions on |
+| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
 | `make formal` | the SymbiYosys proofs at logn 2 and 3, each bounded proof at the depth its `.sby` file states |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test; the rows are deliberate test bugs |
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
-`dv/requirements.txt` in a private environment) and then runs `make -j6 ci`,
-which took 21 minutes on an eight-core machine. It
+`dv/requirements.txt` in a private environment) and then runs `make -j6 ci`. It
 expects Verilator, slang and Yosys with `read_slang` on the PATH.
+
+These targets run outside `make ci`, because each takes from tens of minutes to
+hours:
+
+| Target | What it does | Why not in CI |
+|---|---|---|
+| `make test-full` | `make test`, then logn 9 and 10 at the top level on every build, the logn 9 abort tests and a VERIFY started during a logn 10 SIGN and LOAD_KEY | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
+| `make perf` | SIGN of fixed-seed 48-byte messages at logn 9 and 10 with keys resident, VERIFY of each signature and LOAD_KEY at logn 10, on the default build, split over `PERF_JOBS` simulator processes (`PERF_MESSAGES` defaults to 1,000) | 1,000 messages are about 330 million simulated cycles |
+| `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
+| `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
+| `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
+| `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 
 ## Measured results
 
@@ -90,15 +109,16 @@ the target that printed it.
 
 | Job | Figure | Target | Requirement |
 |---|---|---|---|
-| VERIFY logn 9 | 7,138 cycles, descriptor fetch to completion write | `make top_smoke` | at most 9,000 |
-| VERIFY logn 10 | 14,510 cycles, descriptor fetch to completion write | `make top_smoke` | at most 18,000 |
+| SIGN logn 9 | mean 103,321 cycles over 100 messages (101,705 to 104,521), descriptor fetch to completion write | `make perf PERF_MESSAGES=100` | mean at most 150,000 over 1,000 messages |
+| SIGN logn 10 | mean 206,812 cycles over 100 messages (204,695 to 208,819) | `make perf PERF_MESSAGES=100` | mean at most 320,000 over 1,000 messages |
+| VERIFY logn 9 | mean 7,196 cycles over 100 signatures, at most 7,241 | `make perf PERF_MESSAGES=100` | at most 9,000 |
+| VERIFY logn 10 | mean 14,558 cycles over 100 signatures, at most 14,610 | `make perf PERF_MESSAGES=100` | at most 18,000 |
+| VERIFY during a logn 10 SIGN or LOAD_KEY | at most 8,340 cycles at logn 9 and 15,629 at logn 10 | `make test-full` (`verify_during_f_jobs`) | at most 9,000 and 18,000 |
+| LOAD_KEY logn 10 | 445,774 to 445,803 cycles over four keys | `make perf PERF_MESSAGES=100` | at most 600,000 |
+| SIGN, SIGN_DET, LOAD_KEY inside the F context | SIGN 104,293 and 206,451, SIGN_DET 103,595 and 206,288 at logn 9 and 10, LOAD_KEY 443,677 at logn 10; before pass chaining 110,617, 218,495, 109,920, 218,334 and 515,181 | `make perf-fctx` | none at this boundary |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
-| LOAD_KEY logn 10 | 515,181 cycles inside the F context, one key | `make perf-fctx` | at most 600,000 from fetch to completion |
-| SIGN logn 9 | 110,617 cycles inside the F context, one message (SIGN_DET 109,920) | `make perf-fctx` | mean at most 150,000 over 1,000 messages |
-| SIGN logn 10 | 218,495 cycles inside the F context, one message (SIGN_DET 218,334) | `make perf-fctx` | mean at most 320,000 over 1,000 messages |
-| LOAD_KEY, SIGN_DET, SIGN, VERIFY, ZEROIZE at logn 2 and 3 | 4,737 to 6,429, 2,082 to 5,266, 2,124 to 5,142, 479 to 576 and 2,072 to 2,105 cycles, descriptor fetch to completion write | `make test-top` | none at these degrees |
+| Synthesis, default build at full size | 905,168 cells, 242,605 um2, 89 macros, worst setup slack -2,000.9 ps (TNS -238,196 ps) at the slow corner, all failing paths in rf_keyx | `make synth` | no negative slack at 3.0 ns |
 
-The SIGN and LOAD_KEY figures are single jobs measured at the F-context
-cluster, not the 1,000-message mean from descriptor fetch to completion write
-that the requirement names. That measurement has not been run. Timing at
-333 MHz has not been checked by synthesis. See doc/known_issues.rst.
+`make perf` was run with 100 messages per degree, not 1,000, and on the design
+before its final abort and dispatch changes. The synthesis figures also predate
+those changes. Timing at 333 MHz is not met. See doc/known_issues.rst.
