@@ -73,7 +73,7 @@ Wipe probe
 hierarchical references and reports for each whether it holds zero. The
 testbench binds it into ``rf_falcon``:
 
-.. code-block:: systemverilog
+.. code-block:: text
 
    bind rf_falcon rf_wipe_probe #(.CFG(CFG)) u_wipe_probe (.clk(clk));
 
