@@ -407,7 +407,9 @@ are defined in doc/falcon_math.rst, and the following rules follow from them.
   round m consumes 2(m + 1) records. Records read ahead by speculative lanes
   are kept in order for the next pair of the same job.
 * The tape buffer, read-ahead records, leaf registers and walker stack are
-  flushed at the start and end of every job, on abort and on reset.
+  flushed at the start and end of every job, on abort and on reset. A flush of
+  ``rf_sampz`` also writes zeros into every entry of the tape buffer, one entry
+  a cycle, and the buffer takes no record until it has done so.
 * A norm restart keeps the target and continues the tape.
 
 A ``SIGN_DET`` signature is therefore the same for every lane count, pipe

@@ -52,13 +52,6 @@ Features and behaviour
 
    * - Item
      - Reason
-   * - Tape buffer not zero after one aborted LOAD_KEY
-     - Top-level test ``abort_latency`` fails and is listed in
-       ``dv/top/known_failures.txt``. An abort of a logn 2 LOAD_KEY at 20 % of
-       its run, after a SIGN_DET earlier in the test, completes ABORTED within
-       the bounds, but the tape buffer is not zero when the entry's write
-       starts. The same abort at logn 3, and at 50 % and 80 % of the run,
-       leaves it zero. The cause is not yet found.
    * - Only part of the NTT partition is cleared after a normal job
      - After a SIGN, LOAD_KEY or VERIFY that completes normally, only the
        first quarter of the context's NTT partition is cleared. Quarters 1 to

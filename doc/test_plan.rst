@@ -503,8 +503,6 @@ crafted centers, random traffic and performance now exist. They are
 ``make perf`` runs outside CI. It reports SIGN and VERIFY of every message and
 LOAD_KEY per key, each against its target. The mean cycles per sampler pair
 cannot be seen at the ports and is reported by ``make test-sampz`` only.
-``abort_latency`` fails and is listed in ``dv/top/known_failures.txt`` and
-doc/known_issues.rst.
 
 Builds, degrees and corner cases
 --------------------------------

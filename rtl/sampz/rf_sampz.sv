@@ -43,8 +43,21 @@ module rf_sampz
   logic read_fire;
   logic [REC_W-1:0] read_data;
 
+  // every flush zeroes the buffer, one entry a cycle, so records of a finished
+  // or stopped job never stay behind for the next one
+  logic [PTR_W:0] clear_left;
+  logic clearing;
+
+  assign clearing = clear_left != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_left <= (PTR_W + 1)'(DEPTH);
+    else if (flush) clear_left <= (PTR_W + 1)'(DEPTH);
+    else if (clearing) clear_left <= clear_left - 1'b1;
+  end
+
   assign fill = tail - head;
-  assign tape_ready = (fill != (PTR_W + 1)'(DEPTH)) && !flush;
+  assign tape_ready = (fill != (PTR_W + 1)'(DEPTH)) && !flush && !clearing;
   assign write_fire = tape_valid && tape_ready;
 
   // the buffer output keeps the last record read, so after a flush it reads the first
@@ -65,9 +78,9 @@ module rf_sampz
       .DEPTH(DEPTH)
   ) u_buffer (
       .clk  (clk),
-      .write(write_fire),
-      .waddr(tail[PTR_W-1:0]),
-      .wdata(tape),
+      .write(write_fire || clearing),
+      .waddr(clearing ? PTR_W'(clear_left - 1'b1) : tail[PTR_W-1:0]),
+      .wdata(clearing ? '0 : tape),
       .read (read_fire || scrub_read),
       .raddr(read_ptr[PTR_W-1:0]),
       .rdata(read_data)
@@ -340,6 +353,8 @@ module rf_sampz
     pair_valid && !pair_ready |=> pair_valid && $stable(
       pair_req
   ));
+  a_clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) clearing |-> !write_fire && fill == '0);
   a_tape_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     tape_valid && !tape_ready |=> tape_valid && $stable(
