@@ -74,13 +74,13 @@ Features and behaviour
      - One early build of rf_fctx returned INVALID for a valid key after a
        leaf scaling by sigma_max produced NaN. The cause is still unknown.
        ``make sweep-loadkey`` runs LOAD_KEY at every logn from 2 to 10 with
-       random initial state and checks every row against the model. It was run
-       over seeds 1 to 80 with three keys. Seeds 51 to 80 and eleven reruns
-       of earlier seeds pass on the final design. On an earlier design ten of
-       seeds 1 to 50 stopped at the first clock edge on the address assertion
-       of the walker stack, because the testbench gave reset no falling edge
-       and the stack enables saw the random power-up state. Both the
-       testbench and the stack enables were fixed. No NaN and no INVALID was
+       random initial state and checks every row against the model. On the
+       current design it passed seeds 1 to 50 with three keys (``make
+       sweep-loadkey SWEEP_SEEDS=50``). On an earlier design ten of seeds 1 to
+       50 stopped at the first clock edge on the address assertion of the
+       walker stack, because the testbench gave reset no falling edge and the
+       stack enables saw the random power-up state. Both the testbench and the
+       stack enables were fixed. No NaN and no INVALID was
        seen. rf_fpu now asserts that a NaN result follows only a NaN,
        infinite or very large operand or an invalid operation, and rf_keyx that
        a NaN leaf is always rejected.

@@ -87,8 +87,9 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test; the rows are deliberate test bugs |
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
-`dv/requirements.txt` in a private environment) and then runs `make -j6 ci`. It
-expects Verilator, slang and Yosys with `read_slang` on the PATH.
+`dv/requirements.txt` in a private environment) and then runs `make -j6 ci`,
+which took about 20 minutes on an eight-core machine. It expects Verilator,
+slang and Yosys with `read_slang` on the PATH.
 
 These targets run outside `make ci`, because each takes from tens of minutes to
 hours:
