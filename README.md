@@ -88,7 +88,7 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
 `dv/requirements.txt` in a private environment) and then runs `make -j6 ci`,
-which took about 20 minutes on an eight-core machine. It expects Verilator,
+which took 24 minutes on an eight-core machine. It expects Verilator,
 slang and Yosys with `read_slang` on the PATH.
 
 These targets run outside `make ci`, because each takes from tens of minutes to
