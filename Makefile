@@ -19,6 +19,7 @@ MUTANT_UNITS :=
 
 include $(ROOT)/dv/common.mk
 include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/*.mk $(ROOT)/syn/*.mk))
+include $(ROOT)/dv/mutants/mutants.mk
 
 all: lint test elab
 
@@ -54,9 +55,6 @@ elab:
 	done
 
 formal: $(FORMAL_TARGETS)
-
-mutants:
-	$(PYTHON) $(ROOT)/scripts/mutants.py run --jobs 4
 
 docs:
 	@set -e; for f in $(ROOT)/doc/*.rst; do \

@@ -12,7 +12,21 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "kind", "scope", "region", "file", "line", "old", "new", "test", "waiver"]
+SCOPES = ("unit", "top")
+
+# paths between units, drawn by file and line range for the top-level run
+REGIONS = {
+    "seq_share": [("rtl/seq/rf_seq.sv", 142, 672)],
+    "fctx_arb": [("rtl/top/rf_fctx.sv", 126, 760)],
+    "cycle_count": [("rtl/hostq/rf_hostq.sv", 445, 510), ("rtl/hostq/rf_hostq_cpl.sv", 90, 140)],
+    "cpl_writer": [("rtl/hostq/rf_hostq_cpl.sv", 90, 155)],
+    "abort_wipe": [("rtl/top/rf_fctx_job.sv", 1, 237), ("rtl/keyx/rf_key_regions.sv", 58, 140)],
+    "dma_mux": [("rtl/dma/rf_dma_rd.sv", 96, 300), ("rtl/dma/rf_dma_wr.sv", 128, 420)],
+    "det_seed": [("rtl/sign/rf_sign_front.sv", 140, 480)],
+}
+# these paths share their lines with other logic, so only their own lines are drawn
+REGION_MATCH = {"det_seed": r"seed|\bdet\b|\bs_", "cycle_count": r"origin|\bnow\b|elapsed|cycles"}
 
 # fixed operator list, tried in a seeded order for each drawn line
 OPERATORS = [
@@ -44,7 +58,11 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE, newline="") as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    for row in rows:
+        row["scope"] = row.get("scope") or "unit"
+        row["region"] = row.get("region") or ""
+    return rows
 
 
 def write_table(rows):
@@ -65,23 +83,48 @@ def in_assert_block(lines, index):
     return False
 
 
+def region_lines():
+    return {tuple(item.split(":")) for region in REGIONS for item in region_candidates(region)}
+
+
+def mutable(lines, index):
+    text = lines[index]
+    if SKIP.match(text) or in_assert_block(lines, index) or "$error" in lines[min(index + 1, len(lines) - 1)]:
+        return None
+    code = text.split("//")[0]
+    if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+        return None
+    return "control" if CONTROL.search(code) else "datapath"
+
+
 def candidates(unit, kind):
     folder = os.path.join(ROOT, "rtl", unit)
+    reserved = region_lines()
     found = []
     for name in sorted(os.listdir(folder)):
         if not name.endswith(".sv"):
             continue
         path = os.path.join("rtl", unit, name)
         lines = open(os.path.join(ROOT, path)).read().split("\n")
-        for index, text in enumerate(lines):
-            if SKIP.match(text) or in_assert_block(lines, index) or "$error" in lines[min(index + 1, len(lines) - 1)]:
+        for index in range(len(lines)):
+            if (path, str(index + 1)) in reserved:
                 continue
-            code = text.split("//")[0]
-            if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
-                continue
-            is_control = bool(CONTROL.search(code))
-            if (kind == "control") == is_control:
+            if mutable(lines, index) == kind:
                 found.append(f"{path}:{index + 1}")
+    return found
+
+
+def region_candidates(region):
+    match = re.compile(REGION_MATCH[region]) if region in REGION_MATCH else None
+    found = []
+    for path, first, last in REGIONS[region]:
+        lines = open(os.path.join(ROOT, path)).read().split("\n")
+        for index in range(first - 1, min(last, len(lines))):
+            if mutable(lines, index) is None:
+                continue
+            if match and not match.search(lines[index].split("//")[0]):
+                continue
+            found.append(f"{path}:{index + 1}")
     return found
 
 
@@ -107,29 +150,47 @@ def pick_operator(code, seed_text):
     return None
 
 
+def make_row(item, unit, kind, region, test, next_id):
+    path, line = item.split(":")
+    text = open(os.path.join(ROOT, path)).read().split("\n")[int(line) - 1]
+    code, _, comment = text.partition("//")
+    chosen = pick_operator(code, item)
+    if chosen is None:
+        return None
+    _, pattern, replacement = chosen
+    mutated = re.sub(pattern, replacement, code, count=1) + (("//" + comment) if comment else "")
+    return {"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "scope": "top" if region else "unit",
+            "region": region, "file": path,
+            "line": line, "old": text.strip(), "new": mutated.strip(), "test": test, "waiver": ""}
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    if args.region:
+        pool = [item for item in region_candidates(args.region) if tuple(item.split(":")) not in taken]
+        for item in shuf(pool, args.count, f"{args.region}-{args.seed}"):
+            path, line = item.split(":")
+            lines = open(os.path.join(ROOT, path)).read().split("\n")
+            unit = os.path.basename(os.path.dirname(path))
+            row = make_row(item, unit, mutable(lines, int(line) - 1), args.region, args.test, next_id)
+            if row:
+                rows.append(row)
+                next_id += 1
+        write_table(rows)
+        return
     for kind, count in (("control", args.control), ("datapath", args.datapath)):
         pool = [item for item in candidates(args.unit, kind) if tuple(item.split(":")) not in taken]
         for item in shuf(pool, count, f"{args.unit}-{kind}-{args.seed}"):
-            path, line = item.split(":")
-            text = open(os.path.join(ROOT, path)).read().split("\n")[int(line) - 1]
-            code, _, comment = text.partition("//")
-            chosen = pick_operator(code, item)
-            if chosen is None:
-                continue
-            _, pattern, replacement = chosen
-            mutated = re.sub(pattern, replacement, code, count=1) + (("//" + comment) if comment else "")
-            rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "kind": kind, "file": path,
-                         "line": line, "old": text.strip(), "new": mutated.strip(),
-                         "test": args.test, "waiver": ""})
-            next_id += 1
+            row = make_row(item, args.unit, kind, "", args.test, next_id)
+            if row:
+                rows.append(row)
+                next_id += 1
     write_table(rows)
 
 
-def run_one(row, work):
+def run_one(row, work, timeout):
     source = os.path.join(ROOT, row["file"])
     lines = open(source).read().split("\n")
     index = int(row["line"]) - 1
@@ -147,7 +208,7 @@ def run_one(row, work):
     build = os.path.join(copy, "build")
     try:
         result = subprocess.run(["make", "-C", copy, row["test"], f"BUILD={build}"],
-                                capture_output=True, text=True, timeout=900)
+                                capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "wall-clock timeout"
     log = result.stdout + result.stderr
@@ -161,12 +222,17 @@ def run_one(row, work):
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    rows = [row for row in read_table()
+            if (not args.only or row["id"] in args.only) and (args.only or row["scope"] == args.scope)]
+    if not rows:
+        print("no rows to run")
+        print("MUTANTS FAILED")
+        return 1
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     failed = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, work), rows))
+        outcomes = list(pool.map(lambda row: run_one(row, work, args.timeout), rows))
     for row, outcome in zip(rows, outcomes):
         waived = bool(row["waiver"].strip())
         print(f"{row['id']} {row['unit']:8} {row['kind']:8} {row['test']:24} {outcome}"
@@ -232,15 +298,20 @@ def relocate(_args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    draw_parser = sub.add_parser("draw", help="append rows for one unit")
-    draw_parser.add_argument("--unit", required=True)
+    draw_parser = sub.add_parser("draw", help="append rows for one unit or one path between units")
+    where = draw_parser.add_mutually_exclusive_group(required=True)
+    where.add_argument("--unit")
+    where.add_argument("--region", choices=sorted(REGIONS))
+    draw_parser.add_argument("--count", type=int, default=1, help="rows of a region draw")
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--control", type=int, default=1)
     draw_parser.add_argument("--datapath", type=int, default=1)
     draw_parser.add_argument("--seed", default="1")
     run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
     sub.add_parser("relocate", help="follow rows whose line moved")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--scope", choices=SCOPES, default="unit")
+    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
     run_parser.add_argument("only", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
