@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -195,7 +196,7 @@ def run_one(row, work, timeout):
     lines = open(source).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        return "line gone", 0.0
     copy = os.path.join(work, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
@@ -206,19 +207,22 @@ def run_one(row, work, timeout):
     with open(target, "w") as handle:
         handle.write("\n".join(mutated))
     build = os.path.join(copy, "build")
+    start = time.monotonic()
     try:
         result = subprocess.run(["make", "-C", copy, row["test"], f"BUILD={build}"],
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "wall-clock timeout"
+        return "wall-clock timeout", time.monotonic() - start
+    seconds = time.monotonic() - start
     log = result.stdout + result.stderr
     with open(os.path.join(work, row["id"] + ".log"), "w") as handle:
         handle.write(log)
+    shutil.rmtree(copy, ignore_errors=True)
     if result.returncode == 0:
-        return "survived"
+        return "survived", seconds
     if any(line.strip() == "BUILD FAILED" for line in log.splitlines()):
-        return "no build"
-    return "killed"
+        return "no build", seconds
+    return "killed", seconds
 
 
 def run(args):
@@ -232,13 +236,15 @@ def run(args):
     os.makedirs(work, exist_ok=True)
     failed = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, work, args.timeout), rows))
-    for row, outcome in zip(rows, outcomes):
-        waived = bool(row["waiver"].strip())
-        print(f"{row['id']} {row['unit']:8} {row['kind']:8} {row['test']:24} {outcome}"
-              + (f" (waived: {row['waiver']})" if waived and outcome == "survived" else ""))
-        if outcome in ("line gone", "no build", "wall-clock timeout") or (outcome == "survived" and not waived):
-            failed = True
+        futures = {pool.submit(run_one, row, work, args.timeout): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, seconds = future.result()
+            waived = bool(row["waiver"].strip())
+            print(f"{row['id']} {row['unit']:8} {row['kind']:8} {row['test']:24} {seconds:6.0f} s {outcome}"
+                  + (f" (waived: {row['waiver']})" if waived and outcome == "survived" else ""), flush=True)
+            if outcome in ("line gone", "no build", "wall-clock timeout") or (outcome == "survived" and not waived):
+                failed = True
     waivers = sum(1 for row in read_table() if row["waiver"].strip())
     if waivers > 2:
         print("more than two waivers")
