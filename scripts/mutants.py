@@ -232,6 +232,8 @@ def run(args):
         print("no rows to run")
         print("MUTANTS FAILED")
         return 1
+    # the longest rows start first
+    rows.sort(key=lambda row: row["scope"] != "top")
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     failed = False
