@@ -191,7 +191,7 @@ def draw(args):
     write_table(rows)
 
 
-def run_one(row, work, timeout):
+def run_one(row, work, timeout, make_args):
     source = os.path.join(ROOT, row["file"])
     lines = open(source).read().split("\n")
     index = int(row["line"]) - 1
@@ -209,7 +209,7 @@ def run_one(row, work, timeout):
     build = os.path.join(copy, "build")
     start = time.monotonic()
     try:
-        result = subprocess.run(["make", "-C", copy, row["test"], f"BUILD={build}"],
+        result = subprocess.run(["make", "-C", copy, row["test"], f"BUILD={build}"] + make_args,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "wall-clock timeout", time.monotonic() - start
@@ -238,7 +238,7 @@ def run(args):
     os.makedirs(work, exist_ok=True)
     failed = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, work, args.timeout): row for row in rows}
+        futures = {pool.submit(run_one, row, work, args.timeout, args.make_arg): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, seconds = future.result()
@@ -320,6 +320,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--scope", choices=SCOPES, default="unit")
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
+    run_parser.add_argument("--make-arg", action="append", default=[], help="variable passed to make")
     run_parser.add_argument("only", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":

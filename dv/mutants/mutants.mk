@@ -12,8 +12,10 @@ MUTANT_TOP_TESTS := degree_2 invalid_descriptors abort_cases load_key_regions ze
 mutants:
 	$(PYTHON) $(ROOT)/scripts/mutants.py run --scope unit --jobs $(MUTANT_JOBS)
 
-# rows on the paths between units, each with its own top-level build
+# rows on the paths between units, each with its own top-level build; the builds are
+# compiled with less optimization, because compile time dominates the short tests run here
+MUTANT_TOP_OPT := --make-arg OPT_FAST=-O1 --make-arg OPT_SLOW=-O0 --make-arg OPT_GLOBAL=-O1
 mutants-full:
-	$(PYTHON) $(ROOT)/scripts/mutants.py run --scope top --jobs $(MUTANT_JOBS) --timeout 7200
+	$(PYTHON) $(ROOT)/scripts/mutants.py run --scope top --jobs $(MUTANT_JOBS) --timeout 7200 $(MUTANT_TOP_OPT)
 
 test-top-mutant: $(addprefix test-top-,$(MUTANT_TOP_TESTS))
