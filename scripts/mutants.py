@@ -55,6 +55,10 @@ CONTROL = re.compile(
 SKIP = re.compile(r"^\s*(//|`|assert|a_\w+\s*:|assume|cover|localparam|parameter|typedef|import|module|endmodule|input|output|logic|genvar|function|endfunction|return)")
 
 
+# a row is killed only by a failing check of a simulation that ran, never by a tool or generator error
+SIM_FAILED = re.compile(r"TEST FAILED|%Error: .*(Assertion failed|\$stop)|%Fatal: .*Assertion failed|watchdog")
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -222,6 +226,8 @@ def run_one(row, work, timeout, make_args):
         return "survived", seconds
     if any(line.strip() == "BUILD FAILED" for line in log.splitlines()):
         return "no build", seconds
+    if not SIM_FAILED.search(log):
+        return "not run", seconds
     return "killed", seconds
 
 
@@ -232,8 +238,11 @@ def run(args):
         print("no rows to run")
         print("MUTANTS FAILED")
         return 1
-    # the longest rows start first
-    rows.sort(key=lambda row: row["scope"] != "top")
+    # rows named on the command line run in that order, otherwise the longest rows start first
+    if args.only:
+        rows.sort(key=lambda row: args.only.index(row["id"]))
+    else:
+        rows.sort(key=lambda row: (row["scope"] != "top", row["test"] != "test-fctx"))
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     failed = False
@@ -245,7 +254,7 @@ def run(args):
             waived = bool(row["waiver"].strip())
             print(f"{row['id']} {row['unit']:8} {row['kind']:8} {row['test']:24} {seconds:6.0f} s {outcome}"
                   + (f" (waived: {row['waiver']})" if waived and outcome == "survived" else ""), flush=True)
-            if outcome in ("line gone", "no build", "wall-clock timeout") or (outcome == "survived" and not waived):
+            if outcome in ("line gone", "no build", "not run", "wall-clock timeout") or (outcome == "survived" and not waived):
                 failed = True
     waivers = sum(1 for row in read_table() if row["waiver"].strip())
     if waivers > 2:

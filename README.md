@@ -84,7 +84,7 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
 | `make formal` | the SymbiYosys proofs at logn 2 and 3, each bounded proof at the depth its `.sby` file states |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test; the rows are deliberate test bugs |
+| `make mutants` | applies each unit row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its unit test; the rows are deliberate test bugs |
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
 `dv/requirements.txt` in a private environment) and then runs `make -j6 ci`,
@@ -101,6 +101,7 @@ hours:
 | `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
+| `make mutants-full` | applies each row of `dv/mutants/mutants.tsv` on a path between units to a copy of the tree and runs the top-level test named in its row; the rows are deliberate test bugs | a top-level build per row |
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 
 ## Measured results
