@@ -35,6 +35,8 @@ module tb_rf_keccak;
   int unsigned errors = 0;
   int unsigned checked = 0;
   bit [S-1:0] finished = '0;
+  int unsigned round_wait[S];
+  int unsigned longest_wait = 0;
 
   always #1.5 clk = ~clk;
 
@@ -312,8 +314,25 @@ module tb_rf_keccak;
     if (errors != 0 || checked == 0) begin
       $fatal(1, "TEST FAILED rf_keccak: %0d errors, %0d streams checked", errors, checked);
     end
-    $display("TEST PASSED rf_keccak: %0d streams checked", checked);
+    if (longest_wait != S - 1) begin
+      $fatal(1, "TEST FAILED rf_keccak: longest round wait %0d cycles, so the sponges never all permuted together",
+             longest_wait);
+    end
+    $display("TEST PASSED rf_keccak: %0d streams checked, longest round wait %0d cycles", checked, longest_wait);
     $finish;
+  end
+
+  // round sharing: the round is shared round-robin, so a sponge waits at most S - 1 cycles for it
+  always @(posedge clk) begin
+    for (int s = 0; s < S; s++) begin
+      if (!rst_n || !dut.round_request[s] || dut.round_grant[s]) begin
+        round_wait[s] <= 0;
+      end else begin
+        round_wait[s] <= round_wait[s] + 1;
+        if (round_wait[s] + 1 > longest_wait) longest_wait <= round_wait[s] + 1;
+        if (round_wait[s] + 1 == S) fail(s, $sformatf("waited %0d cycles for a round", S));
+      end
+    end
   end
 
   initial begin
