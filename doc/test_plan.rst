@@ -772,21 +772,60 @@ F3). ``make formal-cover`` runs the longer reachability tasks outside
 Mutants
 -------
 
-``make mutants`` applies one-line faults from ``dv/mutants/mutants.tsv`` to
-copies of the tree and runs each against the test named for it, as part of
-``make ci``. ``scripts/mutants.py`` draws the lines per unit, half in control
-logic, and picks each fault from a fixed list of operators. The table holds the
-old text, the new text and the catching test of every row. A row leaves it only
-if the mutant does not build or its line is gone, and later draws only add
-rows. A surviving mutant gets a new test or is shown equivalent, and at most
-two are waived, each with a reason.
+A mutant is a one-line fault applied to a copy of the tree, never to the tree
+itself, so the rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs.
+``scripts/mutants.py draw`` picks lines with ``shuf`` from a seeded stream and
+picks each fault from a fixed list of operators. A unit draw takes lines of one
+unit, split between control logic and datapath. A region draw takes lines of
+one path between units, given by file and line range in the script. The table
+holds the old text, the new text and the catching test of every row, and its
+``scope`` column says which target runs the row. A row leaves the table only if
+the mutant does not build or its line is gone, and later draws only add rows.
+When the tree changes, ``scripts/mutants.py relocate`` moves each row to its
+line's new place.
 
-The table holds 30 rows (M01 to M32 without M10 and M20) over the units ``rf_fpu``,
-``rf_keccak``, ``rf_ntt``, ``rf_const``, ``rf_fft``, ``rf_hostq``,
-``rf_dma``, ``rf_sampz``, ``rf_tree``, ``rf_seq``, ``rf_keyx`` and
-``rf_sign``, 15 in control logic and 15 in datapath. M10 left the table when the
-per-pipe twiddle copies it mutated were replaced by one shared table, and M32
-was drawn in its place. Rows whose lines moved into new files when units were
-split follow them (``scripts/mutants.py relocate``). M31 in ``rf_sampz`` and
-M32 in ``rf_const`` survive and are waived as equivalent, each with the
-argument given in its row. No equivalence checker was run on either.
+A row is killed when a check of a simulation that ran fails, which includes an
+assertion and the testbench's cycle watchdog. A build error, a generator error,
+a crash before the simulation or a wall-clock time-out is no kill and fails
+the run. A surviving mutant gets a new or a stronger test, or is shown
+equivalent and waived with its argument in its row. At most two rows may be
+waived.
+
+``make mutants`` runs the rows of scope ``unit`` against unit tests, as part of
+``make ci``. ``make mutants-full`` runs the rows of scope ``top`` outside CI,
+each on its own top-level build compiled at ``-O1``. These rows sit on paths
+that only the top-level testbench reaches, and their test is
+``test-top-mutant``, which runs top-level tests in a fixed order, cheapest
+first, and stops at the first failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Region
+     - Rows
+     - Lines
+   * - ``seq_share``
+     - M63, M64
+     - unit sharing and region ownership in ``rf_seq``
+   * - ``fctx_arb``
+     - M65, M66
+     - pass and port arbitration in ``rf_fctx``
+   * - ``abort_wipe``
+     - M67, M68
+     - the abort and wipe path in ``rf_fctx_job`` and the wipe sequencers of
+       ``rf_key_regions``
+   * - ``dma_mux``
+     - M69, M70
+     - the client multiplexers of ``rf_dma_rd`` and ``rf_dma_wr``
+   * - ``det_seed``
+     - M71, M72
+     - the seed derivation of SIGN_DET in ``rf_sign_front``
+   * - ``cycle_count``
+     - M73
+     - the cycle counter of ``rf_hostq``
+   * - ``cpl_writer``
+     - M74
+     - the completion writer ``rf_hostq_cpl``
+
+RESULTS

@@ -7,6 +7,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -200,7 +201,7 @@ def run_one(row, work, timeout, make_args):
     lines = open(source).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone", 0.0
+        return "line gone", 0.0, 0.0
     copy = os.path.join(work, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
@@ -212,23 +213,32 @@ def run_one(row, work, timeout, make_args):
         handle.write("\n".join(mutated))
     build = os.path.join(copy, "build")
     start = time.monotonic()
+    # the shell's times line gives the processor time of the row, the figure that a two-core run divides
+    process = subprocess.Popen(["bash", "-c", 'make "$@"; status=$?; times; exit $status', "make", "-C", copy,
+                                row["test"], f"BUILD={build}"] + make_args,
+                               stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True, start_new_session=True)
     try:
-        result = subprocess.run(["make", "-C", copy, row["test"], f"BUILD={build}"] + make_args,
-                                capture_output=True, text=True, timeout=timeout)
+        stdout, stderr = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "wall-clock timeout", time.monotonic() - start
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return "wall-clock timeout", time.monotonic() - start, 0.0
     seconds = time.monotonic() - start
-    log = result.stdout + result.stderr
+    log = stdout + stderr
+    cpu = 0.0
+    times = re.findall(r"(\d+)m([\d.]+)s", stdout.strip().splitlines()[-1] if stdout.strip() else "")
+    for minutes, secs in times:
+        cpu += 60 * int(minutes) + float(secs)
     with open(os.path.join(work, row["id"] + ".log"), "w") as handle:
         handle.write(log)
     shutil.rmtree(copy, ignore_errors=True)
-    if result.returncode == 0:
-        return "survived", seconds
+    if process.returncode == 0:
+        return "survived", seconds, cpu
     if any(line.strip() == "BUILD FAILED" for line in log.splitlines()):
-        return "no build", seconds
+        return "no build", seconds, cpu
     if not SIM_FAILED.search(log):
-        return "not run", seconds
-    return "killed", seconds
+        return "not run", seconds, cpu
+    return "killed", seconds, cpu
 
 
 def run(args):
@@ -246,16 +256,20 @@ def run(args):
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     failed = False
+    total_cpu = 0.0
+    begin = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, work, args.timeout, args.make_arg): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, seconds = future.result()
+            outcome, seconds, cpu = future.result()
+            total_cpu += cpu
             waived = bool(row["waiver"].strip())
-            print(f"{row['id']} {row['unit']:8} {row['kind']:8} {row['test']:24} {seconds:6.0f} s {outcome}"
+            print(f"{row['id']} {row['unit']:8} {row['kind']:8} {row['test']:24} {seconds:6.0f} s {cpu:6.0f} s cpu {outcome}"
                   + (f" (waived: {row['waiver']})" if waived and outcome == "survived" else ""), flush=True)
             if outcome in ("line gone", "no build", "not run", "wall-clock timeout") or (outcome == "survived" and not waived):
                 failed = True
+    print(f"{len(rows)} rows in {time.monotonic() - begin:.0f} s, {total_cpu:.0f} s of processor time")
     waivers = sum(1 for row in read_table() if row["waiver"].strip())
     if waivers > 2:
         print("more than two waivers")
