@@ -73,6 +73,11 @@ module tb_rf_ntt;
     if (errors <= 20) $display("ERROR context %0d: %s", c, what);
   endtask
 
+  // the core reads its memory only for a running command, so an idle core never reads
+  always @(posedge clk) begin
+    if (rst_n && dut.u_core.ex == 2'd0 && dut.u_core.rd_valid != '0) fail(0, "memory read while the core is idle");
+  end
+
   task automatic send(int c, rf_ntt_cmd_t request);
     @(negedge clk);
     cmd[c] = request;

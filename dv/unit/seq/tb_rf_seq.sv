@@ -19,6 +19,15 @@ module tb_rf_seq;
     $display("ERROR %0t: %s", $time, text);
   endtask
 
+  // control state of the VERIFY flow as every reset ends
+  always @(posedge rst_n) begin
+    if (u_seq.u_vctx.u_verify.gear_full || u_seq.u_vctx.u_verify.split_sent ||
+        u_seq.u_vctx.u_verify.lasts_seen != '0 || u_seq.u_vctx.u_verify.gear_lane != '0 ||
+        u_seq.u_vctx.u_verify.salt_beat != '0 || u_seq.u_vctx.u_verify.phase != '0) begin
+      fail("VERIFY flow control state not cleared by reset");
+    end
+  end
+
   // DUT
   logic [2:0] job_valid;
   logic [2:0] job_ready;
