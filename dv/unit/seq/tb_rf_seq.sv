@@ -1042,9 +1042,10 @@ module tb_rf_seq;
     $finish;
   end
 
+  // the whole test runs for about 35,000 cycles
   initial begin
-    #20ms;
-    $display("TEST FAILED: time-out");
+    repeat (2_000_000) @(posedge clk);
+    $display("TEST FAILED: watchdog");
     $fatal(1, "time-out");
   end
 
