@@ -794,9 +794,16 @@ waived.
 ``make mutants`` runs the rows of scope ``unit`` against unit tests, as part of
 ``make ci``. ``make mutants-full`` runs the rows of scope ``top`` outside CI,
 each on its own top-level build compiled at ``-O1``. These rows sit on paths
-that only the top-level testbench reaches, and their test is
+that only the top-level testbench reaches. A new top row runs
 ``test-top-mutant``, which runs top-level tests in a fixed order, cheapest
-first, and stops at the first failure.
+first, and stops at the first failure. Once the row is killed, its test is the
+top-level test that failed.
+
+The table holds 72 rows. The 60 unit rows are five per unit, and the 12 top
+rows are on the paths below. M10 and M20 left the table before this layout,
+M10 when the per-pipe twiddle copies it mutated were replaced by one shared
+table, and M32 was drawn in its place. Rows whose lines moved into new files
+when units were split follow them.
 
 .. list-table::
    :header-rows: 1
@@ -828,4 +835,129 @@ first, and stops at the first failure.
      - M74
      - the completion writer ``rf_hostq_cpl``
 
-RESULTS
+Results
+~~~~~~~
+
+The unit rows M33 to M62 were run with ``scripts/mutants.py run`` on builds
+compiled at ``-O1``, two rows at a time, while the machine ran at a load of 20
+to 29 on eight cores. The rows M01 to M32 were not run again. Their
+counts below are those recorded before the draw of M33 to M74.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 28
+
+   * - Unit
+     - ``make mutants`` rows
+     - killed
+     - ``make mutants-full`` rows
+     - killed
+     - Not killed
+   * - ``rf_fpu``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_keccak``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_ntt``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_const``
+     - 5
+     - 4
+     - 0
+     - 0
+     - M32, waived
+   * - ``rf_fft``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_hostq``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M73, M74 not run
+   * - ``rf_dma``
+     - 5
+     - 5
+     - 2
+     - 1
+     - M69 not run
+   * - ``rf_sampz``
+     - 5
+     - 4
+     - 0
+     - 0
+     - M31, waived
+   * - ``rf_tree``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_seq``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M63, M64 not run
+   * - ``rf_keyx``
+     - 5
+     - 5
+     - 1
+     - 0
+     - M67 not run
+   * - ``rf_sign``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M71, M72 not run
+   * - ``rf_fctx``, ``rf_fctx_job``
+     - 0
+     - 0
+     - 3
+     - 0
+     - M65, M66, M68 not run
+
+Three rows survived their first run and now die on stronger tests. M35 stops
+the round-robin of the shared Keccak round, which leaves the hashes intact but
+lets sponge 0 hold the round for a whole permutation. ``test-keccak`` now fails
+when a sponge waits more than two cycles for the round. M54 sets the second
+read of the NTT core at reset, which reads the memory once while the core is
+idle, and ``test-ntt`` now fails on any read while the core is idle. M44 sets
+the coefficient gear of the VERIFY flow at reset. A job start clears it before
+it can be used, and ``seq_unit`` now checks the control state of the VERIFY
+flow as every reset ends. M51 and M52 first failed because the vector generator
+could not import ``softfloatpy``, which ``scripts/mutants.py`` now reports as
+not run instead of killed.
+
+M42 and M43 first ran into the wall-clock limit of 900 seconds, because
+``seq_unit`` ended a hung run only after 20 ms of simulated time, about
+2,000 million cycles. Its watchdog now stops the run after 2,000,000 cycles,
+against about 35,000 for the whole test, and both rows now end on it.
+
+``make mutants-full`` was run once, by ``scripts/mutants.py run`` with the
+same arguments and one row at a time, and stopped before its end. Its first
+row, M70, took 38 minutes, almost all of it the top-level build, and failed
+``degree_2`` on the assertion ``a_ar_issued_new`` of ``rf_dma_rd``. Its test
+is now ``test-top-degree_2``. M65 was still building when the run was stopped,
+and the other ten rows were not run, so 11 of the 12 top rows have no result.
+
+The wall time of the whole ``make mutants`` was not measured. In the run
+above a row on ``test-fctx`` took 4.5 to 6.5 minutes of wall time and any
+other unit row 1.5 to 5.5 minutes. The rows M35, M42 to M44, M51, M52 and M54
+used 25 to 90 seconds of processor time each, by the ``times`` line that
+``scripts/mutants.py run`` prints.
