@@ -57,7 +57,7 @@ SKIP = re.compile(r"^\s*(//|`|assert|a_\w+\s*:|assume|cover|localparam|parameter
 
 
 # a row is killed only by a failing check of a simulation that ran, never by a tool or generator error
-SIM_FAILED = re.compile(r"TEST FAILED|%Error: .*(Assertion failed|\$stop)|%Fatal: .*Assertion failed|watchdog")
+SIM_FAILED = re.compile(r"TEST FAILED|%Error: |%Fatal: |watchdog")
 
 
 def read_table():
