@@ -1,6 +1,7 @@
 module rf_fifo #(
     parameter type data_t = logic [7:0],
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH = 4,
+    parameter bit CLEAR_ON_FLUSH = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,8 +50,21 @@ module rf_fifo #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push) store[wr_ptr] <= in_data;
+  // entries that can hold key-dependent data are zeroed by a flush as well as by reset
+  if (CLEAR_ON_FLUSH) begin : g_cleared
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < DEPTH; i++) store[i] <= '0;
+      end else if (flush) begin
+        for (int i = 0; i < DEPTH; i++) store[i] <= '0;
+      end else if (push) begin
+        store[wr_ptr] <= in_data;
+      end
+    end
+  end else begin : g_kept
+    always_ff @(posedge clk) begin
+      if (push) store[wr_ptr] <= in_data;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -58,9 +72,15 @@ module rf_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    out_valid && !out_ready |=> out_valid);
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid && !in_ready |=> in_valid);
+  if (CLEAR_ON_FLUSH) begin : g_clear_check
+    a_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == '0 && store[0] == '0);
+  end
 `endif
 
 endmodule

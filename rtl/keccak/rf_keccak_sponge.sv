@@ -409,9 +409,10 @@ module rf_keccak_sponge #(
     beat.last = (remaining == 32'(beat_bytes));
   end
 
-  rf_keccak_fifo #(
+  rf_fifo #(
       .data_t(beat_t),
-      .DEPTH (2)
+      .DEPTH(2),
+      .CLEAR_ON_FLUSH(1'b1)
   ) u_out_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -485,9 +486,10 @@ module rf_keccak_sponge #(
       record.accept = queue[143:80];
     end
 
-    rf_keccak_fifo #(
+    rf_fifo #(
         .data_t(rec_t),
-        .DEPTH (2)
+        .DEPTH(2),
+        .CLEAR_ON_FLUSH(1'b1)
     ) u_tape_fifo (
         .clk(clk),
         .rst_n(rst_n),
