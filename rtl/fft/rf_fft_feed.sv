@@ -115,7 +115,8 @@ module rf_fft_feed #(
 
   rf_fifo #(
       .data_t(row_t),
-      .DEPTH (FILL_DEPTH)
+      .DEPTH(FILL_DEPTH),
+      .CLEAR_ON_FLUSH(1'b1)
   ) u_fill (
       .clk(clk),
       .rst_n(rst_n),
@@ -156,8 +157,10 @@ module rf_fft_feed #(
     else if (div_ready) hold_valid <= 1'b0;
   end
 
+  // the held request is zeroed once the divider takes it, so no operand stays behind
   always_ff @(posedge clk) begin
-    if (flush) hold_req <= div_req;
+    if (flush) hold_req <= (div_valid && !div_ready) ? div_req : '0;
+    else if (div_ready) hold_req <= '0;
   end
 
   assign fill_pop = send && !from_stream && (word == words_per_row - 1'b1);
@@ -216,7 +219,8 @@ module rf_fft_feed #(
 
   rf_fifo #(
       .data_t(coef_t),
-      .DEPTH (OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .CLEAR_ON_FLUSH(1'b1)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -244,7 +248,8 @@ module rf_fft_feed #(
 
   rf_fifo #(
       .data_t(row_t),
-      .DEPTH (ROW_DEPTH)
+      .DEPTH(ROW_DEPTH),
+      .CLEAR_ON_FLUSH(1'b1)
   ) u_rows (
       .clk(clk),
       .rst_n(rst_n),
@@ -318,7 +323,8 @@ module rf_fft_feed #(
   end
 
   always_ff @(posedge clk) begin
-    if (take && !to_stream) build <= build_next;
+    if (flush) build <= '0;
+    else if (take && !to_stream) build <= build_next;
   end
 
 `ifndef SYNTHESIS

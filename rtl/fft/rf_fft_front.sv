@@ -188,7 +188,8 @@ module rf_fft_front #(
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     rf_fifo #(
         .data_t(row_t),
-        .DEPTH (BUF)
+        .DEPTH(BUF),
+        .CLEAR_ON_FLUSH(1'b1)
     ) u_operand (
         .clk(clk),
         .rst_n(rst_n),

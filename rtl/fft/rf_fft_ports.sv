@@ -94,7 +94,8 @@ module rf_fft_ports #(
 
   rf_fifo #(
       .data_t(region_req_t),
-      .DEPTH (WRITE_DEPTH)
+      .DEPTH(WRITE_DEPTH),
+      .CLEAR_ON_FLUSH(1'b1)
   ) u_writes (
       .clk(clk),
       .rst_n(rst_n),
@@ -230,7 +231,8 @@ module rf_fft_ports #(
   end
 
   always_ff @(posedge clk) begin
-    if (leaf_read_q) leaf_rsp_q <= mem_rdata[leaf_lane_q];
+    if (flush) leaf_rsp_q <= '0;
+    else if (leaf_read_q) leaf_rsp_q <= mem_rdata[leaf_lane_q];
     else if (use_rsp) leaf_rsp_q <= region_rsp.rdata[order_head.half*128+:128];
   end
 

@@ -107,18 +107,24 @@ module rf_fft_wb #(
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      wb_desc <= desc_head;
-      for (int p = 0; p < LANES; p++) begin
-        wb_y0[p] <= (p < P) ? rsp[(P==2)?p : 0].y0 : '0;
-        wb_y1[p] <= (p < P) ? rsp[(P==2)?p : 0].y1 : '0;
+    if (flush) begin
+      wb_y0 <= '0;
+      wb_y1 <= '0;
+      dly_data <= '0;
+    end else begin
+      if (take) begin
+        wb_desc <= desc_head;
+        for (int p = 0; p < LANES; p++) begin
+          wb_y0[p] <= (p < P) ? rsp[(P==2)?p : 0].y0 : '0;
+          wb_y1[p] <= (p < P) ? rsp[(P==2)?p : 0].y1 : '0;
+        end
       end
-    end
-    if (wb_valid) begin
-      dly_row  <= wb_desc.row[1];
-      dly_bank <= wb_desc.bank[1];
-      dly_data <= wb_row[1];
-      dly_mask <= wb_mask[1];
+      if (wb_valid) begin
+        dly_row  <= wb_desc.row[1];
+        dly_bank <= wb_desc.bank[1];
+        dly_data <= wb_row[1];
+        dly_mask <= wb_mask[1];
+      end
     end
   end
 
@@ -181,7 +187,8 @@ module rf_fft_wb #(
   end
 
   always_ff @(posedge clk) begin
-    if (wb_valid && !wb_desc.row[0][0]) half_data <= wb_row[0][0];
+    if (flush) half_data <= '0;
+    else if (wb_valid && !wb_desc.row[0][0]) half_data <= wb_row[0][0];
   end
 
 `ifndef SYNTHESIS

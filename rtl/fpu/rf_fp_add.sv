@@ -2,6 +2,7 @@ module rf_fp_add
   import rf_fp_pkg::*;
 (
     input  logic        clk,
+    input  logic        clear,
     input  logic [63:0] a,
     input  logic [63:0] b,
     input  logic        sub,
@@ -34,15 +35,27 @@ module rf_fp_add
   assign in_nan = fp_is_nan(a) || fp_is_nan(b_eff) || inf_clash;
 
   always_ff @(posedge clk) begin
-    s1_sign <= larger[63];
-    s1_eop <= a[63] ^ b_eff[63];
-    s1_exp <= fp_exp_eff(larger);
-    s1_diff <= fp_exp_eff(larger) - fp_exp_eff(smaller);
-    s1_big_sig <= fp_sig(larger);
-    s1_small_sig <= fp_sig(smaller);
-    s1_nan <= in_nan;
-    s1_inf <= fp_is_inf(a) || fp_is_inf(b_eff);
-    s1_inf_sign <= fp_is_inf(a) ? a[63] : b_eff[63];
+    if (clear) begin
+      s1_sign <= '0;
+      s1_eop <= '0;
+      s1_exp <= '0;
+      s1_diff <= '0;
+      s1_big_sig <= '0;
+      s1_small_sig <= '0;
+      s1_nan <= '0;
+      s1_inf <= '0;
+      s1_inf_sign <= '0;
+    end else begin
+      s1_sign <= larger[63];
+      s1_eop <= a[63] ^ b_eff[63];
+      s1_exp <= fp_exp_eff(larger);
+      s1_diff <= fp_exp_eff(larger) - fp_exp_eff(smaller);
+      s1_big_sig <= fp_sig(larger);
+      s1_small_sig <= fp_sig(smaller);
+      s1_nan <= in_nan;
+      s1_inf <= fp_is_inf(a) || fp_is_inf(b_eff);
+      s1_inf_sign <= fp_is_inf(a) ? a[63] : b_eff[63];
+    end
   end
 
   // stage 2: align the smaller operand with a sticky bit below the round bit, then add or subtract
@@ -66,13 +79,22 @@ module rf_fp_add
   assign sum = s1_eop ? {1'b0, big_frame} - {1'b0, aligned} : {1'b0, big_frame} + {1'b0, aligned};
 
   always_ff @(posedge clk) begin
-    // an exact zero difference is +0, only -0 + -0 keeps the sign
-    s2_sign <= (sum == '0) ? (s1_sign && !s1_eop) : s1_sign;
-    s2_exp <= s1_exp;
-    s2_sum <= sum;
-    s2_nan <= s1_nan;
-    s2_inf <= s1_inf;
-    s2_inf_sign <= s1_inf_sign;
+    if (clear) begin
+      s2_sign <= '0;
+      s2_exp <= '0;
+      s2_sum <= '0;
+      s2_nan <= '0;
+      s2_inf <= '0;
+      s2_inf_sign <= '0;
+    end else begin
+      // an exact zero difference is +0, only -0 + -0 keeps the sign
+      s2_sign <= (sum == '0) ? (s1_sign && !s1_eop) : s1_sign;
+      s2_exp <= s1_exp;
+      s2_sum <= sum;
+      s2_nan <= s1_nan;
+      s2_inf <= s1_inf;
+      s2_inf_sign <= s1_inf_sign;
+    end
   end
 
   // stage 3: normalize, never below the smallest normal exponent
@@ -92,17 +114,26 @@ module rf_fp_add
   assign left_amount = (11'(lead_zeros) > shift_limit) ? shift_limit[5:0] : lead_zeros[5:0];
 
   always_ff @(posedge clk) begin
-    s3_sign <= s2_sign;
-    if (s2_sum[56]) begin
-      s3_norm <= {s2_sum[56:2], s2_sum[1] | s2_sum[0]};
-      s3_exp  <= {1'b0, s2_exp} + 12'd1;
+    if (clear) begin
+      s3_sign <= '0;
+      s3_norm <= '0;
+      s3_exp <= '0;
+      s3_nan <= '0;
+      s3_inf <= '0;
+      s3_inf_sign <= '0;
     end else begin
-      s3_norm <= s2_sum[55:0] << left_amount;
-      s3_exp  <= {1'b0, s2_exp} - 12'(left_amount);
+      s3_sign <= s2_sign;
+      if (s2_sum[56]) begin
+        s3_norm <= {s2_sum[56:2], s2_sum[1] | s2_sum[0]};
+        s3_exp  <= {1'b0, s2_exp} + 12'd1;
+      end else begin
+        s3_norm <= s2_sum[55:0] << left_amount;
+        s3_exp  <= {1'b0, s2_exp} - 12'(left_amount);
+      end
+      s3_nan <= s2_nan;
+      s3_inf <= s2_inf;
+      s3_inf_sign <= s2_inf_sign;
     end
-    s3_nan <= s2_nan;
-    s3_inf <= s2_inf;
-    s3_inf_sign <= s2_inf_sign;
   end
 
   // stage 4: round to nearest even and pack
@@ -115,10 +146,14 @@ module rf_fp_add
   assign packed_value = {exp_field, s3_norm[54:3]} + 63'(round_up);
 
   always_ff @(posedge clk) begin
-    if (s3_nan) y <= RF_FP_QNAN;
-    else if (s3_inf) y <= {s3_inf_sign, RF_FP_EXP_MAX, 52'b0};
-    else if (s3_exp >= 12'(RF_FP_EXP_MAX)) y <= {s3_sign, RF_FP_EXP_MAX, 52'b0};
-    else y <= {s3_sign, packed_value};
+    if (clear) begin
+      y <= '0;
+    end else begin
+      if (s3_nan) y <= RF_FP_QNAN;
+      else if (s3_inf) y <= {s3_inf_sign, RF_FP_EXP_MAX, 52'b0};
+      else if (s3_exp >= 12'(RF_FP_EXP_MAX)) y <= {s3_sign, RF_FP_EXP_MAX, 52'b0};
+      else y <= {s3_sign, packed_value};
+    end
   end
 
 endmodule

@@ -2,6 +2,7 @@ module rf_fp_mul
   import rf_fp_pkg::*;
 (
     input  logic        clk,
+    input  logic        clear,
     input  logic [63:0] a,
     input  logic [63:0] b,
     output logic [63:0] y
@@ -51,13 +52,23 @@ module rf_fp_mul
   assign in_nan = fp_is_nan(a) || fp_is_nan(b) || inf_times_zero;
 
   always_ff @(posedge clk) begin
-    s1_sign  <= a[63] ^ b[63];
-    s1_a_sig <= {3'b0, fp_sig(a) << a_zeros[5:0]};
-    s1_b_sig <= {3'b0, fp_sig(b) << b_zeros[5:0]};
-    s1_exp   <= a_exp + b_exp - rf_fp_wexp_t'(1023);
-    s1_nan   <= in_nan;
-    s1_inf   <= fp_is_inf(a) || fp_is_inf(b);
-    s1_zero  <= fp_is_zero(a) || fp_is_zero(b);
+    if (clear) begin
+      s1_sign  <= '0;
+      s1_a_sig <= '0;
+      s1_b_sig <= '0;
+      s1_exp   <= '0;
+      s1_nan   <= '0;
+      s1_inf   <= '0;
+      s1_zero  <= '0;
+    end else begin
+      s1_sign  <= a[63] ^ b[63];
+      s1_a_sig <= {3'b0, fp_sig(a) << a_zeros[5:0]};
+      s1_b_sig <= {3'b0, fp_sig(b) << b_zeros[5:0]};
+      s1_exp   <= a_exp + b_exp - rf_fp_wexp_t'(1023);
+      s1_nan   <= in_nan;
+      s1_inf   <= fp_is_inf(a) || fp_is_inf(b);
+      s1_zero  <= fp_is_zero(a) || fp_is_zero(b);
+    end
   end
 
   // stage 2: sixteen 14 x 14 partial products
@@ -69,16 +80,25 @@ module rf_fp_mul
   logic                   s2_zero;
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < CHUNKS; i++) begin
-      for (int j = 0; j < CHUNKS; j++) begin
-        s2_pp[i][j] <= PP_W'(s1_a_sig[i*CHUNK_W+:CHUNK_W]) * PP_W'(s1_b_sig[j*CHUNK_W+:CHUNK_W]);
+    if (clear) begin
+      s2_pp   <= '{default: '0};
+      s2_sign <= '0;
+      s2_exp  <= '0;
+      s2_nan  <= '0;
+      s2_inf  <= '0;
+      s2_zero <= '0;
+    end else begin
+      for (int i = 0; i < CHUNKS; i++) begin
+        for (int j = 0; j < CHUNKS; j++) begin
+          s2_pp[i][j] <= PP_W'(s1_a_sig[i*CHUNK_W+:CHUNK_W]) * PP_W'(s1_b_sig[j*CHUNK_W+:CHUNK_W]);
+        end
       end
+      s2_sign <= s1_sign;
+      s2_exp  <= s1_exp;
+      s2_nan  <= s1_nan;
+      s2_inf  <= s1_inf;
+      s2_zero <= s1_zero;
     end
-    s2_sign <= s1_sign;
-    s2_exp  <= s1_exp;
-    s2_nan  <= s1_nan;
-    s2_inf  <= s1_inf;
-    s2_zero <= s1_zero;
   end
 
   // stage 3: carry-save tree down to two rows, modulo 2^106 because the product is below it
@@ -113,13 +133,23 @@ module rf_fp_mul
   logic        s3_zero;
 
   always_ff @(posedge clk) begin
-    s3_sum   <= level3[2*ROW_W-1:ROW_W];
-    s3_carry <= level3[ROW_W-1:0];
-    s3_sign  <= s2_sign;
-    s3_exp   <= s2_exp;
-    s3_nan   <= s2_nan;
-    s3_inf   <= s2_inf;
-    s3_zero  <= s2_zero;
+    if (clear) begin
+      s3_sum   <= '0;
+      s3_carry <= '0;
+      s3_sign  <= '0;
+      s3_exp   <= '0;
+      s3_nan   <= '0;
+      s3_inf   <= '0;
+      s3_zero  <= '0;
+    end else begin
+      s3_sum   <= level3[2*ROW_W-1:ROW_W];
+      s3_carry <= level3[ROW_W-1:0];
+      s3_sign  <= s2_sign;
+      s3_exp   <= s2_exp;
+      s3_nan   <= s2_nan;
+      s3_inf   <= s2_inf;
+      s3_zero  <= s2_zero;
+    end
   end
 
   // stage 4: carry-select final addition in two halves
@@ -139,12 +169,21 @@ module rf_fp_mul
   logic                s4_zero;
 
   always_ff @(posedge clk) begin
-    s4_product <= {low_half[56] ? high_carry : high_plain, low_half[55:0]};
-    s4_sign <= s3_sign;
-    s4_exp <= s3_exp;
-    s4_nan <= s3_nan;
-    s4_inf <= s3_inf;
-    s4_zero <= s3_zero;
+    if (clear) begin
+      s4_product <= '0;
+      s4_sign <= '0;
+      s4_exp <= '0;
+      s4_nan <= '0;
+      s4_inf <= '0;
+      s4_zero <= '0;
+    end else begin
+      s4_product <= {low_half[56] ? high_carry : high_plain, low_half[55:0]};
+      s4_sign <= s3_sign;
+      s4_exp <= s3_exp;
+      s4_nan <= s3_nan;
+      s4_inf <= s3_inf;
+      s4_zero <= s3_zero;
+    end
   end
 
   // stage 5: one-bit normalization, gradual underflow, rounding
@@ -157,10 +196,14 @@ module rf_fp_mul
   assign frame = {norm[105:51], norm[50:0] != '0};
 
   always_ff @(posedge clk) begin
-    if (s4_nan) y <= RF_FP_QNAN;
-    else if (s4_inf) y <= {s4_sign, RF_FP_EXP_MAX, 52'b0};
-    else if (s4_zero) y <= {s4_sign, 63'b0};
-    else y <= fp_round(s4_sign, norm_exp, frame);
+    if (clear) begin
+      y <= '0;
+    end else begin
+      if (s4_nan) y <= RF_FP_QNAN;
+      else if (s4_inf) y <= {s4_sign, RF_FP_EXP_MAX, 52'b0};
+      else if (s4_zero) y <= {s4_sign, 63'b0};
+      else y <= fp_round(s4_sign, norm_exp, frame);
+    end
   end
 
 endmodule

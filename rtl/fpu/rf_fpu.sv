@@ -10,6 +10,7 @@ module rf_fpu
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     clear,
     input  logic  [CFG.fp_pipes-1:0] pass_valid,
     output logic  [CFG.fp_pipes-1:0] pass_ready,
     input  req_t                     pass_req     [CFG.fp_pipes],
@@ -42,6 +43,7 @@ module rf_fpu
     ) u_pipe (
         .clk        (clk),
         .rst_n      (rst_n),
+        .clear      (clear),
         .issue_valid(issue_valid[p]),
         .issue_leaf (leaf_valid[p]),
         .issue_req  (leaf_valid[p] ? leaf_req[p] : pass_req[p]),
@@ -57,6 +59,7 @@ module rf_fpu
   ) u_div (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear),
       .req_valid(div_valid),
       .req_ready(div_ready),
       .req      (div_req),

@@ -3,6 +3,7 @@ module rf_fpu_cvt
   import rf_fp_pkg::*;
 (
     input  logic               clk,
+    input  logic               clear,
     input  rf_fdiv_op_e        op,
     input  logic        [63:0] a,
     input  logic        [63:0] b,
@@ -47,25 +48,35 @@ module rf_fpu_cvt
   logic               s1_nan;
 
   always_ff @(posedge clk) begin
-    s1_op <= op;
-    s1_sign <= a[63];
-    s1_guard <= 1'b0;
-    s1_sticky <= 1'b0;
-    s1_saturate <= (exp_field >= EXP_LIMIT);
-    s1_nan <= fp_is_nan(a);
-    case (op)
-      RF_FDIV_I2F: s1_value <= a[63] ? -a : a;
-      RF_FDIV_CMP_LE: s1_value <= 64'(less_equal);
-      default: begin
-        if (exp_field >= EXP_UNIT) begin
-          s1_value <= left_value;
-        end else begin
-          s1_value  <= 64'(right_wide[108:56]);
-          s1_guard  <= right_wide[55];
-          s1_sticky <= right_wide[54:0] != '0;
+    if (clear) begin
+      s1_op <= rf_fdiv_op_e'('0);
+      s1_sign <= '0;
+      s1_guard <= '0;
+      s1_sticky <= '0;
+      s1_saturate <= '0;
+      s1_nan <= '0;
+      s1_value <= '0;
+    end else begin
+      s1_op <= op;
+      s1_sign <= a[63];
+      s1_guard <= 1'b0;
+      s1_sticky <= 1'b0;
+      s1_saturate <= (exp_field >= EXP_LIMIT);
+      s1_nan <= fp_is_nan(a);
+      case (op)
+        RF_FDIV_I2F: s1_value <= a[63] ? -a : a;
+        RF_FDIV_CMP_LE: s1_value <= 64'(less_equal);
+        default: begin
+          if (exp_field >= EXP_UNIT) begin
+            s1_value <= left_value;
+          end else begin
+            s1_value  <= 64'(right_wide[108:56]);
+            s1_guard  <= right_wide[55];
+            s1_sticky <= right_wide[54:0] != '0;
+          end
         end
-      end
-    endcase
+      endcase
+    end
   end
 
   // stage 2: normalize the integer, or round the float
@@ -84,16 +95,25 @@ module rf_fpu_cvt
   logic               s2_nan;
 
   always_ff @(posedge clk) begin
-    s2_op <= s1_op;
-    s2_sign <= s1_sign;
-    s2_zeros <= lead_zeros;
-    s2_saturate <= s1_saturate;
-    s2_nan <= s1_nan;
-    case (s1_op)
-      RF_FDIV_I2F: s2_value <= s1_value << lead_zeros[5:0];
-      RF_FDIV_CMP_LE: s2_value <= s1_value;
-      default: s2_value <= s1_value + 64'(round_up);
-    endcase
+    if (clear) begin
+      s2_op <= rf_fdiv_op_e'('0);
+      s2_sign <= '0;
+      s2_zeros <= '0;
+      s2_saturate <= '0;
+      s2_nan <= '0;
+      s2_value <= '0;
+    end else begin
+      s2_op <= s1_op;
+      s2_sign <= s1_sign;
+      s2_zeros <= lead_zeros;
+      s2_saturate <= s1_saturate;
+      s2_nan <= s1_nan;
+      case (s1_op)
+        RF_FDIV_I2F: s2_value <= s1_value << lead_zeros[5:0];
+        RF_FDIV_CMP_LE: s2_value <= s1_value;
+        default: s2_value <= s1_value + 64'(round_up);
+      endcase
+    end
   end
 
   // stage 3: pack
@@ -106,15 +126,19 @@ module rf_fpu_cvt
   assign int_packed = {int_exp, s2_value[62:11]} + 63'(int_round_up);
 
   always_ff @(posedge clk) begin
-    case (s2_op)
-      RF_FDIV_I2F: y <= (s2_value == '0) ? '0 : {s2_sign, int_packed};
-      RF_FDIV_CMP_LE: y <= s2_value;
-      default: begin
-        // out-of-range values saturate and NaN gives the largest positive integer
-        if (s2_saturate) y <= (s2_sign && !s2_nan) ? INT_MIN : INT_MAX;
-        else y <= s2_sign ? -s2_value : s2_value;
-      end
-    endcase
+    if (clear) begin
+      y <= '0;
+    end else begin
+      case (s2_op)
+        RF_FDIV_I2F: y <= (s2_value == '0) ? '0 : {s2_sign, int_packed};
+        RF_FDIV_CMP_LE: y <= s2_value;
+        default: begin
+          // out-of-range values saturate and NaN gives the largest positive integer
+          if (s2_saturate) y <= (s2_sign && !s2_nan) ? INT_MIN : INT_MAX;
+          else y <= s2_sign ? -s2_value : s2_value;
+        end
+      endcase
+    end
   end
 
 endmodule

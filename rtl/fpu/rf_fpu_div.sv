@@ -7,6 +7,7 @@ module rf_fpu_div
 ) (
     input  logic  clk,
     input  logic  rst_n,
+    input  logic  clear,
     input  logic  req_valid,
     output logic  req_ready,
     input  dreq_t req,
@@ -36,6 +37,7 @@ module rf_fpu_div
   rf_fpu_divsqrt u_divsqrt (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .start     (accept && iterative),
       .start_sqrt(req.op == RF_FDIV_SQRT),
       .start_a   (req.a),
@@ -50,8 +52,9 @@ module rf_fpu_div
   end
 
   rf_fpu_cvt u_cvt (
-      .clk(clk),
-      .op (req.op),
+      .clk  (clk),
+      .clear(clear),
+      .op   (req.op),
       .a  (req.a),
       .b  (req.b),
       .y  (cvt_result)

@@ -3,6 +3,7 @@ module rf_fpu_divsqrt
 (
     input  logic        clk,
     input  logic        rst_n,
+    input  logic        clear,
     input  logic        start,
     input  logic        start_sqrt,
     input  logic [63:0] start_a,
@@ -197,49 +198,69 @@ module rf_fpu_divsqrt
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE && start) begin
-      in_a <= start_a;
-      in_b <= start_b;
-    end
-
-    if (state == ST_PREP) begin
-      special_nan <= prep_nan;
-      special_inf <= prep_inf;
-      special_zero <= prep_zero;
+    if (clear) begin
+      in_a <= '0;
+      in_b <= '0;
+      special_nan <= '0;
+      special_inf <= '0;
+      special_zero <= '0;
       quotient <= '0;
-      remainder <= {4'b0, a_sig};
-      divisor <= b_sig;
-      divisor3 <= {2'b0, b_sig} + {1'b0, b_sig, 1'b0};
+      remainder <= '0;
+      divisor <= '0;
+      divisor3 <= '0;
       root_rem <= '0;
       root <= '0;
       root3 <= '0;
-      root3_inc <= 56'd1;
-      if (is_sqrt) begin
-        sign <= in_a[63];
-        // an odd exponent moves one bit into the radicand so the root exponent is exact
-        exp <= (sqrt_unbiased >>> 1) + rf_fp_wexp_t'(1023);
-        radicand <= sqrt_unbiased[0] ? {a_sig, 3'b0} : {1'b0, a_sig, 2'b0};
-      end else begin
-        sign <= in_a[63] ^ in_b[63];
-        exp <= a_exp - b_exp + rf_fp_wexp_t'(1022);
-        radicand <= '0;
+      root3_inc <= '0;
+      sign <= '0;
+      exp <= '0;
+      radicand <= '0;
+      result <= '0;
+    end else begin
+      if (state == ST_IDLE && start) begin
+        in_a <= start_a;
+        in_b <= start_b;
       end
-    end
 
-    if (state == ST_ITER) begin
-      if (is_sqrt) begin
-        root_rem <= sqrt_next;
-        root <= {root[51:0], sqrt_digit};
-        root3 <= root3_next;
-        root3_inc <= root3_inc_next;
-        radicand <= {radicand[51:0], 4'b0};
-      end else begin
-        remainder <= 57'({div_next, 2'b0});
-        quotient  <= 55'({quotient, div_digit});
+      if (state == ST_PREP) begin
+        special_nan <= prep_nan;
+        special_inf <= prep_inf;
+        special_zero <= prep_zero;
+        quotient <= '0;
+        remainder <= {4'b0, a_sig};
+        divisor <= b_sig;
+        divisor3 <= {2'b0, b_sig} + {1'b0, b_sig, 1'b0};
+        root_rem <= '0;
+        root <= '0;
+        root3 <= '0;
+        root3_inc <= 56'd1;
+        if (is_sqrt) begin
+          sign <= in_a[63];
+          // an odd exponent moves one bit into the radicand so the root exponent is exact
+          exp <= (sqrt_unbiased >>> 1) + rf_fp_wexp_t'(1023);
+          radicand <= sqrt_unbiased[0] ? {a_sig, 3'b0} : {1'b0, a_sig, 2'b0};
+        end else begin
+          sign <= in_a[63] ^ in_b[63];
+          exp <= a_exp - b_exp + rf_fp_wexp_t'(1022);
+          radicand <= '0;
+        end
       end
-    end
 
-    if (state == ST_ROUND) result <= rounded;
+      if (state == ST_ITER) begin
+        if (is_sqrt) begin
+          root_rem <= sqrt_next;
+          root <= {root[51:0], sqrt_digit};
+          root3 <= root3_next;
+          root3_inc <= root3_inc_next;
+          radicand <= {radicand[51:0], 4'b0};
+        end else begin
+          remainder <= 57'({div_next, 2'b0});
+          quotient  <= 55'({quotient, div_digit});
+        end
+      end
+
+      if (state == ST_ROUND) result <= rounded;
+    end
   end
 
   assign busy = (state != ST_IDLE);

@@ -7,6 +7,7 @@ module rf_fpu_pipe
 ) (
     input  logic clk,
     input  logic rst_n,
+    input  logic clear,
     input  logic issue_valid,
     input  logic issue_leaf,
     input  req_t issue_req,
@@ -115,10 +116,11 @@ module rf_fpu_pipe
   for (genvar i = 0; i < 4; i++) begin : g_pre
     rf_fp_add u_add (
         .clk(clk),
-        .a  (pre_x[i]),
-        .b  (pre_y[i]),
+        .clear(clear),
+        .a(pre_x[i]),
+        .b(pre_y[i]),
         .sub(pre_sub[i]),
-        .y  (pre_sum[i])
+        .y(pre_sum[i])
     );
   end
 
@@ -127,6 +129,7 @@ module rf_fpu_pipe
       .DEPTH (RF_FP_ADD_STAGES)
   ) u_pre_pass (
       .clk     (clk),
+      .clear   (clear),
       .in_data ({issue_req.x3, issue_req.x2, issue_req.x1, issue_req.x0}),
       .out_data(pre_pass)
   );
@@ -187,9 +190,10 @@ module rf_fpu_pipe
   for (genvar i = 0; i < 4; i++) begin : g_mul
     rf_fp_mul u_mul (
         .clk(clk),
-        .a  (mul_x[i]),
-        .b  (mul_y[i]),
-        .y  (mul_product[i])
+        .clear(clear),
+        .a(mul_x[i]),
+        .b(mul_y[i]),
+        .y(mul_product[i])
     );
   end
 
@@ -198,6 +202,7 @@ module rf_fpu_pipe
       .DEPTH (RF_FP_MUL_STAGES)
   ) u_mul_pass (
       .clk     (clk),
+      .clear   (clear),
       .in_data (stage_u),
       .out_data(mul_pass)
   );
@@ -216,18 +221,20 @@ module rf_fpu_pipe
 
   rf_fp_add u_combine_re (
       .clk(clk),
-      .a  (stage_v[1].re),
-      .b  (stage_v[1].im),
+      .clear(clear),
+      .a(stage_v[1].re),
+      .b(stage_v[1].im),
       .sub(ctrl[MUL_END].op != RF_FPU_NORM2),
-      .y  (combine_re)
+      .y(combine_re)
   );
 
   rf_fp_add u_combine_im (
       .clk(clk),
-      .a  (stage_v[2].re),
-      .b  (stage_v[2].im),
+      .clear(clear),
+      .a(stage_v[2].re),
+      .b(stage_v[2].im),
       .sub(1'b0),
-      .y  (combine_im)
+      .y(combine_im)
   );
 
   rf_fpu_delay #(
@@ -235,6 +242,7 @@ module rf_fpu_pipe
       .DEPTH (RF_FP_ADD_STAGES)
   ) u_combine_pass (
       .clk     (clk),
+      .clear   (clear),
       .in_data (stage_v),
       .out_data(combine_pass)
   );
@@ -278,10 +286,11 @@ module rf_fpu_pipe
   for (genvar i = 0; i < 4; i++) begin : g_post
     rf_fp_add u_add (
         .clk(clk),
-        .a  (post_x[i]),
-        .b  (post_y[i]),
+        .clear(clear),
+        .a(post_x[i]),
+        .b(post_y[i]),
         .sub(i >= 2),
-        .y  (post_sum[i])
+        .y(post_sum[i])
     );
   end
 
@@ -290,6 +299,7 @@ module rf_fpu_pipe
       .DEPTH (RF_FP_ADD_STAGES)
   ) u_post_pass (
       .clk     (clk),
+      .clear   (clear),
       .in_data (post_in),
       .out_data(post_pass)
   );

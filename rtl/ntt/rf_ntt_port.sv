@@ -137,7 +137,8 @@ module rf_ntt_port #(
 
   rf_fifo #(
       .data_t(logic [C_W-1:0]),
-      .DEPTH (OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .CLEAR_ON_FLUSH(1'b1)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),

@@ -9,6 +9,7 @@ module rf_sampz
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic clear,
     input logic pair_valid,
     output logic pair_ready,
     input req_t pair_req,
@@ -238,8 +239,8 @@ module rf_sampz
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),
-        .kill(finish || flush),
-        .wipe(flush),
+        .kill(finish || flush || clear),
+        .wipe(flush || clear),
         .sigma_min(sigma_min),
         .inv_2sigma2_max(inv_2sigma2_max),
         .inv_ln2(inv_ln2),

@@ -20,11 +20,12 @@ module rf_sampz_fadd #(
   tag_t tag_q[STAGES];
 
   rf_fp_add u_add (
-      .clk(clk),
-      .a  (in_a),
-      .b  (in_b),
-      .sub(in_sub),
-      .y  (out_y)
+      .clk  (clk),
+      .clear(kill),
+      .a    (in_a),
+      .b    (in_b),
+      .sub  (in_sub),
+      .y    (out_y)
   );
 
   // valid and tag pipeline beside the shared adder

@@ -19,10 +19,11 @@ module rf_sampz_fmul #(
   tag_t tag_q[STAGES];
 
   rf_fp_mul u_mul (
-      .clk(clk),
-      .a  (in_a),
-      .b  (in_b),
-      .y  (out_y)
+      .clk  (clk),
+      .clear(kill),
+      .a    (in_a),
+      .b    (in_b),
+      .y    (out_y)
   );
 
   // valid and tag pipeline beside the shared multiplier

@@ -200,7 +200,8 @@ module rf_seq #(
   // the queue of that job competes for the context again in the same cycle
   logic [CONTEXTS-1:0] done_from;
 
-  assign job_ready[CTX_F] = dispatch_open && f_state == F_IDLE && !(done_valid && done_from[CTX_F]);
+  assign job_ready[CTX_F] = dispatch_open && f_state == F_IDLE && !f_busy &&
+    !(done_valid && done_from[CTX_F]);
   assign job_ready[CTX_V] = dispatch_open && v_idle && !(done_valid && done_from[CTX_V]);
   assign job_ready[CTX_Z] = dispatch_open && z_state == Z_IDLE && !(done_valid && done_from[CTX_Z]);
   assign take = job_valid & job_ready;
@@ -274,6 +275,12 @@ module rf_seq #(
   assign bg_start = pending & region_free & ~f_own & ~z_mask & ~f_claim_mask & ~z_claim_mask;
   assign f_cut_now = f_cut || (z_claim_mask & f_own) != '0;
 
+  // a ZEROIZE of the last F key completes only once the F context has wiped after that job
+  region_mask_t f_used;
+  logic z_wait_wipe;
+
+  assign z_wait_wipe = f_busy && f_state != F_RUN && (z_key_mask & f_used) != '0;
+
   // done sources and the single done port
   logic [CONTEXTS-1:0] done_request;
   logic [CONTEXTS-1:0] done_grant;
@@ -282,7 +289,7 @@ module rf_seq #(
 
   assign done_request[CTX_F] = f_state == F_DONE;
   assign done_request[CTX_V] = v_done_request;
-  assign done_request[CTX_Z] = z_state == Z_DONE && !z_wait_f;
+  assign done_request[CTX_Z] = z_state == Z_DONE && !z_wait_f && !z_wait_wipe;
   assign done_load = !done_valid || done_ready;
 
   always_comb begin
@@ -542,6 +549,7 @@ module rf_seq #(
       pending <= '1;
       f_own <= '0;
       f_key <= '0;
+      f_used <= '0;
       z_mask <= '0;
       region_wipe_start <= '0;
     end else begin
@@ -581,6 +589,7 @@ module rf_seq #(
 
       // F claims
       if (f_claim_mask != '0) begin
+        f_used <= f_claim_mask;
         if (f_load) begin
           f_own <= f_wipe_mask;
           f_key <= f_key_mask;

@@ -390,6 +390,7 @@ module rf_sign #(
       .clk(clk),
       .rst_n(rst_n),
       .clear(norm_clear),
+      .flush(kill || done_valid),
       .take(round_take),
       .s2(round_s2),
       .value($signed(coef_out.value)),

@@ -4,6 +4,7 @@ module rf_sign_norm #(
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic flush,
     input logic take,
     input logic s2,
     input logic signed [31:0] value,
@@ -28,6 +29,14 @@ module rf_sign_norm #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stage <= 1'b0;
+      stage_abs <= '0;
+      square_valid <= 1'b0;
+      square <= '0;
+      sum <= '0;
+      over <= 1'b0;
+      s2_bad <= 1'b0;
+    end else if (flush) begin
       stage <= 1'b0;
       stage_abs <= '0;
       square_valid <= 1'b0;

@@ -140,6 +140,7 @@ module rf_fctx #(
   logic flow_abort;
   logic halting;
   logic unit_flush;
+  logic datapath_clear;
   logic wiping;
   logic wipe_pass_valid;
   logic wipe_ntt_valid;
@@ -192,6 +193,7 @@ module rf_fctx #(
       .halting(halting),
       .job_flush(job_flush),
       .unit_flush(unit_flush),
+      .datapath_clear(datapath_clear),
       .wiping(wiping),
       .wipe_pass_valid(wipe_pass_valid),
       .pass_ready(fft_cmd_ready),
@@ -288,6 +290,7 @@ module rf_fctx #(
   ) u_fpu (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(datapath_clear),
       .pass_valid(fpu_pass_valid),
       .pass_ready(fpu_pass_ready),
       .pass_req(fpu_pass_req),
@@ -485,6 +488,7 @@ module rf_fctx #(
   ) u_sampz (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(datapath_clear),
       .flush(job_flush || t_flush),
       .pair_valid(pair_valid),
       .pair_ready(pair_ready),
@@ -551,7 +555,7 @@ module rf_fctx #(
       .start(keyx_start),
       .job(job_q),
       .job_abort(flow_abort),
-      .kill(fault),
+      .kill(fault || datapath_clear),
       .busy(keyx_busy),
       .done_valid(keyx_done_valid),
       .done(keyx_done),
@@ -622,7 +626,7 @@ module rf_fctx #(
       .start(sign_start),
       .job(job_q),
       .job_abort(flow_abort),
-      .kill(fault),
+      .kill(fault || datapath_clear),
       .busy(sign_busy),
       .done_valid(sign_done_valid),
       .done(sign_done),

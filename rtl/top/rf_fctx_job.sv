@@ -32,6 +32,7 @@ module rf_fctx_job #(
     output logic halting,
     output logic job_flush,
     output logic unit_flush,
+    output logic datapath_clear,
 
     // context wipe
     output logic wiping,
@@ -75,6 +76,7 @@ module rf_fctx_job #(
   logic wipe_ntt_done;
   logic wipe_tape_full;
   logic wipe_end;
+  logic post_wipe;
 
   rf_status_e flow_status;
 
@@ -88,6 +90,8 @@ module rf_fctx_job #(
   // they drive are flushed in the cycle the abort arrives
   assign unit_flush = job_state == JOB_FLUSH || wipe_end || (flow_abort && !abort_seen);
   assign wiping = job_state == JOB_WIPE;
+  // the datapath registers are held at zero whenever the context has no job
+  assign datapath_clear = job_state inside {JOB_IDLE, JOB_FLUSH, JOB_HALT};
   assign wipe_pass_valid = wiping && !wipe_pass_sent;
   assign wipe_ntt_valid = wiping && !wipe_ntt_sent && !wipe_ntt_done;
 
@@ -113,6 +117,7 @@ module rf_fctx_job #(
       wipe_ntt_done <= 1'b0;
       wipe_tape_full <= 1'b0;
       wipe_end <= 1'b0;
+      post_wipe <= 1'b0;
     end else begin
       wipe_end <= 1'b0;
       keyx_start <= 1'b0;
@@ -130,6 +135,7 @@ module rf_fctx_job #(
             tw_pipe <= {{RF_TW_LATENCY{1'b0}}, 1'b1};
             job_flush <= 1'b1;
             abort_seen <= 1'b0;
+            post_wipe <= 1'b0;
             job_state <= JOB_CONST;
           end
         end
@@ -151,10 +157,11 @@ module rf_fctx_job #(
               if (flow_status != RF_ST_DMA_ERROR) stop_done.status <= RF_ST_ABORTED;
               job_state <= JOB_FLUSH;
             end else begin
+              // the entry leaves now and the context wipes before it takes the next job
               done_valid <= 1'b1;
               done <= keyx_done_valid ? keyx_done : sign_done;
-              job_flush <= 1'b1;
-              job_state <= JOB_IDLE;
+              post_wipe <= 1'b1;
+              job_state <= JOB_FLUSH;
             end
           end
         end
@@ -185,6 +192,8 @@ module rf_fctx_job #(
             wipe_end <= 1'b1;
             if (halting) begin
               job_state <= JOB_HALT;
+            end else if (post_wipe) begin
+              job_state <= JOB_IDLE;
             end else begin
               done_valid <= 1'b1;
               done <= stop_done;
@@ -228,8 +237,11 @@ module rf_fctx_job #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stop_cycles) <= STOP_LIMIT);
   a_aborted_never_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && !halting && !fault |=>
+    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && !halting && !post_wipe && !fault |=>
       done_valid && done.status != RF_ST_OK);
+  a_one_done_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && post_wipe |=> !done_valid);
   a_halt_holds :
   assert property (@(posedge clk) disable iff (!rst_n) job_state == JOB_HALT |=> job_state == JOB_HALT);
 `endif

@@ -111,6 +111,7 @@ module tb_fft;
   ) u_fpu (
     .clk(clk),
     .rst_n(rst_n),
+    .clear(1'b0),
     .pass_valid(pass_valid),
     .pass_ready(pass_ready),
     .pass_req(pass_req),

@@ -32,6 +32,7 @@ module rf_fpu_build #(
   ) u_fpu (
     .clk          (clk),
     .rst_n        (rst_n),
+    .clear        (1'b0),
     .pass_valid   (pass_valid),
     .pass_ready   (pass_ready),
     .pass_req     (pass_req),

@@ -55,6 +55,7 @@ module tb_rf_fpu #(
   ) dut (
     .clk          (clk),
     .rst_n        (rst_n),
+    .clear        (1'b0),
     .pass_valid   (pass_valid),
     .pass_ready   (pass_ready),
     .pass_req     (pass_req),

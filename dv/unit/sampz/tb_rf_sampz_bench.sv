@@ -40,6 +40,7 @@ module tb_rf_sampz_bench #(
   ) dut (
     .clk(clk),
     .rst_n(rst_n),
+    .clear(1'b0),
     .flush(flush),
     .pair_valid(pair_valid),
     .pair_ready(pair_ready),

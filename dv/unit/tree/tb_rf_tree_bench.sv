@@ -97,6 +97,7 @@ module tb_rf_tree_bench #(
   ) u_sampz (
     .clk(clk),
     .rst_n(rst_n),
+    .clear(1'b0),
     .flush(flush),
     .pair_valid(pair_valid),
     .pair_ready(pair_ready),
@@ -195,6 +196,7 @@ module tb_rf_tree_bench #(
   ) u_fpu (
     .clk(clk),
     .rst_n(rst_n),
+    .clear(1'b0),
     .pass_valid(pass_pipe_valid),
     .pass_ready(pass_pipe_ready),
     .pass_req(pass_pipe_req),
