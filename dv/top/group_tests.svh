@@ -3,6 +3,7 @@
 `include "corner_tests.svh"
 `include "abort_tests.svh"
 `include "perf_tests.svh"
+`include "wipe_tests.svh"
 
 task automatic run_group_test(output bit found);
   found = 1'b1;
@@ -11,5 +12,6 @@ task automatic run_group_test(output bit found);
   else if (corner_test_known(test_name)) run_corner_test();
   else if (abort_test_known(test_name)) run_abort_test();
   else if (perf_test_known(test_name)) run_perf_test();
+  else if (wipe_test_known(test_name)) run_wipe_test();
   else found = 1'b0;
 endtask

@@ -1,3 +1,21 @@
+// register sets of the arithmetic units, each zero once cleared
+`define RF_PROBE_ADD(u) \
+    ({u.s1_sign, u.s1_eop, u.s1_exp, u.s1_diff, u.s1_big_sig, u.s1_small_sig, u.s1_nan, u.s1_inf, \
+    u.s1_inf_sign, u.s2_sign, u.s2_exp, u.s2_sum, u.s2_nan, u.s2_inf, u.s2_inf_sign, u.s3_sign, \
+    u.s3_norm, u.s3_exp, u.s3_nan, u.s3_inf, u.s3_inf_sign, u.y} == '0)
+`define RF_PROBE_MUL(u) \
+    ({u.s1_sign, u.s1_a_sig, u.s1_b_sig, u.s1_exp, u.s1_nan, u.s1_inf, u.s1_zero, u.s2_sign, \
+    u.s2_exp, u.s2_nan, u.s2_inf, u.s2_zero, u.s3_sum, u.s3_carry, u.s3_sign, u.s3_exp, u.s3_nan, \
+    u.s3_inf, u.s3_zero, u.s4_product, u.s4_sign, u.s4_exp, u.s4_nan, u.s4_inf, u.s4_zero, u.y} == \
+    '0)
+`define RF_PROBE_DIVSQRT(u) \
+    ({u.in_a, u.in_b, u.special_nan, u.special_inf, u.special_zero, u.quotient, u.remainder, \
+    u.divisor, u.divisor3, u.root_rem, u.root, u.root3, u.root3_inc, u.sign, u.exp, u.radicand, \
+    u.result} == '0)
+`define RF_PROBE_CVT(u) \
+    ({u.s1_op, u.s1_sign, u.s1_guard, u.s1_sticky, u.s1_saturate, u.s1_nan, u.s1_value, u.s2_op, \
+    u.s2_sign, u.s2_zeros, u.s2_saturate, u.s2_nan, u.s2_value, u.y} == '0)
+
 module rf_wipe_probe #(
     parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT
 ) (
@@ -24,11 +42,17 @@ module rf_wipe_probe #(
   logic leaf_registers_zero = 1'b0;
   logic tape_buffer_zero = 1'b0;
   logic sampler_registers_zero = 1'b0;
+  logic fp_pipes_zero;
+  logic fft_registers_zero;
+  logic norm_zero = 1'b0;
+  logic sampler_lanes_zero;
+  logic flow_registers_zero = 1'b0;
   logic all_zero;
 
   assign all_zero = work_memory_zero && ntt_f_zero && ntt_v_zero && sponge0_zero &&
     sponge1_zero && sponge2_zero && tree_stack_zero && leaf_registers_zero && tape_buffer_zero &&
-    sampler_registers_zero;
+    sampler_registers_zero && fp_pipes_zero && fft_registers_zero && norm_zero &&
+    sampler_lanes_zero && flow_registers_zero;
 
   // work memory, four banks per FP pipe
   logic [3:0][P-1:0] work_bank_zero;
@@ -137,6 +161,147 @@ module rf_wipe_probe #(
       sampler_registers_zero <= u_fctx.u_sampz.calls[0] == '0 && u_fctx.u_sampz.calls[1] == '0 &&
         u_fctx.u_sampz.isigma == '0 && u_fctx.u_sampz.offset[0] == '0 &&
         u_fctx.u_sampz.offset[1] == '0;
+    end
+  end
+
+  // FP pipes and the divider
+  logic [P-1:0] pipe_zero;
+
+  for (genvar p = 0; p < P; p++) begin : g_pipe
+    logic [11:0] unit_zero;
+    logic rest_zero = 1'b0;
+
+    always @(posedge clk) begin
+      if (sample) begin
+        automatic logic zero = 1'b1;
+        foreach (u_fctx.u_fpu.g_pipe[p].u_pipe.u_pre_pass.stages[k]) begin
+          if (u_fctx.u_fpu.g_pipe[p].u_pipe.u_pre_pass.stages[k] != '0) zero = 1'b0;
+        end
+        foreach (u_fctx.u_fpu.g_pipe[p].u_pipe.u_mul_pass.stages[k]) begin
+          if (u_fctx.u_fpu.g_pipe[p].u_pipe.u_mul_pass.stages[k] != '0) zero = 1'b0;
+        end
+        foreach (u_fctx.u_fpu.g_pipe[p].u_pipe.u_combine_pass.stages[k]) begin
+          if (u_fctx.u_fpu.g_pipe[p].u_pipe.u_combine_pass.stages[k] != '0) zero = 1'b0;
+        end
+        foreach (u_fctx.u_fpu.g_pipe[p].u_pipe.u_post_pass.stages[k]) begin
+          if (u_fctx.u_fpu.g_pipe[p].u_pipe.u_post_pass.stages[k] != '0) zero = 1'b0;
+        end
+        if (!`RF_PROBE_ADD(u_fctx.u_fpu.g_pipe[p].u_pipe.u_combine_re)) zero = 1'b0;
+        if (!`RF_PROBE_ADD(u_fctx.u_fpu.g_pipe[p].u_pipe.u_combine_im)) zero = 1'b0;
+        rest_zero <= zero;
+      end
+    end
+
+    assign pipe_zero[p] = rest_zero && &unit_zero;
+
+    for (genvar i = 0; i < 4; i++) begin : g_unit
+      always @(posedge clk) begin
+        if (sample) begin
+          automatic logic zero;
+          zero = `RF_PROBE_MUL(u_fctx.u_fpu.g_pipe[p].u_pipe.g_mul[i].u_mul);
+          foreach (u_fctx.u_fpu.g_pipe[p].u_pipe.g_mul[i].u_mul.s2_pp[a, b]) begin
+            if (u_fctx.u_fpu.g_pipe[p].u_pipe.g_mul[i].u_mul.s2_pp[a][b] != '0) zero = 1'b0;
+          end
+          unit_zero[i] <= `RF_PROBE_ADD(u_fctx.u_fpu.g_pipe[p].u_pipe.g_pre[i].u_add);
+          unit_zero[4+i] <= zero;
+          unit_zero[8+i] <= `RF_PROBE_ADD(u_fctx.u_fpu.g_pipe[p].u_pipe.g_post[i].u_add);
+        end
+      end
+    end
+  end
+
+  logic divider_zero = 1'b0;
+
+  always @(posedge clk) begin
+    if (sample) begin
+      divider_zero <= `RF_PROBE_DIVSQRT(u_fctx.u_fpu.u_div.u_divsqrt) &&
+        `RF_PROBE_CVT(u_fctx.u_fpu.u_div.u_cvt);
+    end
+  end
+
+  assign fp_pipes_zero = &pipe_zero && divider_zero;
+
+  // rf_fft row buffers, write-back and leaf response registers
+  logic [3:0] operand_zero;
+  logic fft_rest_zero = 1'b0;
+
+  assign fft_registers_zero = fft_rest_zero && &operand_zero;
+
+  always @(posedge clk) begin
+    if (sample) begin
+      automatic logic zero;
+      zero = u_fctx.u_fft.u_feed.build == '0 && u_fctx.u_fft.u_feed.hold_req == '0 &&
+        u_fctx.u_fft.u_wb.wb_y0 == '0 && u_fctx.u_fft.u_wb.wb_y1 == '0 &&
+        u_fctx.u_fft.u_wb.dly_data == '0 && u_fctx.u_fft.u_wb.half_data == '0 &&
+        u_fctx.u_fft.u_ports.leaf_rsp_q == '0;
+      foreach (u_fctx.u_fft.u_feed.u_fill.store[i]) begin
+        if (u_fctx.u_fft.u_feed.u_fill.store[i] != '0) zero = 1'b0;
+      end
+      foreach (u_fctx.u_fft.u_feed.u_out.store[i]) begin
+        if (u_fctx.u_fft.u_feed.u_out.store[i] != '0) zero = 1'b0;
+      end
+      foreach (u_fctx.u_fft.u_feed.u_rows.store[i]) begin
+        if (u_fctx.u_fft.u_feed.u_rows.store[i] != '0) zero = 1'b0;
+      end
+      foreach (u_fctx.u_fft.u_ports.u_writes.store[i]) begin
+        if (u_fctx.u_fft.u_ports.u_writes.store[i] != '0) zero = 1'b0;
+      end
+      fft_rest_zero <= zero;
+    end
+  end
+
+  for (genvar s = 0; s < 4; s++) begin : g_operand
+    always @(posedge clk) begin
+      if (sample) begin
+        automatic logic zero = 1'b1;
+        foreach (u_fctx.u_fft.u_front.g_slot[s].u_operand.store[i]) begin
+          if (u_fctx.u_fft.u_front.g_slot[s].u_operand.store[i] != '0) zero = 1'b0;
+        end
+        operand_zero[s] <= zero;
+      end
+    end
+  end
+
+  // squared-norm accumulator and its pipeline
+  always @(posedge clk) begin
+    if (sample) begin
+      norm_zero <= u_fctx.u_sign.u_norm.sum == '0 && u_fctx.u_sign.u_norm.square == '0 &&
+        u_fctx.u_sign.u_norm.stage_abs == '0 && !u_fctx.u_sign.u_norm.over &&
+        !u_fctx.u_sign.u_norm.s2_bad;
+    end
+  end
+
+  // sampler lane arithmetic
+  logic [CFG.sampler_lanes-1:0] lane_zero;
+
+  for (genvar l = 0; l < CFG.sampler_lanes; l++) begin : g_lane
+    always @(posedge clk) begin
+      if (sample) begin
+        automatic logic zero;
+        zero = `RF_PROBE_ADD(u_fctx.u_sampz.g_lane[l].u_lane.u_fadd.u_add) &&
+          `RF_PROBE_MUL(u_fctx.u_sampz.g_lane[l].u_lane.u_fmul.u_mul);
+        foreach (u_fctx.u_sampz.g_lane[l].u_lane.u_fmul.u_mul.s2_pp[a, b]) begin
+          if (u_fctx.u_sampz.g_lane[l].u_lane.u_fmul.u_mul.s2_pp[a][b] != '0) zero = 1'b0;
+        end
+        if (u_fctx.u_sampz.g_lane[l].u_lane.u_horner.loop_y != '0 ||
+            u_fctx.u_sampz.g_lane[l].u_lane.u_horner.b_high != '0 ||
+            u_fctx.u_sampz.g_lane[l].u_lane.u_horner.out_z != '0) begin
+          zero = 1'b0;
+        end
+        lane_zero[l] <= zero;
+      end
+    end
+  end
+
+  assign sampler_lanes_zero = &lane_zero;
+
+  // key and seed words held by rf_keyx and rf_sign
+  always @(posedge clk) begin
+    if (sample) begin
+      flow_registers_zero <= u_fctx.u_keyx.pk_data == '0 && u_fctx.u_keyx.u_load.gear_data == '0 &&
+        u_fctx.u_keyx.u_tree.leaf_g0 == '0 && u_fctx.u_keyx.u_tree.leaf_pair == '0 &&
+        u_fctx.u_keyx.u_tree.leaf_l10 == '0 && u_fctx.u_keyx.u_tree.leaf_min == '0 &&
+        u_fctx.u_sign.u_front.s_state_q == '0;
     end
   end
 

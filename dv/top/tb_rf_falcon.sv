@@ -539,8 +539,12 @@ module tb_rf_falcon #(
     return NO_OWNER;
   endfunction
 
+  // context F also holds its next descriptor while it wipes after a job
   function automatic void note_alone(int id);
-    if (q_busy[j_queue[id]] > 1 || ctx_busy[context_of(j_op[id])] > 1 || hold_dispatch) j_waited[id] = 1'b1;
+    if (q_busy[j_queue[id]] > 1 || ctx_busy[context_of(j_op[id])] > 1 || hold_dispatch ||
+        (context_of(j_op[id]) == 0 && u_dut.f_busy)) begin
+      j_waited[id] = 1'b1;
+    end
   endfunction
 
   function automatic void check_fixed(string channel, logic [2:0] size, logic [1:0] burst, logic [3:0] cache,

@@ -1,0 +1,2 @@
+TOP_TESTS += wipe_after_jobs
+TOP_FULL_TESTS += wipe_after_jobs_logn9
