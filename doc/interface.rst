@@ -746,7 +746,10 @@ wipes every region it overwrites, including both regions of a ``MAX_LOGN`` key
 that shares the slot. Loading a smaller key into either half of a slot that
 holds a ``MAX_LOGN`` key therefore removes that key. ``ZEROIZE`` wipes every
 region of the key it names, both regions for a ``MAX_LOGN`` key, and completes
-``OK`` also when the region is already empty. The key checks and the contents of a
+``OK`` also when the region is already empty. A ``ZEROIZE`` of a key that the
+last F job used also waits for the F-context wipe after that job (see `Wipe
+after a job`_), so when it completes ``OK`` no store of the engine holds a word
+derived from that key. The key checks and the contents of a
 region are given in doc/architecture.rst and doc/falcon_math.rst.
 
 Completion entries
@@ -1092,7 +1095,10 @@ hold zero:
    * - F
      - The work memory, the F partition of the NTT memory (all 4 x 2^MAX_LOGN
        coefficients), sponges 0 and 2, the ffSampling stack and leaf
-       registers, and the sampler and tape registers.
+       registers, the sampler, lane and tape registers, the FP pipes and the
+       divider, the row buffers and write-back registers of rf_fft, the
+       squared-norm accumulator, and the key and seed registers of rf_keyx
+       and rf_sign.
    * - V
      - The V partition of the NTT memory (all 4 x 2^MAX_LOGN coefficients)
        and sponge 1.
@@ -1153,6 +1159,28 @@ cycles after the count expires (2,304 cycles at ``MAX_LOGN`` 10), whether or
 not a job was running. The key regions and the constant store keep their
 contents until reset, which wipes the regions. The engine then waits for
 reset.
+
+Wipe after a job
+----------------
+
+Context F wipes the stores of its row in the table of `Stopping a job`_ after
+every ``LOAD_KEY``, ``SIGN`` and ``SIGN_DET`` it runs, whatever the status, and
+takes its next job only when the wipe has finished. After an abort or a slave
+error the wipe comes before the completion entry, as described there. After
+any other completion the wipe starts as the entry is handed on to the
+completion FIFO, so it adds nothing to the job's ``cycles``. Between jobs the
+datapath registers of the context are held at zero.
+
+The wipe after a completion runs from the cycle after the F context hands
+over the entry until the context is free again. It takes about
+max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) cycles. The first term is the
+four clears of the NTT partition at four coefficients a cycle, the second the
+clear pass of the work memory at one row of every bank a cycle. At FP_PIPES 2
+the NTT clears set it, 1,042 cycles at ``MAX_LOGN`` 10 (``make
+test-top-wipe_after_jobs``). The constant c and the builds with FP_PIPES 1 or
+``MAX_LOGN`` 9 have not been measured. A descriptor held in its head
+buffer by the wipe counts those cycles as waiting cycles (see `Cycle count`_).
+A ``VERIFY`` and a ``ZEROIZE`` of another key do not wait for it.
 
 Cycle count
 -----------

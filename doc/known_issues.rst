@@ -52,16 +52,27 @@ Features and behaviour
 
    * - Item
      - Reason
-   * - Only part of the NTT partition is cleared after a normal job
-     - After a SIGN, LOAD_KEY or VERIFY that completes normally, only the
-       first quarter of the context's NTT partition is cleared. Quarters 1 to
-       3 can keep key-dependent values until the next job overwrites them or
-       an abort, fault or reset wipes them. doc/interface.rst requires the
-       full wipe only after an abort, a slave error or a bus fault.
-   * - Squared-norm accumulator survives a bus fault
-     - The norm accumulator of rf_sign keeps the squared norm of the last
-       attempt after a bus fault, because it is cleared only while idle. It
-       holds no key material.
+   * - Shared datapath registers outside the F-context wipe
+     - The wipe after an F job clears the stores listed in doc/interface.rst
+       and the wipe probe reads each of them. Registers shared with context
+       V or with the bus were not audited or probed: the butterfly and
+       modular multiplier pipelines of rf_ntt, the read buffer of rf_dma
+       (key image and message beats) and the round pipeline of rf_keccak.
+       They can keep words of the last F job until other traffic overwrites
+       them.
+   * - ``abort_latency`` fails with the extended wipe probe
+     - At the entries of the SIGN and the LOAD_KEY aborted at 200 per mille
+       the probe reads ``fp_pipes_zero`` and ``sampler_lanes_zero`` low, and
+       the SIGN_DET that follows the LOAD_KEY reads and writes outside the
+       buffers the testbench expects. Not yet diagnosed. The registers are
+       held at zero only while context F has no job, and they take values
+       from zero operands once the next F job starts, so the probe may be
+       reading after another queue's job has been dispatched. Listed in
+       ``dv/top/known_failures.txt``.
+   * - Only part of the V partition is cleared after a normal VERIFY
+     - After a VERIFY that completes normally, only the first quarter of the
+       V partition of the NTT memory is cleared. It holds the public key, the
+       signature and the hashed message, none of them secret.
    * - The rf_fft flush takes 66 cycles to go idle
      - A divider request that was waiting at the flush must still be taken by
        the divider, which requires a held request. Without that rule the bound

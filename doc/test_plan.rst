@@ -111,12 +111,31 @@ probe reads the flop model of the RAM wrappers and does not build with
    * - ``sampler_registers_zero``
      - Both centers of the pair in rf_sampz, with their floor and float
        values, the leaf value and both accepted offsets are zero.
+   * - ``fp_pipes_zero``
+     - Every stage register of the adders, multipliers and delay lines of
+       each FP pipe, and the registers of the divider and converter in
+       rf_fpu, are zero.
+   * - ``fft_registers_zero``
+     - The row buffers of the feed and operand FIFOs, the region write FIFO,
+       the held divider request, the write-back, delayed and half rows and
+       the leaf response register of rf_fft are zero.
+   * - ``norm_zero``
+     - The squared-norm accumulator of rf_sign, its square and magnitude
+       stages and its flags are zero.
+   * - ``sampler_lanes_zero``
+     - The adder and multiplier registers of every sampler lane and the
+       Horner result registers are zero.
+   * - ``flow_registers_zero``
+     - The public-key row and the key-image gearbox of rf_keyx, its leaf
+       registers, and the saved sponge state of rf_sign are zero.
    * - ``all_zero``
      - Every flag above is high.
 
 After an aborted F job, or one cut off by a ``ZEROIZE``, every flag but
 ``ntt_v_zero`` and ``sponge1_zero`` must be high once the completion entry has
-been written, unless a VERIFY is running. After an aborted ``VERIFY``,
+been written, unless a VERIFY is running. After any other F job the same
+flags must be high once context F has finished its wipe, and at the
+completion entry of a ``ZEROIZE`` of the job's key issued during that wipe. After an aborted ``VERIFY``,
 ``ntt_v_zero`` and ``sponge1_zero`` must be high. After a bus fault,
 ``all_zero`` must be high within the bound of the Bus timeout section of
 doc/interface.rst.
@@ -456,6 +475,14 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        the window after ``DMA_TIMEOUT`` with its channel, queue, index and
        address, ``STATUS.FAULT`` stays set, and no descriptor is fetched and
        no completion written afterwards.
+     - passes
+   * - ``wipe_after_jobs``
+     - A LOAD_KEY, a SIGN_DET and a SIGN at logn 2 and 3, each followed by
+       the wipe probe once context F is free, and each again with a ZEROIZE
+       of its key posted as its entry is written, checked at the ZEROIZE's
+       entry. Two SIGN and two SIGN_DET jobs back to back in one queue are
+       compared with the model. ``wipe_after_jobs_logn9`` does the same at
+       logn 9 in ``make test-full``.
      - passes
 
 The top-level tests below are planned.

@@ -45,6 +45,10 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
 - An abort stops a job at any step within a stated bound, including ffSampling,
   the message read of a VERIFY and the signature write. A bus timeout wipes
   every internal store without using the master.
+- After every LOAD_KEY, SIGN and SIGN_DET the F context wipes its memories,
+  sponges, sampler and datapath registers before it takes another job, and
+  holds its datapath registers at zero while idle. A ZEROIZE of the key the
+  last F job used completes only after that wipe.
 - Binary64 datapath with one rounding per operation, exact subnormals and no
   fused operations, in the order of doc/falcon_math.rst.
 - Pass chaining: rf_fft takes the next pass while earlier ones drain and holds
@@ -80,7 +84,7 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit and on the engine at the default and corner builds; waivers are in `rtl/lint.vlt`, each with its reason |
-| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
+| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, the wipe after normal F jobs, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
 | `make formal` | the SymbiYosys proofs at logn 2 and 3, each bounded proof at the depth its `.sby` file states |
@@ -117,9 +121,15 @@ the target that printed it.
 | VERIFY during a logn 10 SIGN or LOAD_KEY | at most 8,340 cycles at logn 9 and 15,629 at logn 10 | `make test-full` (`verify_during_f_jobs`) | at most 9,000 and 18,000 |
 | LOAD_KEY logn 10 | 445,774 to 445,803 cycles over four keys | `make perf PERF_MESSAGES=100` | at most 600,000 |
 | SIGN, SIGN_DET, LOAD_KEY inside the F context | SIGN 104,293 and 206,451, SIGN_DET 103,595 and 206,288 at logn 9 and 10, LOAD_KEY 443,677 at logn 10; before pass chaining 110,617, 218,495, 109,920, 218,334 and 515,181 | `make perf-fctx` | none at this boundary |
+| F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs` | none |
+| Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
 | Synthesis, default build at full size | 905,168 cells, 242,605 um2, 89 macros, worst setup slack -2,000.9 ps (TNS -238,196 ps) at the slow corner, all failing paths in rf_keyx | `make synth` | no negative slack at 3.0 ns |
 
 `make perf` was run with 100 messages per degree, not 1,000, and on the design
-before its final abort and dispatch changes. The synthesis figures also predate
+before its final abort and dispatch changes and before the wipe after every F
+job. The wipe does not change the `cycles` of a job, because a descriptor
+held by it counts the time as waiting. It lowers SIGN throughput of one queue
+by about 1,010 cycles per job, about 1 % at logn 9 and 0.5 % at logn 10 from
+the means above. These two percentages are computed, not measured. The synthesis figures also predate
 those changes. Timing at 333 MHz is not met. See doc/known_issues.rst.
