@@ -60,14 +60,17 @@ Features and behaviour
        (key image and message beats) and the round pipeline of rf_keccak.
        They can keep words of the last F job until other traffic overwrites
        them.
-   * - ``abort_latency`` fails with the extended wipe probe
-     - At the entries of the SIGN and the LOAD_KEY aborted at 200 per mille
-       the probe reads ``fp_pipes_zero`` and ``sampler_lanes_zero`` low, and
-       the SIGN_DET that follows the LOAD_KEY reads and writes outside the
-       buffers the testbench expects. Not yet diagnosed. The registers are
-       held at zero only while context F has no job, and they take values
-       from zero operands once the next F job starts, so the probe may be
-       reading after another queue's job has been dispatched. Listed in
+   * - ``abort_latency`` fails after the wipe was added
+     - The SIGN and the LOAD_KEY aborted at 200 per mille now arrive while
+       context F still wipes after the reference job, so they are aborted in
+       the head buffer and complete at once. At their entries the probe reads
+       ``fp_pipes_zero`` and ``sampler_lanes_zero`` low, because the FP pipe
+       and lane registers are held at zero only outside the wipe state and
+       take values from zero operands during it. The LOAD_KEY never reached
+       its region, so the old key stays valid and the next SIGN_DET completes
+       OK where the case expects INVALID. Holding the datapath clear during
+       the wipe as well and letting the case accept a head-buffer abort are
+       the likely fixes. Neither has been made or run. Listed in
        ``dv/top/known_failures.txt``.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
