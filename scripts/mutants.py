@@ -303,12 +303,14 @@ def relocate(_args):
                         break
                     hits, lines = found, other
                     row["file"] = os.path.join(folder, name)
-        if len(hits) != 1:
+        if not hits:
             print(f"{row['id']}: line gone")
             continue
+        # of several equal lines, the one nearest the old place is taken
+        hits.sort(key=lambda hit: abs(hit - index))
         old_text = lines[hits[0]].strip()
-        new_text = None
-        for _, pattern, replacement in OPERATORS:
+        new_text = row["new"] if old_text == row["old"] else None
+        for _, pattern, replacement in OPERATORS if new_text is None else []:
             code, _, comment = row["old"].partition("//")
             if re.sub(pattern, replacement, code, count=1) + (("//" + comment) if comment else "") == row["new"]:
                 fresh_code, _, fresh_comment = old_text.partition("//")
