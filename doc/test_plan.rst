@@ -830,7 +830,9 @@ The table holds 72 rows. The 60 unit rows are five per unit, and the 12 top
 rows are on the paths below. M10 and M20 left the table before this layout,
 M10 when the per-pipe twiddle copies it mutated were replaced by one shared
 table, and M32 was drawn in its place. Rows whose lines moved into new files
-when units were split follow them.
+when units were split follow them. Where a line now occurs more than once in
+its file, ``relocate`` takes the copy nearest the old place, as for M30 and
+M68 after the wipe of the F context was added.
 
 .. list-table::
    :header-rows: 1
@@ -867,8 +869,11 @@ Results
 
 The unit rows M33 to M62 were run with ``scripts/mutants.py run`` on builds
 compiled at ``-O1``, two rows at a time, while the machine ran at a load of 20
-to 29 on eight cores. The rows M01 to M32 were not run again. Their
-counts below are those recorded before the draw of M33 to M74.
+to 29 on eight cores. These runs predate the merge that added the wipe of the F
+context, which moved 13 rows and removed none. Of M01 to M32, the rows on the
+three testbenches changed here (M04 to M08, M25 and M26) were run again and
+killed. The others were not run again, and their counts below are those
+recorded before the draw of M33 to M74.
 
 .. list-table::
    :header-rows: 1
