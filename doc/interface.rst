@@ -241,6 +241,16 @@ for several cycles, but no access is lost. Accesses below ``0x8000``
 reach the register file and accesses from ``0x8000`` to ``0xFFFF`` reach the
 constant store (see `Constant store`_).
 
+A register write takes effect in the cycle after the later of its AW and W
+handshakes, and ``s_axil_bvalid`` rises in the cycle after that. A read of a
+register returns the value the register holds in the cycle after its AR
+handshake. A read that meets a write of the same register therefore returns
+the old value when its AR handshake is in the same cycle as, or earlier than,
+the later of the write's AW and W handshakes, and the new value when it is in
+any later cycle. To keep these offsets fixed, the slave takes no AW or W
+handshake while ``s_axil_bvalid`` is high and no AR handshake while
+``s_axil_rvalid`` is high.
+
 Register map
 ------------
 
@@ -606,6 +616,11 @@ has at most one job in flight, its completions are written in ring order. Cleari
 ``ENABLE`` stops further fetches of the queue. A descriptor already in the head
 buffer stays there and is dispatched normally.
 
+A job is in flight for its queue from its dispatch until the write response
+of its completion entry has returned and ``HEAD`` has advanced past it. The
+next descriptor of the queue is dispatched, or completed in the head buffer
+after an abort, no earlier than the cycle after that write response.
+
 Dispatch
 ~~~~~~~~
 
@@ -614,8 +629,29 @@ context F, ``VERIFY`` in context V and ``ZEROIZE`` in context Z. A descriptor
 with any other opcode goes to context F, where it completes ``INVALID``. Each
 context runs one job at a time. A head descriptor is dispatched when
 ``CTRL.DISPATCH`` and ``CONST_VALID`` are set, ``STATUS.WIPE_DONE`` is set, no
-bus fault is recorded, the queue has no job in flight, and its context is free.
-A head that waits for a busy context blocks only its queue.
+bus fault is recorded, the queue has no job in flight, its context is free,
+and, for a ``LOAD_KEY``, no ``ZEROIZE`` holds a region it overwrites.
+A head that waits blocks only its queue.
+
+A context is free from the cycle after the entry of its previous job has
+entered the completion FIFO. Context F is free only once it has also finished
+the wipe that follows every ``LOAD_KEY``, ``SIGN`` and ``SIGN_DET``, whatever
+the status, and that clears every store that held key-derived or secret-seed
+data.
+
+A ``ZEROIZE`` holds the regions it wipes from the cycle it is dispatched
+until its completion entry has been formed. These are the region named by its
+slot and half, and also the partner half when the named region holds a key of
+logn ``MAX_LOGN``. A ``ZEROIZE`` that completes ``INVALID`` holds no region
+after its dispatch cycle. A ``LOAD_KEY`` overwrites the named region, and also
+the partner half when its logn is ``MAX_LOGN`` or the named region holds a key
+of logn ``MAX_LOGN``. A held ``LOAD_KEY`` waits in its head buffer, whether
+or not it would complete ``INVALID``, and is not dispatched in the cycle a
+``ZEROIZE`` of one of its regions is dispatched. When the hold ends it runs
+normally and completes with its own status, its entry is written after the
+entry of the ``ZEROIZE``, and the region ends holding the new key. Other
+queues may dispatch F jobs meanwhile. A ``LOAD_KEY`` dispatched before the
+``ZEROIZE`` is cut off instead (see `Stopping a job`_).
 
 When several queues wait for the same free context, strict priority picks the
 lowest queue index. Weighted round robin keeps a turn per context. The queue
@@ -885,6 +921,15 @@ this 104-byte string is bits 8(k mod 8)+7 : 8(k mod 8) of word k/8.
 opcode reads the TRNG. The engine does not time the TRNG, and a ``SIGN`` waits
 as long as ``trng_valid`` stays low.
 
+A dispatched ``SIGN`` takes its 13 words before any other step. A ``SIGN``
+that is not aborted takes exactly 13 words, whatever its status (``OK``,
+``VERIFY_FAIL``, ``DMA_ERROR`` or ``LIMIT``). A ``SIGN`` that completes
+``INVALID`` takes none. When an abort, or a ``ZEROIZE`` that cuts the ``SIGN``
+off, reaches a ``SIGN`` that is still taking words, no TRNG handshake of that
+``SIGN`` occurs from t0 + 1 on (t0 as in `Stopping a job`_). The words already
+taken are discarded and never reused, and the next ``SIGN`` takes the next
+words of the stream.
+
 A ``SIGN_DET`` uses the fixed salt of deterministic Falcon: byte 0 is the
 version 0, byte 1 is logn, bytes 2 to 11 are the ASCII string ``FALCON_DET``
 and bytes 12 to 39 are zero. Its tape seed is the first 64 bytes of SHAKE256
@@ -1005,7 +1050,15 @@ inside the window sets the index's bit in the queue's pending-abort mask. An
 abort outside it is dropped and sets ``STATUS.ABORT_DROPPED`` and
 ``IRQ_STATUS.ABORT_DROPPED``. A bit clears when the completion entry of its
 index is written. A second abort of an index whose bit is set has no further
-effect.
+effect. The bit is set in the cycle t0 defined in `Stopping a job`_, so a
+descriptor that has not been dispatched by t0 - 1 is never dispatched.
+
+An aborted descriptor that is not dispatched is completed in its head buffer.
+The abort reaches it at ta, the latest of t0, the cycle in which the
+descriptor is complete in the head buffer, and the first cycle in which its
+queue has no job in flight. Its ``ABORTED`` entry enters the completion FIFO
+within 3 cycles of ta, or later only while the FIFO is full. Its ``cycles``
+field follows `Cycle count`_, and its waiting cycles end at ta.
 
 The effect of a pending bit depends on how far the descriptor has got.
 
@@ -1016,7 +1069,8 @@ The effect of a pending bit depends on how far the descriptor has got.
    * - Descriptor state when the bit is set
      - Outcome
    * - Posted, not yet fetched, being fetched, or in the head buffer
-     - The descriptor is fetched and completes ``ABORTED`` without running.
+     - The descriptor is fetched and completes ``ABORTED`` without being
+       dispatched, so it occupies no context.
        A fetch that fails completes ``DMA_ERROR`` instead.
    * - Dispatched, job in flight
      - The job is stopped within the bounds of `Stopping a job`_, whatever
@@ -1046,9 +1100,12 @@ An abort applies at any step of a job, including the key expansion of a
 stops issuing transfers for the job and flushes the operations in flight.
 A read burst whose address has already been presented or queued in the
 master is completed on the bus, and its data is discarded. A write burst whose
-address has already been presented or queued is completed with zero data and
-all strobes set. The master queues at most two addresses per direction. No
-other burst of the job follows. When every response owed to the job has
+address has already been presented or queued is completed on the bus. Every W
+beat of the job that is first presented (``m_axi_wvalid`` rises with that
+beat, or the beat follows an accepted one) at or after t0 + 2 carries zero
+data with all strobes set. A beat presented earlier carries the job's data
+and keeps it until it is accepted. The master queues at most two addresses
+per direction. No other burst of the job follows. When every response owed to the job has
 returned, the context wipes what it holds (see below) and then forms the
 entry.
 
@@ -1077,8 +1134,10 @@ entry.
 
 td is the cycle of the last R beat or B response on the master for a burst of
 the job, or t0 when the job has none outstanding. The completion bounds assume
-that the completion FIFO holds no other entry and that the ring is not full.
-Otherwise the entries ahead of it are written first.
+that the ring is not full. Every entry that is in the completion FIFO or being
+written when the job's entry is formed is written first, and each adds to the
+bound its own write time, from the rise of ``m_axi_awvalid`` to its B
+handshake, plus 6 cycles for the turnaround of the writer.
 
 The wipe depends on the context. When the entry's write starts, these stores
 hold zero:
@@ -1108,8 +1167,9 @@ with part of its output written.
 A ``ZEROIZE`` of a region that the running F job uses stops the F job in the
 same way. For this case t0 is the cycle of the last R beat of the
 ``ZEROIZE`` descriptor fetch, provided the ``ZEROIZE`` is dispatched at once
-(its queue has no job in flight, context Z is free and dispatch is enabled),
-and the stop bound counts from t0 + 12. The F job completes ``ABORTED`` and its entry
+(its queue has no job in flight, context Z is free and dispatch is enabled).
+The stop bound then counts from t0 + 12, the TRNG rule of `Salt, seed and the
+TRNG`_ from t0 + 9 and the zero write data from t0 + 10. The F job completes ``ABORTED`` and its entry
 is written before the entry of the ``ZEROIZE``, which completes ``OK`` after
 the region wipe. A ``SIGN`` or ``SIGN_DET`` on that region dispatched after
 the ``ZEROIZE`` completes ``INVALID``. A ``LOAD_KEY`` stopped this way leaves
@@ -1162,9 +1222,11 @@ is high for the descriptor read to the first cycle in which ``m_axi_awvalid``
 is high for the completion write, less the cycles in which the fetched
 descriptor waited in its head buffer. A waiting cycle is one in which the
 descriptor was complete in the head buffer and could not be dispatched because
-the queue's previous job had not completed, its context was busy, another
-queue won the context, ``CTRL.DISPATCH`` or ``CONST_VALID`` was clear, or a
-wipe was pending.
+the queue still had a job in flight, its context was busy or wiping, another
+queue won the context, ``CTRL.DISPATCH`` or ``CONST_VALID`` was clear, a
+wipe was pending, or a ``ZEROIZE`` held a region of the ``LOAD_KEY``. For a
+descriptor completed in its head buffer after an abort, every cycle from the
+end of its fetch to ta is a waiting cycle.
 On an idle engine with dispatch enabled there are no waiting cycles, and the
 count equals the interval at the ports. Time spent in the completion FIFO and
 behind a full completion ring is counted.
@@ -1219,6 +1281,13 @@ resource. Where the order is free, a test must accept any order.
        completes ``ABORTED`` before the ``ZEROIZE`` completes ``OK``.
    * - ``ZEROIZE`` of a region while a ``LOAD_KEY`` expands it
      - As above. The region ends empty and wiped.
+   * - ``LOAD_KEY`` of a region that a ``ZEROIZE`` still wipes
+     - The ``LOAD_KEY`` waits in its head buffer until the ``ZEROIZE`` has
+       formed its entry (see `Dispatch`_), then completes with its own status
+       after the ``ZEROIZE``. The region ends holding the new key.
+   * - Read and write of one register
+     - Old value when the AR handshake is no later than the later of the AW
+       and W handshakes, new value otherwise (see `AXI4-Lite slave`_).
    * - Abort and completion of the same job in one cycle
      - A formed completion is never changed. The bit is cleared when the entry
        is written.
