@@ -12,6 +12,13 @@ localparam int ORIGIN_READ_END = 1;
 localparam int CHANNEL_W = 3;
 localparam longint STOP_BOUND = 16;
 localparam longint STOP_BOUND_ZEROIZE = 24;
+localparam longint STOP_START = 4;
+localparam longint STOP_START_ZEROIZE = 12;
+localparam int STOP_BURSTS = 2;
+localparam longint ZERO_DATA_FROM = 2;
+localparam longint ZERO_DATA_FROM_ZEROIZE = 10;
+localparam longint TRNG_STOP_FROM = 1;
+localparam longint TRNG_STOP_FROM_ZEROIZE = 9;
 localparam longint DRAIN_START = 96;
 localparam longint SIGN_STOP_BOUND = (longint'(1) << (MAX_LOGN + 1)) + 192;
 localparam longint LOAD_KEY_STOP_BOUND = (longint'(1) << (MAX_LOGN + 2)) + 192;
@@ -25,6 +32,8 @@ longint job_first_write[MAX_JOBS];
 int job_read_beats[MAX_JOBS];
 int job_write_beats[MAX_JOBS];
 int job_late_data[MAX_JOBS];
+int job_late_reads[MAX_JOBS];
+int job_late_writes[MAX_JOBS];
 logic [9:0] job_wipe_flags[MAX_JOBS];
 bit job_wipe_seen[MAX_JOBS];
 
@@ -36,9 +45,17 @@ bit abort_w_cpl[$];
 bit abort_w_waiting = 1'b0;
 longint abort_w_rise = 0;
 
-// t0 of the last ABORT write, the first cycle of its write response
+// beats taken ahead of their address, counted against the address now presented or held until it is
+int abort_ahead_beats = 0;
+logic [127:0] abort_early_data[$];
+longint abort_early_rise[$];
+
+// t0 of the last ABORT write, the first cycle of its write response, and the cycles from which the stopped
+// job may present at most STOP_BURSTS bursts per direction and its write beats must carry zeros
 bit abort_write_open = 1'b0;
 longint abort_t0 = 0;
+longint abort_stop_after = 0;
+longint abort_zero_from = 0;
 int aborted_job = -1;
 int capture_job[$];
 longint capture_at[$];
@@ -52,6 +69,8 @@ initial begin
     job_read_beats[id] = 0;
     job_write_beats[id] = 0;
     job_late_data[id] = 0;
+    job_late_reads[id] = 0;
+    job_late_writes[id] = 0;
     job_wipe_seen[id] = 1'b0;
   end
 end
@@ -81,6 +100,24 @@ function automatic string flag_names(logic [9:0] flags);
   return text;
 endfunction
 
+function automatic void abort_w_beat(int owner, bit cpl, logic [127:0] data, longint rise);
+  if (cpl) begin
+    int q;
+    int index;
+    q = int'(data[15:8]);
+    index = int'(data[23:16]);
+    if (q < QUEUES && index < RING && ring_job[q][index] >= 0) begin
+      capture_job.push_back(ring_job[q][index]);
+      capture_at.push_back(cycle + 3);
+    end
+  end else if (owner != NO_OWNER) begin
+    job_write_beats[owner]++;
+    if (owner == aborted_job && abort_zero_from != 0 && rise >= abort_zero_from && data != '0) begin
+      job_late_data[owner]++;
+    end
+  end
+endfunction
+
 always @(posedge clk) begin
   if (!rst_n) begin
     for (int k = 0; k < ID_COUNT; k++) begin
@@ -90,6 +127,9 @@ always @(posedge clk) begin
     abort_w_owner.delete();
     abort_w_left.delete();
     abort_w_cpl.delete();
+    abort_early_data.delete();
+    abort_early_rise.delete();
+    abort_ahead_beats = 0;
     abort_w_waiting <= 1'b0;
     abort_write_open = 1'b0;
     capture_job.delete();
@@ -102,12 +142,16 @@ always @(posedge clk) begin
     if (m_axi_arvalid && !ar_waiting && ring_queue_of(m_axi_araddr) < 0) begin
       owner = range_owner(m_axi_araddr, (int'(m_axi_arlen) + 1) * 16, 1'b0, range);
       if (owner != NO_OWNER) job_rise[owner] = cycle;
+      if (owner != NO_OWNER && owner == aborted_job && abort_stop_after != 0 && cycle > abort_stop_after) begin
+        job_late_reads[owner]++;
+      end
     end
     if (m_axi_awvalid && !aw_waiting && !in_cpl_ring(m_axi_awaddr)) begin
       owner = range_owner(m_axi_awaddr, (int'(m_axi_awlen) + 1) * 16, 1'b1, range);
       if (owner != NO_OWNER) begin
         job_rise[owner] = cycle;
         if (job_first_write[owner] == 0) job_first_write[owner] = cycle;
+        if (owner == aborted_job && abort_stop_after != 0 && cycle > abort_stop_after) job_late_writes[owner]++;
       end
     end
     if (m_axi_arvalid && m_axi_arready) begin
@@ -119,9 +163,21 @@ always @(posedge clk) begin
       owner = NO_OWNER;
       if (!in_cpl_ring(m_axi_awaddr)) owner = range_owner(m_axi_awaddr, (int'(m_axi_awlen) + 1) * 16, 1'b1, range);
       abort_write_owner[m_axi_awid].push_back(owner);
-      abort_w_owner.push_back(owner);
-      abort_w_left.push_back(int'(m_axi_awlen) + 1);
-      abort_w_cpl.push_back(in_cpl_ring(m_axi_awaddr));
+      if (abort_ahead_beats <= int'(m_axi_awlen)) begin
+        abort_w_owner.push_back(owner);
+        abort_w_left.push_back(int'(m_axi_awlen) + 1 - abort_ahead_beats);
+        abort_w_cpl.push_back(in_cpl_ring(m_axi_awaddr));
+      end
+      abort_ahead_beats = 0;
+      while (abort_early_data.size() != 0 && abort_w_owner.size() != 0) begin
+        abort_w_beat(abort_w_owner[0], abort_w_cpl[0], abort_early_data.pop_front(), abort_early_rise.pop_front());
+        abort_w_left[0]--;
+        if (abort_w_left[0] == 0) begin
+          void'(abort_w_owner.pop_front());
+          void'(abort_w_left.pop_front());
+          void'(abort_w_cpl.pop_front());
+        end
+      end
     end
 
     // responses
@@ -142,28 +198,24 @@ always @(posedge clk) begin
     // write beats, where a beat first presented well after an abort must carry zeros
     if (m_axi_wvalid && !abort_w_waiting) abort_w_rise = cycle;
     abort_w_waiting <= m_axi_wvalid && !m_axi_wready;
-    if (m_axi_wvalid && m_axi_wready && abort_w_owner.size() != 0) begin
-      owner = abort_w_owner[0];
-      if (abort_w_cpl[0]) begin
-        int q;
-        int index;
-        q = int'(m_axi_wdata[15:8]);
-        index = int'(m_axi_wdata[23:16]);
-        if (q < QUEUES && index < RING && ring_job[q][index] >= 0) begin
-          capture_job.push_back(ring_job[q][index]);
-          capture_at.push_back(cycle + 3);
+    if (m_axi_wvalid && m_axi_wready) begin
+      if (abort_w_owner.size() != 0) begin
+        abort_w_beat(abort_w_owner[0], abort_w_cpl[0], m_axi_wdata, abort_w_rise);
+        abort_w_left[0]--;
+        if (abort_w_left[0] == 0) begin
+          void'(abort_w_owner.pop_front());
+          void'(abort_w_left.pop_front());
+          void'(abort_w_cpl.pop_front());
         end
-      end else if (owner != NO_OWNER) begin
-        job_write_beats[owner]++;
-        if (owner == aborted_job && abort_t0 != 0 && abort_w_rise > abort_t0 + STOP_BOUND && m_axi_wdata != '0) begin
-          job_late_data[owner]++;
-        end
-      end
-      abort_w_left[0]--;
-      if (abort_w_left[0] == 0) begin
-        void'(abort_w_owner.pop_front());
-        void'(abort_w_left.pop_front());
-        void'(abort_w_cpl.pop_front());
+      end else if (m_axi_awvalid && !m_axi_awready && abort_early_data.size() == 0 &&
+                   abort_ahead_beats <= int'(m_axi_awlen)) begin
+        owner = NO_OWNER;
+        if (!in_cpl_ring(m_axi_awaddr)) owner = range_owner(m_axi_awaddr, (int'(m_axi_awlen) + 1) * 16, 1'b1, range);
+        abort_w_beat(owner, in_cpl_ring(m_axi_awaddr), m_axi_wdata, abort_w_rise);
+        abort_ahead_beats++;
+      end else begin
+        abort_early_data.push_back(m_axi_wdata);
+        abort_early_rise.push_back(abort_w_rise);
       end
     end
 
@@ -179,6 +231,8 @@ always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready && {s_axil_awaddr[15:2], 2'b00} == RF_REG_ABORT) abort_write_open = 1'b1;
     if (abort_write_open && s_axil_bvalid) begin
       abort_t0 = cycle;
+      abort_stop_after = cycle + STOP_START;
+      abort_zero_from = cycle + ZERO_DATA_FROM;
       abort_write_open = 1'b0;
     end
   end
@@ -208,26 +262,43 @@ task automatic set_trng(int id);
 endtask
 
 // wipe, stop and completion bounds of one stopped job
-task automatic check_stopped(int id, longint t0, longint stop_bound, string what);
+task automatic check_stopped(int id, longint t0, longint stop_bound, bit by_zeroize, string what);
   longint drain;
   longint bound;
+  longint ahead;
   longint taken;
+  longint trng_from;
+  int late_words;
   if (!j_done[id]) return;
   if (job_rise[id] > t0 + stop_bound) begin
     fail($sformatf("job %0d (%s) presented a burst address at t0 + %0d, the bound is %0d", id,
                    op_name(j_op[id]), job_rise[id] - t0, stop_bound));
   end
+  if (job_late_reads[id] > STOP_BURSTS || job_late_writes[id] > STOP_BURSTS) begin
+    fail($sformatf("job %0d (%s) presented %0d read and %0d write bursts after t0 + %0d, at most %0d each", id,
+                   op_name(j_op[id]), job_late_reads[id], job_late_writes[id],
+                   by_zeroize ? STOP_START_ZEROIZE : STOP_START, STOP_BURSTS));
+  end
   drain = job_response[id] > t0 ? job_response[id] : t0;
   if (t0 + DRAIN_START > drain) drain = t0 + DRAIN_START;
   bound = j_op[id] == 1 ? LOAD_KEY_STOP_BOUND : SIGN_STOP_BOUND;
+  ahead = cpl_ahead_time(j_cpl_slot[id], drain);
   taken = j_aw_cycle[id] - drain;
-  if (taken > bound) begin
-    fail($sformatf("job %0d (%s) completion write %0d cycles after max(t0 + 96, td), the bound is %0d", id,
-                   op_name(j_op[id]), taken, bound));
+  if (taken > bound + ahead) begin
+    fail($sformatf("job %0d (%s) completion write %0d cycles after max(t0 + 96, td), the bound is %0d and %0d for the entries ahead",
+                   id, op_name(j_op[id]), taken, bound, ahead));
   end
   if (job_late_data[id] != 0) begin
-    fail($sformatf("job %0d wrote %0d beats of nonzero data presented after t0 + %0d", id,
-                   job_late_data[id], STOP_BOUND));
+    fail($sformatf("job %0d wrote %0d beats of nonzero data presented from t0 + %0d on", id, job_late_data[id],
+                   by_zeroize ? ZERO_DATA_FROM_ZEROIZE : ZERO_DATA_FROM));
+  end
+
+  // every job of these tests runs alone in context F, so a TRNG word taken after the stop is this job's
+  trng_from = t0 + (by_zeroize ? TRNG_STOP_FROM_ZEROIZE : TRNG_STOP_FROM);
+  late_words = 0;
+  foreach (trng_cycles[k]) if (trng_cycles[k] >= trng_from && trng_cycles[k] <= j_aw_cycle[id]) late_words++;
+  if (j_op[id] == 2 && j_status_seen[id] == 3 && late_words != 0) begin
+    fail($sformatf("aborted SIGN job %0d took %0d TRNG words from t0 + %0d on", id, late_words, trng_from - t0));
   end
   // the wipe is stated for a job that was stopped, and a job that completed normally is judged by its status
   if (j_status_seen[id] != 3) begin
@@ -284,6 +355,8 @@ task automatic landed_job(int id);
   set_trng(id);
   aborted_job = id;
   abort_t0 = 0;
+  abort_stop_after = 0;
+  abort_zero_from = 0;
   post(id);
   give_up = cycle + 4 * length + 100_000;
   start = 0;
@@ -308,6 +381,8 @@ task automatic landed_job(int id);
     post_group(ids);
     while (!(j_fetched[zeroize] && j_rlast_cycle[zeroize] > j_ar_cycle[zeroize]) && cycle < give_up) @(negedge clk);
     t0 = j_rlast_cycle[zeroize];
+    abort_stop_after = t0 + STOP_START_ZEROIZE;
+    abort_zero_from = t0 + ZERO_DATA_FROM_ZEROIZE;
   end else begin
     wait_until(target - 4);
     abort_write(j_queue[id], j_index[id]);
@@ -336,7 +411,7 @@ task automatic landed_job(int id);
     end
   end
   probe_sample(1'b0);
-  check_stopped(id, t0, zeroize >= 0 ? STOP_BOUND_ZEROIZE : STOP_BOUND, what);
+  check_stopped(id, t0, zeroize >= 0 ? STOP_BOUND_ZEROIZE : STOP_BOUND, zeroize >= 0, what);
   aborted_job = -1;
   if (zeroize < 0) reg_expect(RF_REG_STATUS, 32'h1 << RF_STATUS_ABORT_DROPPED, 32'h0, "abort not dropped");
 endtask
@@ -356,6 +431,8 @@ task automatic beat_job(int id);
   u_mem.add_hang(at, at, CHANNEL_W);
   aborted_job = id;
   abort_t0 = 0;
+  abort_stop_after = 0;
+  abort_zero_from = 0;
   post(id);
   give_up = cycle + 2_000_000;
   while (!(job_write_beats[id] == beat && m_axi_wvalid && job_first_write[id] != 0) && !j_entry_seen[id] &&
@@ -375,7 +452,7 @@ task automatic beat_job(int id);
   u_mem.clear_injections();
   wait_done(id);
   probe_sample(1'b0);
-  check_stopped(id, abort_t0, STOP_BOUND, what);
+  check_stopped(id, abort_t0, STOP_BOUND, 1'b0, what);
   aborted_job = -1;
 endtask
 

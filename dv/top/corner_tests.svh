@@ -175,18 +175,29 @@ task automatic pair_expect(logic [15:0] write_addr, logic [31:0] write_value, lo
   end
 endtask
 
-// a read of the register being written may see the old or the new value
+// a write takes effect in the cycle after the later of its AW and W handshakes, with BVALID one cycle later, and
+// a read returns the value held in the cycle after its AR handshake, so it sees the old value when that
+// handshake is no later than the write's later one
 task automatic pair_same_register(logic [15:0] addr, logic [31:0] old_value, logic [31:0] new_value, string what);
   logic [1:0] write_resp;
   logic [1:0] read_resp;
   logic [31:0] data;
+  longint written;
+  logic [31:0] want;
   pair_access(addr, new_value, addr, write_resp, data, read_resp);
+  written = lite_aw_cycle > lite_w_cycle ? lite_aw_cycle : lite_w_cycle;
+  want = lite_ar_cycle <= written ? old_value : new_value;
   if (write_resp != 2'b00 || read_resp != 2'b00) begin
     fail($sformatf("%s: responses %0d and %0d", what, write_resp, read_resp));
-  end else if (data != old_value && data != new_value) begin
-    fail($sformatf("%s: read %h, neither the old %h nor the new %h", what, data, old_value, new_value));
+  end else if (data != want) begin
+    fail($sformatf("%s: read %h with its AR handshake at %0d and the write's last at %0d, expected the %s value %h",
+                   what, data, lite_ar_cycle, written, want == old_value ? "old" : "new", want));
   end else begin
-    $display("lite_read_write_together: %s read the %s value", what, data == new_value ? "new" : "old");
+    $display("lite_read_write_together: %s read the %s value, AR at %0d, write handshakes at %0d", what,
+             data == new_value ? "new" : "old", lite_ar_cycle, written);
+  end
+  if (lite_b_rise != written + 2) begin
+    fail($sformatf("%s: BVALID rose at %0d, the write's last handshake was at %0d", what, lite_b_rise, written));
   end
   reg_expect(addr, '1, new_value, {what, ", value after the pair"});
 endtask

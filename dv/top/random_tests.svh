@@ -1,4 +1,5 @@
 localparam int RANDOM_NO_ALT = 'hFF;
+localparam int AXI_W_FIRST = 1;
 localparam int RANDOM_AFTER_POST = 0;
 localparam int RANDOM_AFTER_FETCH = 1;
 localparam int RANDOM_AFTER_READ = 2;
@@ -9,13 +10,31 @@ localparam int RANDOM_ABORTED = 3;
 localparam int RANDOM_INVALID = 4;
 localparam int RANDOM_LIMIT = 5;
 
+// a ZEROIZE dispatched at once is dispatched by t0 + 8 and reaches the F job by then
+localparam longint ZEROIZE_DISPATCH_LATEST = 8;
+
+localparam int ORDER_NONE = 0;
+localparam int ORDER_ZEROIZE_FIRST = 1;
+localparam int ORDER_CUT = 2;
+localparam int ORDER_FORMED = 3;
+localparam int ORDER_OPEN = 4;
+
 // key versions each region may hold, bit 0 for empty
 int random_region[2][2];
 bit random_rotation_known;
 int random_rotation;
 
+// TRNG words are handed to SIGN jobs in completion order: 13 to one that was not stopped, to a stopped one those
+// taken before its stop
+int random_trng_used = 0;
+
 int random_ahead[MAX_JOBS];
 int random_last[QUEUES];
+int random_queue_prev[MAX_JOBS];
+int random_queue_last[QUEUES];
+longint random_first_rise[MAX_JOBS];
+longint random_hold_start[$];
+longint random_hold_end[$];
 bit random_abort_issued[MAX_JOBS];
 bit random_abort_strict[MAX_JOBS];
 longint random_abort_t0[MAX_JOBS];
@@ -54,6 +73,7 @@ always @(posedge clk) begin
         range_owner(m_axi_araddr, (int'(m_axi_arlen) + 1) * 16, 1'b0, range);
       random_read_owner[m_axi_arid].push_back(owner);
       if (owner >= 0) random_last_rise[owner] = longint'(ar_issue_cycle());
+      if (owner >= 0 && random_first_rise[owner] == 0) random_first_rise[owner] = longint'(ar_issue_cycle());
     end
     if (m_axi_rvalid && m_axi_rready && random_read_owner[m_axi_rid].size() != 0) begin
       owner = random_read_owner[m_axi_rid][0];
@@ -65,6 +85,7 @@ always @(posedge clk) begin
         range_owner(m_axi_awaddr, (int'(m_axi_awlen) + 1) * 16, 1'b1, range);
       random_write_owner[m_axi_awid].push_back(owner);
       if (owner >= 0) random_last_rise[owner] = longint'(aw_issue_cycle());
+      if (owner >= 0 && random_first_rise[owner] == 0) random_first_rise[owner] = longint'(aw_issue_cycle());
     end
     if (m_axi_bvalid && m_axi_bready && random_write_owner[m_axi_bid].size() != 0) begin
       owner = random_write_owner[m_axi_bid].pop_front();
@@ -91,6 +112,9 @@ int random_trng_partial = 0;
 int random_drop_checks = 0;
 int random_versions_open = 0;
 int random_bounds_checked = 0;
+int random_order_open = 0;
+int random_order_exact = 0;
+int random_head_cycles_checked = 0;
 
 function automatic bit random_test_known(string name);
   return name.len() > 8 && name.substr(0, 7) == "random_s";
@@ -120,15 +144,61 @@ endfunction
 // a ZEROIZE of the job's region can only have cut the job off, or made its region invalid at dispatch, if it
 // was fetched before the job's entry was written, has not completed, and the job ahead of it in its queue had
 // completed before this job
-function automatic bit random_zeroize_near(int id, int slot);
+function automatic int random_zeroize_near(int id, int slot);
   for (int z = 0; z < job_count; z++) begin
     if (z != id && j_op[z] == 5 && j_posted[z] && !j_done[z] && j_slot[z] == j_slot[id] &&
         j_half[z] == j_half[id] && j_fetched[z] && j_ar_cycle[z] <= longint'(cpl_aw_cycle[slot]) &&
         (random_ahead[z] < 0 || j_done[random_ahead[z]])) begin
-      return 1'b1;
+      return z;
     end
   end
+  return -1;
+endfunction
+
+// first cycle in which the job's queue had no job in flight, once the entry ahead of it had its write response
+function automatic longint random_queue_free(int id);
+  int prev;
+  prev = random_queue_prev[id];
+  if (prev < 0 || j_dropped[prev]) return 0;
+  if (!j_done[prev]) return -1;
+  return longint'(cpl_b_cycle[j_cpl_slot[prev]]) + 1;
+endfunction
+
+function automatic bit random_held_at(longint at);
+  foreach (random_hold_start[k]) begin
+    if (at >= random_hold_start[k] && (k >= random_hold_end.size() || at <= random_hold_end[k])) return 1'b1;
+  end
   return 1'b0;
+endfunction
+
+// the order in which a ZEROIZE of the job's region and the job itself were dispatched, from the window each
+// dispatch must lie in; first_use is the job's first burst or TRNG word, or 0 when it had none
+function automatic int random_zeroize_order(int id, int z, int slot, longint first_use);
+  longint z_low;
+  longint z_high;
+  longint x_low;
+  longint x_high;
+  bit at_once;
+  if (z < 0) return ORDER_NONE;
+  z_low = j_rlast_cycle[z];
+  if (random_queue_free(z) > z_low) z_low = random_queue_free(z);
+  at_once = random_queue_free(z) >= 0 && random_queue_free(z) <= j_rlast_cycle[z] && !random_held_at(j_rlast_cycle[z]);
+  for (int w = 0; w < job_count; w++) begin
+    if (w != z && j_op[w] == 5 && j_fetched[w] && j_rlast_cycle[w] <= j_rlast_cycle[z] &&
+        !(j_done[w] && j_aw_cycle[w] < j_rlast_cycle[z])) begin
+      at_once = 1'b0;
+    end
+  end
+  z_high = at_once ? j_rlast_cycle[z] + ZEROIZE_DISPATCH_LATEST : longint'(cpl_aw_cycle[slot]) + 1_000_000;
+  x_low = j_rlast_cycle[id];
+  if (random_queue_free(id) > x_low) x_low = random_queue_free(id);
+  x_high = first_use != 0 ? first_use : longint'(cpl_aw_cycle[slot]);
+  if (at_once && z_high < x_low) return ORDER_ZEROIZE_FIRST;
+  if (x_high < z_low) begin
+    if (longint'(cpl_aw_cycle[slot]) <= z_low) return ORDER_FORMED;
+    if (at_once && random_last_response[id] > z_high) return ORDER_CUT;
+  end
+  return ORDER_OPEN;
 endfunction
 
 // what an abort may do to the job: 0 nothing, 1 either outcome, 2 ABORTED only; the abort reaches the
@@ -157,24 +227,63 @@ function automatic void random_take_bytes(int id, longint addr, int length);
   for (int k = 0; k < length; k++) out_bytes.push_back(u_mem.read_byte(addr_t'(addr) + addr_t'(k)));
 endfunction
 
-// SIGN and SIGN_DET: the outcome of every key version the region may hold and, for SIGN, of every
-// rotation of the TRNG block still possible
+// TRNG words the SIGN took: the next 13 of the log for one that was not stopped, for a stopped one those of
+// the next 13 taken before its stop; returns the count and the index of the first, or -1 for a count that
+// cannot be told from the ports
+function automatic int random_trng_claim(int id, int status, int z, output int first);
+  longint stop;
+  int count;
+  first = random_trng_used;
+  if (j_op[id] != 2 || status == RANDOM_INVALID || random_abort_strict[id]) return 0;
+  if (status != RANDOM_ABORTED) return TRNG_BLOCK;
+  if (z >= 0 || random_abort_t0[id] == 0) return -1;
+  stop = random_abort_t0[id] + 1;
+
+  // a SIGN without a burst may have been completed in its head buffer while another SIGN, whose entry comes
+  // later, took words
+  if (random_first_rise[id] == 0) begin
+    for (int other = 0; other < job_count; other++) begin
+      if (other != id && j_op[other] == 2 && j_posted[other] && !j_done[other] && !j_dropped[other] &&
+          j_fetched[other] && j_rlast_cycle[other] != 0 && j_rlast_cycle[other] < stop) begin
+        return -1;
+      end
+    end
+  end
+  count = 0;
+  while (count < int'(TRNG_BLOCK) && first + count < trng_cycles.size() && trng_cycles[first + count] < stop) count++;
+  return count;
+endfunction
+
+// SIGN and SIGN_DET: the outcome of every key version the region may hold, at the TRNG rotation the words
+// handed out so far give
 function automatic int random_resolve_sign(int id, int slot, int status, int restarts);
   int accepted;
   int region;
   int count;
   int pick;
+  int z;
+  int order;
+  int words;
+  int first;
+  longint first_use;
   bit good;
-  bit near;
   int effect;
   region = random_region[j_slot[id]][j_half[id]];
   effect = random_abort_effect(id, slot);
-  near = random_zeroize_near(id, slot);
-  if (near) random_zeroize_races++;
+  z = random_zeroize_near(id, slot);
+  words = random_trng_claim(id, status, z, first);
+  first_use = random_first_rise[id];
+  if (j_op[id] == 2 && first < trng_cycles.size() && (first_use == 0 || trng_cycles[first] < first_use)) begin
+    first_use = trng_cycles[first];
+  end
+  order = random_zeroize_order(id, z, slot, first_use);
+  if (z >= 0) random_zeroize_races++;
+  if (order == ORDER_OPEN) random_order_open++;
+  if (order == ORDER_ZEROIZE_FIRST || order == ORDER_CUT) random_order_exact++;
   if ($countones(region) > 1) random_versions_open++;
   accepted = 0;
-  if (region[0] || near) accepted |= 1 << RANDOM_INVALID;
-  if (near || effect != 0) accepted |= 1 << RANDOM_ABORTED;
+  if (region[0] || order == ORDER_OPEN) accepted |= 1 << RANDOM_INVALID;
+  if (order == ORDER_OPEN || effect != 0) accepted |= 1 << RANDOM_ABORTED;
   count = int'(random_param($sformatf("n%0x", id), 0));
   pick = -1;
   good = 1'b0;
@@ -204,7 +313,9 @@ function automatic int random_resolve_sign(int id, int slot, int status, int res
     end
   end
 
-  if (effect == 2) accepted = 1 << RANDOM_ABORTED;
+  // a ZEROIZE dispatched first leaves the region invalid, and one that cut the job off stops it
+  if (order == ORDER_ZEROIZE_FIRST) accepted = 1 << RANDOM_INVALID;
+  if (order == ORDER_CUT || effect == 2) accepted = 1 << RANDOM_ABORTED;
   if (pick >= 0 && accepted[status]) begin
     longint word;
     word = param($sformatf("c%0x_%0x", id, pick));
@@ -213,23 +324,37 @@ function automatic int random_resolve_sign(int id, int slot, int status, int res
       random_take_bytes(id, param($sformatf("a%0x_%0x", id, pick)), random_padded(40 + (2 << ((word >> 40) & 'hFF))));
       if (good) begin
         random_region[j_slot[id]][j_half[id]] = 1 << ((word >> 24) & 'hFF);
-        if (j_op[id] == 2) begin
+        if (j_op[id] == 2 && !random_rotation_known) begin
+          // words of a SIGN stopped by a ZEROIZE cannot be counted at the ports, so the first SIGN after it
+          // finds the place in the stream again
           random_rotation_known = 1'b1;
           random_rotation = int'((word >> 32) & 'hFF);
+          while (first % int'(TRNG_BLOCK) != random_rotation) first++;
+          random_trng_used = first;
         end
       end
     end
   end
   if (status == RANDOM_VERIFY_FAIL || status == RANDOM_LIMIT) j_flags[id] |= FLAG_UNDEFINED;
-  if (status == RANDOM_INVALID && !near && accepted[RANDOM_INVALID]) random_region[j_slot[id]][j_half[id]] = 1;
+  if (status == RANDOM_INVALID && order != ORDER_OPEN && accepted[RANDOM_INVALID]) begin
+    random_region[j_slot[id]][j_half[id]] = 1;
+  end
 
-  // a SIGN that ran to a verdict took 13 words, an aborted one any number up to 13
+  // hand out the words, and check that a SIGN that was not stopped took all 13 before its entry
   if (j_op[id] == 2) begin
-    if (status == RANDOM_OK || status == RANDOM_VERIFY_FAIL || status == RANDOM_LIMIT) random_trng_full++;
-    if (status == RANDOM_ABORTED && !random_abort_strict[id]) begin
+    if (words < 0) begin
       random_trng_partial++;
       if (random_rotation_known) random_rotation_lost++;
       random_rotation_known = 1'b0;
+    end else if (random_rotation_known) begin
+      if (words == int'(TRNG_BLOCK) && status != RANDOM_ABORTED && random_trng_used + words > trng_cycles.size()) begin
+        fail($sformatf("job %0d (SIGN) completed %s after taking %0d of its 13 TRNG words", id, status_name(status),
+                       trng_cycles.size() - random_trng_used));
+      end
+      if (words == int'(TRNG_BLOCK) && status != RANDOM_ABORTED) random_trng_full++;
+      if (status == RANDOM_ABORTED && !random_abort_strict[id]) random_trng_partial++;
+      random_trng_used += words;
+      random_rotation = random_trng_used % int'(TRNG_BLOCK);
     end
   end
   return accepted;
@@ -238,15 +363,24 @@ endfunction
 function automatic int random_resolve_load(int id, int slot, int status);
   int accepted;
   int version;
-  bit near;
+  int z;
+  int order;
   int effect;
   version = int'(param($sformatf("v%0x", id)));
   effect = random_abort_effect(id, slot);
-  near = random_zeroize_near(id, slot);
-  if (near) random_zeroize_races++;
+  z = random_zeroize_near(id, slot);
+  order = random_zeroize_order(id, z, slot, random_first_rise[id]);
+  if (z >= 0) random_zeroize_races++;
+  if (order == ORDER_OPEN) random_order_open++;
+  if (order == ORDER_ZEROIZE_FIRST || order == ORDER_CUT) random_order_exact++;
   accepted = version != 0 ? 1 << RANDOM_OK : 1 << RANDOM_INVALID;
-  if (near || effect != 0) accepted |= 1 << RANDOM_ABORTED;
-  if (effect == 2) accepted = 1 << RANDOM_ABORTED;
+  if (order == ORDER_OPEN || effect != 0) accepted |= 1 << RANDOM_ABORTED;
+  if (order == ORDER_CUT || effect == 2) accepted = 1 << RANDOM_ABORTED;
+
+  // a LOAD_KEY held behind the ZEROIZE runs after it, so the ZEROIZE entry, still unread here, had to come first
+  if (order == ORDER_ZEROIZE_FIRST) begin
+    fail($sformatf("job %0d (LOAD_KEY) was held behind ZEROIZE job %0d but its entry was written first", id, z));
+  end
   if (accepted[status] && !(status == RANDOM_ABORTED && random_abort_strict[id])) begin
     case (status)
       RANDOM_OK: random_region[j_slot[id]][j_half[id]] = 1 << version;
@@ -318,6 +452,8 @@ function automatic void random_process(int slot);
                    op_name(j_op[id]), random_last_rise[id] - random_abort_t0[id]));
   end
   random_check_stop(id, slot);
+  random_check_queue_order(id);
+  if (random_abort_strict[id] && j_status_seen[id] == RANDOM_ABORTED) random_check_head_cycles(id, slot);
 
   // INVALID makes no memory access, except the key read of a LOAD_KEY whose key fails its checks,
   // and a descriptor aborted before dispatch does not run
@@ -330,32 +466,55 @@ function automatic void random_process(int slot);
   end
 endfunction
 
-// no other completion entry was written between t0 and this job's entry, so none was ahead of it
-function automatic bit random_entry_alone(int slot, longint t0);
-  for (int back = 1; back < CPL_RING; back++) begin
-    int other;
-    other = (slot + CPL_RING - back) % CPL_RING;
-    if (longint'(cpl_aw_cycle[other]) < t0) return 1'b1;
-    if (longint'(cpl_aw_cycle[other]) <= longint'(cpl_aw_cycle[slot])) return 1'b0;
-  end
-  return 1'b1;
-endfunction
-
-// completion bound of a job stopped in flight, counted from the later of t0 + 96 and its last response
+// completion bound of a job stopped in flight, counted from the later of t0 + 96 and its last response, and
+// grown by the entries written ahead of its own
 function automatic void random_check_stop(int id, int slot);
   longint t0;
   longint from;
   longint limit;
+  longint ahead;
   t0 = random_abort_t0[id];
   if (t0 == 0 || random_abort_strict[id] || j_status_seen[id] != RANDOM_ABORTED || j_op[id] < 1 || j_op[id] > 4) return;
-  if (!random_entry_alone(slot, t0)) return;
   from = t0 + 96;
   if (random_last_response[id] > from) from = random_last_response[id];
   limit = j_op[id] == 1 ? (longint'(1) << (MAX_LOGN + 2)) + 192 : (longint'(1) << (MAX_LOGN + 1)) + 192;
+  ahead = cpl_ahead_time(slot, from);
   random_bounds_checked++;
-  if (longint'(cpl_aw_cycle[slot]) - from > limit) begin
-    fail($sformatf("job %0d (%s): entry write began %0d cycles after the later of t0 + 96 and its last response, bound %0d",
-                   id, op_name(j_op[id]), longint'(cpl_aw_cycle[slot]) - from, limit));
+  if (longint'(cpl_aw_cycle[slot]) - from > limit + ahead) begin
+    fail($sformatf("job %0d (%s): entry write began %0d cycles after the later of t0 + 96 and its last response, bound %0d and %0d for the entries ahead",
+                   id, op_name(j_op[id]), longint'(cpl_aw_cycle[slot]) - from, limit, ahead));
+  end
+endfunction
+
+// the next descriptor of a queue starts no earlier than the cycle after the write response of the entry ahead
+function automatic void random_check_queue_order(int id);
+  longint free;
+  free = random_queue_free(id);
+  if (free <= 0) return;
+  if (random_first_rise[id] != 0 && random_first_rise[id] < free) begin
+    fail($sformatf("job %0d (%s) presented a burst at cycle %0d, before its queue was free at %0d", id,
+                   op_name(j_op[id]), random_first_rise[id], free));
+  end
+  if (longint'(cpl_aw_cycle[j_cpl_slot[id]]) < free) begin
+    fail($sformatf("job %0d (%s) began its entry write at %0d, before its queue was free at %0d", id,
+                   op_name(j_op[id]), cpl_aw_cycle[j_cpl_slot[id]], free));
+  end
+endfunction
+
+// a descriptor completed in its head buffer waits from the end of its fetch to ta, the latest of t0, its arrival
+// and the cycle its queue became free
+function automatic void random_check_head_cycles(int id, int slot);
+  longint ta;
+  longint expected;
+  if (random_abort_t0[id] == 0 || random_queue_free(id) < 0) return;
+  ta = random_abort_t0[id];
+  if (j_rlast_cycle[id] > ta) ta = j_rlast_cycle[id];
+  if (random_queue_free(id) > ta) ta = random_queue_free(id);
+  expected = longint'(cpl_aw_cycle[slot]) - j_ar_cycle[id] - (ta - j_rlast_cycle[id]);
+  random_head_cycles_checked++;
+  if (j_cycles_seen[id] < expected - HEAD_WAIT_SLACK || j_cycles_seen[id] > expected + HEAD_WAIT_SLACK) begin
+    fail($sformatf("job %0d (%s) completed in its head buffer with cycles %0d, expected %0d (ta at %0d)", id,
+                   op_name(j_op[id]), j_cycles_seen[id], expected, ta));
   end
 endfunction
 
@@ -462,6 +621,8 @@ task automatic random_post(int ids[$]);
     end
     random_ahead[id] = random_last[q] >= 0 && !j_done[random_last[q]] ? random_last[q] : -1;
     random_last[q] = id;
+    random_queue_prev[id] = random_queue_last[q];
+    random_queue_last[q] = id;
     put_descriptor(id);
     ring_job[q][q_tail[q]] = id;
     j_index[id] = q_tail[q];
@@ -494,6 +655,7 @@ task automatic random_housekeeping();
     reg_write(RF_REG_CTRL, random_ctrl(1'b1));
     hold_dispatch = 1'b0;
     random_hold_until = 0;
+    random_hold_end.push_back(cycle);
   end
 endtask
 
@@ -570,6 +732,7 @@ task automatic random_events(int id);
   end
   if (params.exists($sformatf("hold%0x", id)) && random_hold_until == 0) begin
     hold_dispatch = 1'b1;
+    random_hold_start.push_back(cycle);
     reg_write(RF_REG_CTRL, random_ctrl(1'b0));
     random_hold_until = cycle + params[$sformatf("hold%0x", id)];
   end
@@ -589,6 +752,7 @@ task automatic run_random_test();
   for (int q = 0; q < QUEUES; q++) begin
     random_pause_until[q] = 0;
     random_last[q] = -1;
+    random_queue_last[q] = -1;
     for (int k = 0; k < RING; k++) random_block[q][k] = 1'b0;
   end
   for (int k = 0; k < MAX_JOBS; k++) begin
@@ -598,7 +762,10 @@ task automatic run_random_test();
     random_abort_t0[k] = 0;
     random_last_rise[k] = 0;
     random_last_response[k] = 0;
+    random_first_rise[k] = 0;
+    random_queue_prev[k] = -1;
   end
+  random_trng_used = trng_cycles.size();
   for (int s = 0; s < 6; s++) random_seen[s] = 0;
   fork
     random_service();
@@ -645,10 +812,18 @@ task automatic run_random_test();
   if (data[RF_STATUS_ABORT_DROPPED] && random_maybe_dropped == 0) begin
     fail("STATUS.ABORT_DROPPED is set, but every abort since the last check was written before its entry");
   end
-  if (trng_taken < TRNG_BLOCK * random_trng_full || trng_taken > TRNG_BLOCK * (random_trng_full + random_trng_partial)) begin
-    fail($sformatf("%0d TRNG words taken, expected %0d to %0d for %0d finished and %0d aborted SIGN jobs", trng_taken,
-                   TRNG_BLOCK * random_trng_full, TRNG_BLOCK * (random_trng_full + random_trng_partial),
-                   random_trng_full, random_trng_partial));
+  if (random_rotation_known && trng_cycles.size() != random_trng_used) begin
+    fail($sformatf("%0d TRNG words taken, but %0d finished and %0d stopped SIGN jobs account for %0d", trng_cycles.size(),
+                   random_trng_full, random_trng_partial, random_trng_used));
+  end else if (!random_rotation_known && (trng_cycles.size() < random_trng_used ||
+                                          trng_cycles.size() > random_trng_used + TRNG_BLOCK)) begin
+    fail($sformatf("%0d TRNG words taken, expected %0d to %0d after a SIGN stopped by a ZEROIZE", trng_cycles.size(),
+                   random_trng_used, random_trng_used + TRNG_BLOCK));
+  end
+  if (u_mem.write_order == AXI_W_FIRST) begin
+    $display("RANDOM %s: write data ahead of its address, %0d beats, %0d address cycles held for data", test_name,
+             w_ahead_count, u_mem.aw_waits_for_w);
+    if (w_ahead_count == 0 || u_mem.aw_waits_for_w == 0) fail("the memory model held AWREADY for data, but no beat came ahead of its address");
   end
   $display("RANDOM %s: OK %0d, VERIFY_FAIL %0d, DMA_ERROR %0d, ABORTED %0d, INVALID %0d, LIMIT %0d", test_name,
            random_seen[0], random_seen[1], random_seen[2], random_seen[3], random_seen[4], random_seen[5]);
@@ -658,5 +833,7 @@ task automatic run_random_test();
   $display("RANDOM %s: %0d ZEROIZE races, %0d F jobs with more than one key possible, %0d rotations lost", test_name,
            random_zeroize_races, random_versions_open, random_rotation_lost);
   $display("RANDOM %s: %0d TRNG words, %0d drop checks, %0d completion bounds of stopped jobs checked", test_name,
-           trng_taken, random_drop_checks, random_bounds_checked);
+           trng_cycles.size(), random_drop_checks, random_bounds_checked);
+  $display("RANDOM %s: ZEROIZE against its region's job decided %0d times, open %0d times, %0d head-buffer cycle counts checked",
+           test_name, random_order_exact, random_order_open, random_head_cycles_checked);
 endtask

@@ -297,6 +297,7 @@ module tb_rf_falcon #(
   longint j_rlast_cycle[MAX_JOBS];
   longint j_aw_cycle[MAX_JOBS];
   longint j_cycles_seen[MAX_JOBS];
+  int j_cpl_slot[MAX_JOBS];
   int j_status_seen[MAX_JOBS];
   int j_msg_beats[MAX_JOBS];
   int j_data_reads[MAX_JOBS];
@@ -317,9 +318,16 @@ module tb_rf_falcon #(
   bit service_busy = 1'b0;
   bit hold_dispatch = 1'b1;
   longint cpl_aw_cycle[CPL_RING];
+  longint cpl_b_cycle[CPL_RING];
 
   // bus observation
   int rd_owner[ID_COUNT][$];
+  int b_cpl_slot[ID_COUNT][$];
+  longint lite_aw_cycle = 0;
+  longint lite_w_cycle = 0;
+  longint lite_ar_cycle = 0;
+  longint lite_b_rise = 0;
+  logic lite_bvalid_q = 1'b0;
   addr_t aw_addr_q[$];
   int aw_len_q[$];
   int aw_beat = 0;
@@ -483,6 +491,7 @@ module tb_rf_falcon #(
   int trng_pos = 0;
   int trng_taken = 0;
   int trng_stall_pct = 30;
+  longint trng_cycles[$];
 
   function automatic logic [63:0] trng_word(int pos);
     if (pos < trng_words.size()) return trng_words[pos];
@@ -504,6 +513,7 @@ module tb_rf_falcon #(
       if (trng_valid && trng_ready) begin
         trng_pos <= trng_pos + 1;
         trng_taken <= trng_taken + 1;
+        trng_cycles.push_back(cycle);
       end
       if (!(trng_valid && !trng_ready)) trng_offer <= $urandom_range(99, 0) >= trng_stall_pct;
     end
@@ -579,6 +589,39 @@ module tb_rf_falcon #(
     return aw_waiting ? aw_first_cycle : cycle;
   endfunction
 
+  // write beats in address order
+  int w_ahead_beats = 0;
+  bit w_ahead_done = 1'b0;
+  int w_ahead_count = 0;
+  logic [127:0] w_early_data[$];
+  logic [15:0] w_early_strb[$];
+
+  function automatic void take_w_beat(addr_t beat_addr, logic [127:0] data, logic [15:0] strb);
+    int range;
+    int owner;
+    if (strb != 16'hFFFF) fail($sformatf("W beat at %h with strobes %h", beat_addr, strb));
+    if (in_cpl_ring(beat_addr)) begin
+      int q;
+      int index;
+      q = int'(data[15:8]);
+      index = int'(data[23:16]);
+      if (q < QUEUES && index < RING && ring_job[q][index] >= 0) j_entry_seen[ring_job[q][index]] = 1'b1;
+    end else begin
+      owner = range_owner(beat_addr, 16, 1'b1, range);
+      if (owner != NO_OWNER) j_wrote[owner] = 1'b1;
+    end
+  endfunction
+
+  function automatic void next_w_beat();
+    if (aw_beat == aw_len_q[0]) begin
+      void'(aw_addr_q.pop_front());
+      void'(aw_len_q.pop_front());
+      aw_beat = 0;
+    end else begin
+      aw_beat++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       // read address
@@ -647,43 +690,52 @@ module tb_rf_falcon #(
           fail($sformatf("write of %0d beats at %h outside every output buffer of a running job",
                          m_axi_awlen + 1, m_axi_awaddr));
         end
+        b_cpl_slot[m_axi_awid].push_back(in_cpl_ring(m_axi_awaddr) ? int'((m_axi_awaddr - CPL_BASE) >> 4) : -1);
         aw_addr_q.push_back(m_axi_awaddr);
         aw_len_q.push_back(int'(m_axi_awlen));
-      end
-
-      // write data
-      if (m_axi_wvalid && m_axi_wready) begin
-        if (aw_addr_q.size() == 0) begin
-          // data ahead of its address is legal, but this testbench tracks writes by address
-          fail("W beat before its AW");
-        end else begin
-          addr_t beat_addr;
-          int range;
-          int owner;
-          beat_addr = aw_addr_q[0] + addr_t'(aw_beat * 16);
-          last_w_cycle = cycle;
-          if (m_axi_wstrb != 16'hFFFF) fail($sformatf("W beat at %h with strobes %h", beat_addr, m_axi_wstrb));
-          if (in_cpl_ring(beat_addr)) begin
-            int q;
-            int index;
-            q = int'(m_axi_wdata[15:8]);
-            index = int'(m_axi_wdata[23:16]);
-            if (q < QUEUES && index < RING && ring_job[q][index] >= 0) j_entry_seen[ring_job[q][index]] = 1'b1;
-          end else begin
-            owner = range_owner(beat_addr, 16, 1'b1, range);
-            if (owner != NO_OWNER) j_wrote[owner] = 1'b1;
-          end
-          if (aw_beat == aw_len_q[0]) begin
-            void'(aw_addr_q.pop_front());
-            void'(aw_len_q.pop_front());
-            aw_beat = 0;
-          end else begin
-            aw_beat++;
-          end
+        if (aw_addr_q.size() == 1 && w_ahead_beats != 0) begin
+          aw_beat = w_ahead_beats - 1;
+          next_w_beat();
+        end
+        w_ahead_beats = 0;
+        w_ahead_done = 1'b0;
+        while (w_early_data.size() != 0 && aw_addr_q.size() != 0) begin
+          take_w_beat(aw_addr_q[0] + addr_t'(aw_beat * 16), w_early_data.pop_front(), w_early_strb.pop_front());
+          next_w_beat();
         end
       end
 
-      if (m_axi_bvalid && m_axi_bready) last_b_cycle = cycle;
+      // write data, where a beat taken ahead of its address belongs to the address now presented on AW
+      if (m_axi_wvalid && m_axi_wready) begin
+        last_w_cycle = cycle;
+        if (aw_addr_q.size() != 0) begin
+          take_w_beat(aw_addr_q[0] + addr_t'(aw_beat * 16), m_axi_wdata, m_axi_wstrb);
+          next_w_beat();
+        end else if (m_axi_awvalid && !m_axi_awready && w_early_data.size() == 0 && !w_ahead_done) begin
+          take_w_beat(m_axi_awaddr + addr_t'(w_ahead_beats * 16), m_axi_wdata, m_axi_wstrb);
+          w_ahead_beats++;
+          w_ahead_done = m_axi_wlast;
+          w_ahead_count++;
+        end else begin
+          w_early_data.push_back(m_axi_wdata);
+          w_early_strb.push_back(m_axi_wstrb);
+          w_ahead_count++;
+        end
+      end
+
+      if (m_axi_bvalid && m_axi_bready) begin
+        last_b_cycle = cycle;
+        if (b_cpl_slot[m_axi_bid].size() != 0) begin
+          int slot;
+          slot = b_cpl_slot[m_axi_bid].pop_front();
+          if (slot >= 0) cpl_b_cycle[slot] = cycle;
+        end
+      end
+
+      if (s_axil_awvalid && s_axil_awready) lite_aw_cycle = cycle;
+      if (s_axil_wvalid && s_axil_wready) lite_w_cycle = cycle;
+      if (s_axil_arvalid && s_axil_arready) lite_ar_cycle = cycle;
+      if (s_axil_bvalid && !lite_bvalid_q) lite_b_rise = cycle;
 
       if (irq && !irq_q) irq_rise_cycle = cycle;
       if (fault_seen && cycle > fault_cycle + 8) begin
@@ -696,6 +748,7 @@ module tb_rf_falcon #(
       end
     end
     irq_q <= irq;
+    lite_bvalid_q <= s_axil_bvalid;
     arvalid_q <= m_axi_arvalid;
     awvalid_q <= m_axi_awvalid;
   end
@@ -814,10 +867,17 @@ module tb_rf_falcon #(
     for (int id = 0; id < job_count; id++) begin
       if (j_posted[id] && !j_done[id]) j_dropped[id] = 1'b1;
     end
-    for (int k = 0; k < ID_COUNT; k++) rd_owner[k].delete();
+    for (int k = 0; k < ID_COUNT; k++) begin
+      rd_owner[k].delete();
+      b_cpl_slot[k].delete();
+    end
     aw_addr_q.delete();
     aw_len_q.delete();
     aw_beat = 0;
+    w_ahead_beats = 0;
+    w_ahead_done = 1'b0;
+    w_early_data.delete();
+    w_early_strb.delete();
     cpl_read = 0;
     fault_seen = 1'b0;
     for (int k = 0; k < CPL_RING * 16; k++) u_mem.write_byte(CPL_BASE + addr_t'(k), 8'h00);
@@ -1039,6 +1099,26 @@ module tb_rf_falcon #(
 
   // completion entries
 
+  // the completion bound of a stopped job grows by every entry written ahead of its own, each by its time from
+  // the rise of AWVALID to its B handshake and the writer's turnaround
+  localparam longint CPL_TURNAROUND = 6;
+
+  // the waiting cycles of a descriptor completed in its head buffer run from the end of its fetch to ta, and the
+  // document leaves open whether both ends count
+  localparam longint HEAD_WAIT_SLACK = 1;
+
+  function automatic longint cpl_ahead_time(int slot, longint from);
+    longint total;
+    total = 0;
+    for (int back = 1; back < CPL_RING; back++) begin
+      int other;
+      other = (slot + CPL_RING - back) % CPL_RING;
+      if (cpl_aw_cycle[other] >= cpl_aw_cycle[slot] || cpl_b_cycle[other] + CPL_TURNAROUND < from) break;
+      total += cpl_b_cycle[other] - cpl_aw_cycle[other] + CPL_TURNAROUND;
+    end
+    return total;
+  endfunction
+
   function automatic bit bytes_match(int id, int first, int length, output string detail);
     detail = "";
     for (int k = 0; k < length; k++) begin
@@ -1123,6 +1203,7 @@ module tb_rf_falcon #(
     if (!j_entry_seen[id]) fail($sformatf("job %0d: entry in memory but its write was not seen on the bus", id));
     j_status_seen[id] = status;
     j_cycles_seen[id] = seen_cycles;
+    j_cpl_slot[id] = slot;
     if (j_op[id] == 2) signs_live--;
 
     if (status != j_status[id] && status != j_alt[id] && !(status == 0 && j_alt_len[id] != 0)) begin

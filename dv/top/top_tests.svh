@@ -148,6 +148,8 @@ endtask
 
 task automatic test_abort_cases();
   int id;
+  longint head_t0;
+  longint expected;
   run_serial(0, int'(param("serial")));
 
   // in the head buffer, dispatch held off
@@ -157,9 +159,17 @@ task automatic test_abort_cases();
   post(id);
   wait_fetched(id, 20_000);
   abort_write(j_queue[id], j_index[id]);
+  head_t0 = abort_t0;
   reg_expect(RF_REG_STATUS, 32'h1 << RF_STATUS_ABORT_DROPPED, 32'h0, "abort in the window not dropped");
   enable_dispatch();
   wait_done(id);
+
+  // the queue was idle and the descriptor in place, so ta is t0 and the waiting cycles end there
+  expected = j_aw_cycle[id] - j_ar_cycle[id] - (head_t0 - j_rlast_cycle[id]);
+  if (j_cycles_seen[id] < expected - HEAD_WAIT_SLACK || j_cycles_seen[id] > expected + HEAD_WAIT_SLACK) begin
+    fail($sformatf("job %0d completed in its head buffer with cycles %0d, expected %0d", id, j_cycles_seen[id],
+                   expected));
+  end
   run_serial(int'(param("after_head")), int'(param("flight")));
 
   // in flight, after the job has started reading its message
@@ -173,6 +183,10 @@ task automatic test_abort_cases();
   end
   abort_write(j_queue[id], j_index[id]);
   wait_done(id);
+  if (j_status_seen[id] != 3 && job_response[id] > abort_t0 + 2) begin
+    fail($sformatf("job %0d completed %s, but its last response came at t0 + %0d, after the abort reached it", id,
+                   status_name(j_status_seen[id]), job_response[id] - abort_t0));
+  end
   if (j_status_seen[id] != 3) begin
     // the abort may then have arrived after the entry and been dropped
     $display("abort_cases: job %0d finished before a safe point", id);
