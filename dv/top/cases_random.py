@@ -1,5 +1,6 @@
 import random
 
+import gen_cases
 from rfmodel import engine, ntru, ntt
 from rfmodel.consts import Q
 
@@ -18,12 +19,18 @@ ABORT_AFTER_FETCH = 1
 ABORT_AFTER_READ = 2
 ABORT_AFTER_WRITE = 3
 
-# seed -> jobs, and whether one key is of logn 4
-SEEDS = {
-    1: (200, True),
-    2: (200, True),
-    3: (200, False),
+# seed -> jobs and the logn of the one larger key (0 for none); seeds 1 to 3 run in make test, the others in
+# make test-full, where the larger key takes every logn from 4 to 9
+QUICK_SEEDS = {
+    1: (200, 4),
+    2: (200, 4),
+    3: (200, 0),
 }
+FULL_SEEDS = {seed: (120, 4 + (seed - 4) % 6) for seed in range(4, 24)}
+SEEDS = {**QUICK_SEEDS, **FULL_SEEDS}
+
+# a VERIFY of the full seeds takes its public key from a set of every logn 2 to MAX_LOGN this often
+WIDE_VERIFY = 0.3
 
 
 def padded(length):
@@ -31,15 +38,15 @@ def padded(length):
 
 
 class KeyPool:
-    def __init__(self, seed, logn4):
+    def __init__(self, seed, big):
         self.rng = random.Random("random-keys-%d" % seed)
         self.keys = {}
         self.signers = {}
         for region in REGIONS:
             for version in (1, 2):
                 logn = self.rng.choice((2, 3))
-                if logn4 and region == (1, 0) and version == 2:
-                    logn = 4
+                if big and region == (1, 0) and version == 2:
+                    logn = big
                 key = ntru.keygen(logn, seed="random-%d-%d-%d-%d" % (seed, region[0], region[1], version))
                 signer = engine.Engine()
                 done, _ = signer.load_key(0, 0, logn, *key)
@@ -61,9 +68,16 @@ class KeyPool:
 class Traffic:
     def __init__(self, case, seed):
         self.case = case
-        self.jobs, logn4 = SEEDS[seed]
+        self.jobs, big = SEEDS[seed]
         self.rng = random.Random("random-traffic-%d" % seed)
-        self.pool = KeyPool(seed, logn4)
+        self.pool = KeyPool(seed, big)
+        self.wide = {}
+        if seed in FULL_SEEDS:
+            for logn in range(2, gen_cases.CFG["max_logn"] + 1):
+                f, g, F, G = ntru.keygen(logn, seed="random-wide-%d-%d" % (seed, logn))
+                signer = engine.Engine()
+                assert signer.load_key(0, 0, logn, f, g, F, G)[0].status == engine.OK
+                self.wide[logn] = (ntt.public_key(f, g), signer)
         self.next_candidate = CANDIDATE_BASE
         self.block = [self.rng.getrandbits(64) for _ in range(TRNG_WORDS)]
         self.signs = 0
@@ -144,13 +158,19 @@ class Traffic:
         return ident
 
     def verify(self, queue):
-        region = self.rng.choice(REGIONS)
-        version = self.rng.choice((1, 2))
-        logn = self.pool.logn(region, version)
-        h = list(self.pool.public_key(region, version))
+        if self.wide and self.rng.random() < WIDE_VERIFY:
+            logn = self.rng.choice(sorted(self.wide))
+            h, signer = self.wide[logn]
+            h = list(h)
+        else:
+            region = self.rng.choice(REGIONS)
+            version = self.rng.choice((1, 2))
+            logn = self.pool.logn(region, version)
+            h = list(self.pool.public_key(region, version))
+            signer = self.pool.signers[(region, version)]
         msg, msg_addr = self.message()
         trng = bytes(self.rng.getrandbits(8) for _ in range(engine.TRNG_BYTES))
-        done, sig = self.pool.signers[(region, version)].sign_trng(0, 0, msg, trng)
+        done, sig = signer.sign_trng(0, 0, msg, trng)
         assert done.status == engine.OK
         tamper = self.rng.choice(("none", "none", "none", "salt", "s2", "msg", "h", "range"))
         sig = bytearray(sig)
@@ -266,3 +286,4 @@ def builder(seed):
 
 
 TESTS = {"random_s%d" % seed: builder(seed) for seed in SEEDS}
+FULL_TESTS = {"random_s%d" % seed for seed in FULL_SEEDS}

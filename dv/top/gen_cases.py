@@ -662,8 +662,8 @@ TESTS = {
 }
 
 
-def group_tests():
-    # each cases_<group>.py beside this file adds its own TESTS
+def group_tests(full=True):
+    # each cases_<group>.py beside this file adds its own TESTS, and those of its FULL_TESTS only when asked
     found = {}
     here = os.path.dirname(os.path.abspath(__file__))
     sys.path.insert(0, here)
@@ -673,7 +673,8 @@ def group_tests():
             for name in module.TESTS:
                 if name in TESTS or name in found:
                     raise SystemExit("test %s is defined twice" % name)
-            found.update(module.TESTS)
+            found.update({name: build for name, build in module.TESTS.items()
+                          if full or name not in getattr(module, "FULL_TESTS", ())})
     return found
 
 
@@ -684,7 +685,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the test names and stop")
     parser.add_argument("--build", default="2,2,2,10",
                         help="SAMPLER_LANES,FP_PIPES,KEY_SLOTS,MAX_LOGN of the testbench build")
-    parser.add_argument("--only", nargs="+", help="write these tests only")
+    parser.add_argument("--only", nargs="+", help="write these tests only, also those kept for make test-full")
     args = parser.parse_args()
     if args.list:
         print("\n".join(list(TESTS) + list(group_tests())))
@@ -698,7 +699,7 @@ def main():
             out.write("%x %08x\n" % (word, image[word]))
 
     tests = dict(TESTS)
-    tests.update(group_tests())
+    tests.update(group_tests(full=bool(args.only)))
     if args.only:
         missing = [name for name in args.only if name not in tests]
         if missing:
