@@ -94,22 +94,36 @@ Verification gaps
 
    * - Item
      - Reason
-   * - Interface rules left open
-     - doc/interface.rst does not yet say whether a LOAD_KEY dispatched while
-       a ZEROIZE still wipes its region waits, runs or ends ABORTED, how many
-       TRNG words a SIGN aborted in flight takes (an INVALID SIGN takes none),
-       how the completion bounds of an abort grow with entries already in the
-       completion FIFO, whether a descriptor aborted in the head buffer
-       occupies its context for the cycle count, and from which beat the zero
-       data of a write burst cut by an abort starts. It also does not say
-       when a finished job stops counting as in flight for dispatch, or
-       whether a read that meets a write of the same register sees the old or
-       the new value (the design returns the old one). The random, abort and
-       corner tests accept every outcome these rules could allow.
-   * - Write data before address at the top level
-     - The memory model's mode that holds AWREADY until WVALID runs in the
-       rf_dma unit test only. The top-level bus monitor reports a W beat before
-       its AW as an error, so the mode is not used there.
+   * - Some ZEROIZE races are judged from windows
+     - The ports do not show when a job is dispatched. The random test
+       places the dispatch of a ZEROIZE and of the F job on the same region
+       each in a window seen at the ports, and requires the one stated
+       outcome only where the windows do not overlap. Where they overlap it
+       accepts the outcome of either order and counts the case. It takes a
+       ZEROIZE dispatched at once to be dispatched by t0 + 8, a figure that
+       doc/interface.rst does not state (``ZEROIZE_DISPATCH_LATEST`` in
+       ``dv/top/random_tests.svh``). The TRNG words of a SIGN that a
+       ZEROIZE stops, or of a SIGN without a burst that may have been
+       completed in its head buffer while another SIGN ran, are not counted,
+       and the next SIGN that completes OK finds its place in the stream
+       from its salt.
+   * - Head-buffer wait counted to one cycle
+     - doc/interface.rst counts every cycle from the end of the fetch to ta
+       as waiting for a descriptor aborted in its head buffer, without
+       saying whether both ends count. The check of its ``cycles`` field
+       allows one cycle either way (``HEAD_WAIT_SLACK`` in
+       ``dv/top/tb_rf_falcon.sv``).
+   * - Completion bounds grow by entries written after the start
+     - The stop bounds grow by the entries in the completion FIFO when the
+       stopped job's entry is formed. The ports do not show that cycle, so
+       the tests add every entry written ahead of the job's own whose write
+       response came no earlier than 6 cycles before the start of the
+       bound. This can only lengthen the bound.
+   * - An abort that lands after the last response
+     - A job whose last response came by t0 + 2 may have formed its entry
+       before the abort reached it or not, and the ports do not show which.
+       The random and abort tests accept ``ABORTED`` or the normal status for
+       it, and require ``ABORTED`` once a response came later.
    * - Crafted centers use the work-memory layout
      - ``make test-centers`` places the crafted target by a hierarchical
        write into the flop model of the work memory, so it depends on the

@@ -53,6 +53,8 @@ A bus monitor fails the test on any of the following:
 * A burst other than 16-byte INCR of at most 16 beats from an aligned address,
   a protocol error counted by the memory model (including a 4 KB crossing), or
   more than 8 bursts in flight in either direction.
+* A write beat without all strobes set. A beat accepted before its address
+  belongs to the address then presented on AW, or to the next one accepted.
 * A new address, or ``m_axi_rready`` or ``m_axi_bready`` low, after a bus
   fault. An output high during reset, or ``trng_ready`` high with no SIGN
   posted.
@@ -429,7 +431,9 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
    * - ``abort_cases``
      - DR-7 and DR-11. Aborts in the head buffer, in flight and before the
        fetch complete ABORTED, or normally for a job whose entry was
-       formed before the abort reached it. A ZEROIZE aborted twice in the head buffer and once in
+       formed before the abort reached it, which requires its last response
+       by t0 + 2. The descriptor aborted in the head buffer counts as waiting
+       from the end of its fetch to t0. A ZEROIZE aborted twice in the head buffer and once in
        flight completes OK and wipes its key. Aborts of an empty queue and of
        a completed index are dropped, flagged and raise ``irq``, and write no
        completion.
@@ -632,10 +636,12 @@ where the table names ``make test-full``.
        while a LOAD_KEY, a SIGN_DET and a ZEROIZE run, in four rounds that
        start 0 to 3,000 cycles into the LOAD_KEY: different registers,
        unmapped offsets (both ``SLVERR``), the constant window with dispatch
-       on (both ``SLVERR``), and one register written and read at once, where
-       the read may return the old or the new value. No access may clear
-       ``CONST_VALID`` or ``WIPE_DONE``, and every job must complete as the
-       model says.
+       on (both ``SLVERR``), and one register written and read at once. The
+       read must return the old value when its AR handshake is no later than
+       the later of the write's AW and W handshakes and the new value
+       otherwise, and ``s_axil_bvalid`` must rise two cycles after that
+       later handshake. No access may clear ``CONST_VALID`` or
+       ``WIPE_DONE``, and every job must complete as the model says.
      - passes
    * - ``load_key_queued_sign``
      - Four rounds of a SIGN or SIGN_DET and a LOAD_KEY of the same region
@@ -660,6 +666,86 @@ where the table names ``make test-full``.
        which must not be taken before a SIGN asks for it. The next SIGN then
        takes that word first and signs as the model does.
      - passes
+
+Random traffic
+~~~~~~~~~~~~~~
+
+``random_s<seed>`` posts LOAD_KEY, SIGN, SIGN_DET, VERIFY, ZEROIZE and invalid
+descriptors at random over the four queues, with random gaps, groups, aborts,
+bus back-pressure, queue weights and modes, TRNG stalls, paused queues,
+held dispatch and dropped aborts (``dv/top/cases_random.py`` and
+``dv/top/random_tests.svh``). Keys of logn 2 and 3 sit in four regions, each
+region with two versions. The generator gives the model's outcome of every
+version a region may hold, and for a SIGN of every rotation of the repeated
+13-word TRNG block. The testbench follows which version each region holds and
+hands out TRNG words in completion order, 13 to every SIGN that was not
+stopped and to a stopped one the words taken before t0 + 1. It then requires
+the one outcome the rules give:
+
+* A SIGN at its rotation of the stream, and 13 words taken before its entry.
+  After the traffic every word taken is accounted for.
+* ``ABORTED`` for an abort that reached the job after a later response, and
+  the normal outcome for one that reached it after the entry was written.
+* For a ZEROIZE of the region of an F job, ``INVALID`` for a SIGN or SIGN_DET
+  and a hold for a LOAD_KEY when the ZEROIZE was dispatched first, which also
+  puts the ZEROIZE's entry first, and ``ABORTED`` when it cut off a job that
+  was still receiving responses.
+* The ``cycles`` field of a descriptor aborted before it arrived, counting its
+  waiting cycles from the end of its fetch to ta.
+* No burst of a job before the write response of the entry ahead of it in its
+  queue, and at most the stated completion bound after an abort, grown by the
+  entries written ahead of it.
+
+Cases the ports cannot decide are listed in doc/known_issues.rst. Each run
+prints how many were decided and how many were left open. Seeds 2 and the even
+seeds from 4 run with the memory model holding ``m_axi_awready`` until
+``m_axi_wvalid`` of the burst (``+axi_write_order=w_first`` in
+``dv/top/test_args.txt``), and the run fails unless write data came ahead of
+its address at least once.
+
+``make test`` runs seeds 1 to 3 (200 jobs each, one key of logn 4 in seeds 1
+and 2). ``make test-full`` adds seeds 4 to 23 (``make test-top-random-full``,
+120 jobs each). In these one key takes a logn from 4 to 9 by seed, and about a
+third of the VERIFY jobs use a public key of a logn drawn from 2 to 10, so
+every logn from 2 to 10 is in the mix. A key of logn 10 takes both regions of
+its slot, which the region bookkeeping of the test does not follow, so
+logn 10 appears in VERIFY jobs only.
+
+RANDOM_RESULTS_PLACEHOLDER
+
+Aborts
+~~~~~~
+
+``abort_latency``, ``abort_signature_write``, ``abort_mid_sampling`` and
+``zeroize_mid_sampling`` (``dv/top/abort_tests.svh``) stop one job at a time
+with an abort or a ZEROIZE of its region, at points spread over the job or
+while one beat of its signature write is held. t0 is the first cycle of the
+write response to ``ABORT``, or for a ZEROIZE the last R beat of its fetch.
+A stopped job must meet each of these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Check
+     - After an abort
+     - After a ZEROIZE
+   * - Bursts presented later, at most 2 per direction
+     - after t0 + 4
+     - after t0 + 12
+   * - No burst presented (testbench limit)
+     - after t0 + 16
+     - after t0 + 24
+   * - Write beats first presented carry zero data
+     - from t0 + 2
+     - from t0 + 10
+   * - No TRNG word taken by a stopped SIGN
+     - from t0 + 1
+     - from t0 + 9
+
+The entry must be written within the completion bound of doc/interface.rst,
+grown by the entries written ahead of it, and the wipe probe must show the
+context's stores zero when it is written.
 
 Cover points
 ------------
