@@ -192,6 +192,64 @@ module rf_tb_axil_master #(
     busy = 1'b0;
   endtask
 
+  // a write and a read of one address, each valid raised after its own delay and each ready
+  // raised as soon as its valid is taken
+  task automatic write_and_read_skewed(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] wdata,
+                                       input int unsigned aw_delay, input int unsigned w_delay,
+                                       input int unsigned ar_delay, output logic [1:0] wresp,
+                                       output logic [DATA_W-1:0] rdata, output logic [1:0] rresp);
+    acquire();
+    write_addr = addr;
+    write_data = wdata;
+    pair_read_addr = addr;
+    fork
+      begin
+        fork
+          begin
+            repeat (aw_delay) @(negedge clk);
+            m_axil_awaddr = write_addr;
+            m_axil_awvalid = 1'b1;
+            wait_for("aw");
+            @(negedge clk);
+            m_axil_awvalid = 1'b0;
+          end
+          begin
+            repeat (w_delay) @(negedge clk);
+            m_axil_wdata = write_data;
+            m_axil_wstrb = '1;
+            m_axil_wvalid = 1'b1;
+            wait_for("w");
+            @(negedge clk);
+            m_axil_wvalid = 1'b0;
+          end
+        join
+        m_axil_bready = 1'b1;
+        wait_for("b");
+        pair_write_resp = m_axil_bresp;
+        @(negedge clk);
+        m_axil_bready = 1'b0;
+      end
+      begin
+        repeat (ar_delay) @(negedge clk);
+        m_axil_araddr = pair_read_addr;
+        m_axil_arvalid = 1'b1;
+        wait_for("ar");
+        @(negedge clk);
+        m_axil_arvalid = 1'b0;
+        m_axil_rready = 1'b1;
+        wait_for("r");
+        pair_read_data = m_axil_rdata;
+        pair_read_resp = m_axil_rresp;
+        @(negedge clk);
+        m_axil_rready = 1'b0;
+      end
+    join
+    wresp = pair_write_resp;
+    rdata = pair_read_data;
+    rresp = pair_read_resp;
+    busy = 1'b0;
+  endtask
+
   // checked forms for register tests
   task automatic write_ok(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data);
     logic [1:0] resp;

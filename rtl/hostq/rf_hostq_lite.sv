@@ -69,9 +69,11 @@ module rf_hostq_lite #(
     else alive <= 1'b1;
   end
 
-  assign s_axil_awready = alive && !aw_held;
-  assign s_axil_wready = alive && !w_held;
-  assign s_axil_arready = alive && !ar_held;
+  // no handshake while the previous response waits, so a write always takes effect in the
+  // cycle after its later handshake and a read samples in the cycle after its AR
+  assign s_axil_awready = alive && !aw_held && !s_axil_bvalid;
+  assign s_axil_wready = alive && !w_held && !s_axil_bvalid;
+  assign s_axil_arready = alive && !ar_held && !s_axil_rvalid;
 
   assign wr_window = reg_write_addr[ADDR_W-1];
   assign rd_window = reg_read_addr[ADDR_W-1];
@@ -170,6 +172,10 @@ module rf_hostq_lite #(
   ) && $stable(
       s_axil_rresp
   ));
+  a_read_samples_next :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && s_axil_arready |=> rd_want);
+  a_write_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_held && w_held |-> !s_axil_bvalid);
   a_ready_low_in_reset :
   assert property (@(posedge clk) !alive |-> !(s_axil_awready || s_axil_wready || s_axil_arready));
 `endif
