@@ -715,7 +715,7 @@ module rf_fctx #(
   assign rd_beat_ready = (keyx_busy ? keyx_rd_beat_ready : sign_rd_beat_ready) || !flows_on;
   assign wr_cmd_valid = sign_wr_cmd_valid && flows_on;
   assign wr_beat_valid = sign_wr_beat_valid && flows_on;
-  assign trng_ready = sign_trng_ready && flows_on;
+  assign trng_ready = sign_trng_ready && flows_on && !flow_abort;
   assign t_flush = sign_t_flush || unit_flush;
   assign t_cmd_valid = sign_t_cmd_valid && flows_on;
   assign t_absorb_valid = sign_t_absorb_valid && flows_on;
@@ -752,6 +752,8 @@ module rf_fctx #(
   a_wipe_owns_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
     wiping |-> !(fft_cmd_valid && !pass_pick[3]) && !t_cmd_valid && !s_cmd_valid);
+  a_no_trng_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_abort |-> !trng_ready);
   a_quiet_after_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
     halting |-> !done_valid && !rd_cmd_valid && !wr_cmd_valid && !trng_ready);
