@@ -328,7 +328,31 @@ module rf_dma_wr #(
       .out_data(w_out)
   );
 
-  assign m_axi_wdata = w_out.data;
+  // a beat still waiting in the skid buffer when its client is cancelled goes out as zero,
+  // while a beat already on the bus keeps its data until it is accepted
+  logic [WR-1:0] cancel_q;
+  logic w_shown;
+  logic w_zero_q;
+  logic w_zero_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= '0;
+      w_shown  <= 1'b0;
+      w_zero_q <= 1'b0;
+    end else begin
+      cancel_q <= wr_cancel;
+      w_shown  <= m_axi_wvalid && !m_axi_wready;
+      if (m_axi_wvalid && !w_shown) w_zero_q <= w_zero_new;
+    end
+  end
+
+  always_comb begin
+    w_zero_new = 1'b0;
+    for (int c = 0; c < WR; c++) if (w_out.id == ID_W'(c) && cancel_q[c]) w_zero_new = 1'b1;
+  end
+
+  assign m_axi_wdata = (w_shown ? w_zero_q : w_zero_new) ? '0 : w_out.data;
   assign m_axi_wlast = w_out.last;
   assign w_id = 2'(w_out.id);
   assign w_addr = w_out.addr;
@@ -425,6 +449,9 @@ module rf_dma_wr #(
     a_cancel_zero_beat :
     assert property (@(posedge clk) disable iff (!rst_n)
       w_in_valid && wr_cancel[order_head.id[0]] |-> w_in.data == '0);
+    a_cancel_zero_out :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !w_shown && cancel_q[c] && w_out.id == ID_W'(c) |-> m_axi_wdata == '0);
     a_cancel_held :
     assert property (@(posedge clk) disable iff (!rst_n) wr_cancel[c] && !wr_idle[c] |=> wr_cancel[c]);
   end

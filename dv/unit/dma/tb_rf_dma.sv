@@ -248,6 +248,22 @@ module tb_rf_dma;
   int unsigned beats_after_fault;
   bit fault_seen;
 
+  // a beat first presented a cycle or more after its client's cancel rose carries zero
+  logic w_waiting;
+  logic [WR-1:0] cancel_before;
+  int unsigned cancelled_beats;
+
+  always @(posedge clk) begin
+    w_waiting <= rst_n && wvalid && !wready;
+    cancel_before <= wr_cancel;
+    if (!rst_n) begin
+      cancelled_beats <= 0;
+    end else if (wvalid && !w_waiting && cancel_before[u_dut.w_id]) begin
+      cancelled_beats <= cancelled_beats + 1;
+      if (wdata != '0 || wstrb != '1) fail($sformatf("writer %0d: beat with data presented after its cancel", u_dut.w_id));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       if (rready || bready || arvalid || awvalid || wvalid) fail("master active in reset");
@@ -648,6 +664,22 @@ module tb_rf_dma;
     if (b_count[1] != aw_count[1]) fail("write cancel: idle with a burst unanswered");
     if (u_mem.protocol_errors != 0) fail("write cancel: memory model saw protocol errors");
     $display("write cancel: %0d bursts, %0d zero beats", aw_count[1], zero_beats[1]);
+    wr_cancel[1] = 1'b0;
+
+    // beats left in the output buffer behind a stalled WREADY go out as zero
+    g_writer[1].gap_pct = 0;
+    u_mem.set_traffic(3, 0, 30);
+    fork g_writer[1].issue(WRITE_BASE[1] + 64'h2_0000, 2048); join_none
+    wait (aw_count[1] >= 2 && u_dut.u_wr.u_w_skid.spare_full);
+    @(negedge clk);
+    wr_cancel[1] = 1'b1;
+    u_mem.set_traffic(100, 0, 30);
+    for (int i = 0; i < 3000 && !wr_idle[1]; i++) @(negedge clk);
+    if (!wr_idle[1]) fail("write cancel behind a stall: client 1 not idle");
+    wait (g_writer[1].data_q.size() == 0);
+    repeat (20) @(negedge clk);
+    if (cancelled_beats < 2) fail("write cancel behind a stall: no buffered beat went out after the cancel");
+    $display("write cancel: %0d beats presented after a cancel", cancelled_beats);
     g_writer[1].gap_pct = 20;
     wr_cancel[1] = 1'b0;
     writes = g_writer[0].finished + g_writer[1].finished;
