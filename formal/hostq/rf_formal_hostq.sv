@@ -12,6 +12,8 @@ module rf_formal_hostq #(
   input logic const_wr_ready,
   input logic const_valid,
   input logic wipe_done,
+  input logic [rf_pkg::rf_regions(CFG)-1:0] region_max_key,
+  input logic [rf_pkg::rf_regions(CFG)-1:0] zeroize_hold,
   input logic engine_idle,
 
   // sequencer choices
@@ -140,6 +142,8 @@ module rf_formal_hostq #(
     .ctx_busy(ctx_busy),
     .engine_idle(engine_idle),
     .wipe_done(wipe_done),
+    .region_max_key(region_max_key),
+    .zeroize_hold(zeroize_hold),
     .restart_limit(restart_limit),
     .dma_timeout(dma_timeout),
     .dispatch_enable(dispatch_enable),

@@ -62,6 +62,8 @@ module rf_formal_seq #(
   logic [REGIONS-1:0] region_wipe_busy;
   logic [REGIONS-1:0] region_wipe_done;
   logic [REGION_W-1:0] f_region;
+  logic [REGIONS-1:0] region_max_key;
+  logic [REGIONS-1:0] zeroize_hold;
   logic [3:0] logn_v;
   logic v_dma_cmd_valid;
   rf_dma_cmd_t v_dma_cmd;
@@ -115,6 +117,8 @@ module rf_formal_seq #(
     .region_wipe_start(region_wipe_start),
     .region_wipe_done(region_wipe_done),
     .f_region(f_region),
+    .region_max_key(region_max_key),
+    .zeroize_hold(zeroize_hold),
     .logn_v(logn_v),
     .q_v(q_v),
     .hash_kq_v(hash_kq_v),

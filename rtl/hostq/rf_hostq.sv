@@ -10,7 +10,8 @@ module rf_hostq #(
     localparam int unsigned CONTEXTS = 3,
     localparam int unsigned LITE_ADDR_W = rf_pkg::RF_LITE_ADDR_W,
     localparam int unsigned LITE_DATA_W = rf_pkg::RF_LITE_DATA_W,
-    localparam int unsigned CONST_ADDR_W = $clog2(2 * rf_pkg::RF_CW_FFT_TW)
+    localparam int unsigned CONST_ADDR_W = $clog2(2 * rf_pkg::RF_CW_FFT_TW),
+    localparam int unsigned REGIONS = rf_pkg::rf_regions(CFG)
 ) (
     input logic clk,
     input logic rst_n,
@@ -67,6 +68,8 @@ module rf_hostq #(
     input logic [CONTEXTS-1:0] ctx_busy,
     input logic engine_idle,
     input logic wipe_done,
+    input logic [REGIONS-1:0] region_max_key,
+    input logic [REGIONS-1:0] zeroize_hold,
     output logic [15:0] restart_limit,
     output logic [31:0] dma_timeout,
     output logic dispatch_enable,
@@ -134,6 +137,7 @@ module rf_hostq #(
   index_t head_index[QUEUES];
   index_t fetch_index[QUEUES];
   logic [QUEUES-1:0] running;
+  logic [QUEUES-1:0] in_flight;
   index_t job_index[QUEUES];
   logic [2:0] unwritten[QUEUES];
   logic [STAMP_W-1:0] now;
@@ -355,6 +359,39 @@ module rf_hostq #(
 
   assign gate = ctrl_dispatch && const_valid && wipe_done && !fault_seen;
 
+  for (genvar q = 0; q < QUEUES; q++) begin : g_in_flight
+    assign in_flight[q] = running[q] || (unwritten[q] != '0);
+  end
+
+  // LOAD_KEY held while a ZEROIZE holds one of the regions it overwrites
+  localparam int unsigned REGION_INDEX_W = $clog2(REGIONS);
+  typedef logic [REGIONS-1:0] region_mask_t;
+
+  function automatic region_mask_t region_bit(logic [REGION_INDEX_W-1:0] region);
+    return region_mask_t'(1) << region;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the regions follow from the slot, half and logn fields only
+  function automatic region_mask_t load_regions(rf_desc_t desc, region_mask_t max_key);
+    logic [REGION_INDEX_W-1:0] named;
+    named = REGION_INDEX_W'({desc.slot[1:0], desc.half[0]});
+    if (desc.logn == 8'(CFG.max_logn) || max_key[named]) begin
+      return region_bit(named) | region_bit(named ^ REGION_INDEX_W'(1));
+    end
+    return region_bit(named);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic [QUEUES-1:0] load_held;
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_load_hold
+    rf_desc_t held_desc;
+    assign held_desc = rf_desc_t'(head_desc[q]);
+    assign load_held[q] = held_desc.opcode == RF_OP_LOAD_KEY &&
+      (load_regions(held_desc, region_max_key) & zeroize_hold) != '0;
+  end
+
   function automatic int unsigned context_of(rf_opcode_e opcode);
     unique case (opcode)
       RF_OP_VERIFY: return CTX_V;
@@ -373,13 +410,13 @@ module rf_hostq #(
 
     // a fetch error or a pending abort completes here, except that ZEROIZE ignores abort
     assign local_kind[q] = head_err[q] || (pending[q][head_index[q]] && desc.opcode != RF_OP_ZEROIZE);
-    assign head_ready[q] = head_full[q] && !running[q] && !fault_seen;
+    assign head_ready[q] = head_full[q] && !in_flight[q] && !fault_seen;
     assign local_want[q] = head_ready[q] && local_kind[q];
 
     for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
       assign candidate[c][q] = head_ready[q] && !local_kind[q] && gate && (context_of(
           desc.opcode
-      ) == c);
+      ) == c) && !(c == CTX_F && load_held[q]);
     end
 
     always_comb begin
@@ -388,7 +425,7 @@ module rf_hostq #(
     end
 
     assign leaves[q]  = dispatched[q] || (local_fire && local_pick == QSEL_W'(q));
-    assign waiting[q] = head_full[q] && (running[q] || !local_kind[q]);
+    assign waiting[q] = head_full[q] && (in_flight[q] || !local_kind[q]);
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_dispatch
@@ -611,6 +648,26 @@ module rf_hostq #(
     assert property (@(posedge clk) disable iff (!rst_n)
       index_t'(fetch_index[q] - q_head[q]) <= index_t'(q_tail[q] - q_head[q]));
   end
+  a_held_load_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_fire[CTX_F] |-> !load_held[ctx_pick[CTX_F]]);
+  a_one_queue_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (leaves & in_flight) == '0);
+
+  // an aborted head enters the completion FIFO within QUEUES - 1 cycles in which there is room
+  logic [1:0] local_delay[QUEUES];
+  for (genvar q = 0; q < QUEUES; q++) begin : g_local_bound
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) local_delay[q] <= '0;
+      else if (!local_want[q] || (local_fire && local_pick == QSEL_W'(q))) local_delay[q] <= '0;
+      else if (cpl_in_ready) local_delay[q] <= local_delay[q] + 1'b1;
+    end
+    a_local_prompt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      local_want[q] && cpl_in_ready && 32'(local_delay[q]) == QUEUES - 1 |->
+        local_fire && local_pick == QSEL_W'(q));
+  end
+
   a_zeroize_only_aborted :
   assert property (@(posedge clk) disable iff (!rst_n) (dispatched & local_kind) == '0);
 

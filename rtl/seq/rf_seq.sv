@@ -49,6 +49,8 @@ module rf_seq #(
     output logic [REGIONS-1:0] region_wipe_start,
     input logic [REGIONS-1:0] region_wipe_done,
     output logic [REGION_W-1:0] f_region,
+    output logic [REGIONS-1:0] region_max_key,
+    output logic [REGIONS-1:0] zeroize_hold,
 
     // constants of the VERIFY logn
     output logic [3:0] logn_v,
@@ -194,13 +196,15 @@ module rf_seq #(
   logic z_wait_f;
   logic dispatch_open;
   logic [CONTEXTS-1:0] take;
+  logic load_meets_zeroize;
 
   assign dispatch_open = wipe_done;
   // a context takes its next job only once the host has taken its last done, so
   // the queue of that job competes for the context again in the same cycle
   logic [CONTEXTS-1:0] done_from;
 
-  assign job_ready[CTX_F] = dispatch_open && f_state == F_IDLE && !(done_valid && done_from[CTX_F]);
+  assign job_ready[CTX_F] = dispatch_open && f_state == F_IDLE && !(done_valid && done_from[CTX_F]) &&
+    !load_meets_zeroize;
   assign job_ready[CTX_V] = dispatch_open && v_idle && !(done_valid && done_from[CTX_V]);
   assign job_ready[CTX_Z] = dispatch_open && z_state == Z_IDLE && !(done_valid && done_from[CTX_Z]);
   assign take = job_valid & job_ready;
@@ -262,6 +266,31 @@ module rf_seq #(
     z_key_mask = max_key[z_named] ? (region_bit(z_named) | region_bit(partner_region(z_named))) :
         region_bit(z_named);
   end
+
+  // a LOAD_KEY offered with a ZEROIZE of one of its regions waits, so it never starts beside it
+  region_index_t offer_f_named;
+  region_index_t offer_z_named;
+  region_mask_t offer_load_mask;
+  region_mask_t offer_zeroize_mask;
+
+  always_comb begin
+    offer_f_named = named_region(job[CTX_F].desc);
+    offer_z_named = named_region(job[CTX_Z].desc);
+    offer_load_mask = region_bit(offer_f_named);
+    if (job[CTX_F].desc.logn == 8'(MAX_LOGN) || max_key[offer_f_named]) begin
+      offer_load_mask = offer_load_mask | region_bit(partner_region(offer_f_named));
+    end
+    offer_zeroize_mask = max_key[offer_z_named] ?
+        (region_bit(offer_z_named) | region_bit(partner_region(offer_z_named))) :
+        region_bit(offer_z_named);
+    if (static_invalid(job[CTX_Z].desc, RF_CTX_Z) ||
+        (max_key[offer_z_named] && job[CTX_Z].desc.half[0])) begin
+      offer_zeroize_mask = '0;
+    end
+    if (job[CTX_F].desc.opcode != RF_OP_LOAD_KEY || !take[CTX_Z]) offer_load_mask = '0;
+  end
+
+  assign load_meets_zeroize = (offer_load_mask & offer_zeroize_mask) != '0;
 
   // background wipes after reset and constant writes
   region_mask_t f_claim_mask;
@@ -326,6 +355,18 @@ module rf_seq #(
 
   logic [CONTEXTS-1:0] done_pop;
   assign done_pop = done_load ? done_grant : '0;
+
+  // regions a ZEROIZE holds against LOAD_KEY dispatch until its entry leaves the context
+  region_mask_t z_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) z_hold_q <= '0;
+    else if (done_pop[CTX_Z]) z_hold_q <= '0;
+    else if (z_claim) z_hold_q <= z_key_mask;
+  end
+
+  assign zeroize_hold = z_hold_q | (z_claim ? z_key_mask : '0);
+  assign region_max_key = max_key;
 
   // F context
   logic f_wipes_left;

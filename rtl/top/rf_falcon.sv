@@ -252,6 +252,8 @@ module rf_falcon #(
   logic [REGIONS-1:0] region_wipe_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [REGIONS-1:0] region_wipe_done;
+  logic [REGIONS-1:0] region_max_key;
+  logic [REGIONS-1:0] zeroize_hold;
   logic [REGION_W-1:0] f_region;
   logic region_valid;
   rf_region_req_t region_req;
@@ -307,6 +309,8 @@ module rf_falcon #(
       .ctx_busy(ctx_busy),
       .engine_idle(engine_idle),
       .wipe_done(wipe_done),
+      .region_max_key(region_max_key),
+      .zeroize_hold(zeroize_hold),
       .restart_limit(restart_limit),
       .dma_timeout(dma_timeout),
       .dispatch_enable(dispatch_enable),
@@ -364,6 +368,8 @@ module rf_falcon #(
       .region_wipe_start(region_wipe_start),
       .region_wipe_done(region_wipe_done),
       .f_region(f_region),
+      .region_max_key(region_max_key),
+      .zeroize_hold(zeroize_hold),
       .logn_v(logn_v),
       .q_v(scalars_v.q),
       .hash_kq_v(scalars_v.hash_kq),

@@ -74,6 +74,8 @@ module tb_rf_hostq;
   logic [CONTEXTS-1:0] ctx_busy;
   logic engine_idle;
   logic wipe_done;
+  logic [rf_regions(RF_CFG_DEFAULT)-1:0] region_max_key;
+  logic [rf_regions(RF_CFG_DEFAULT)-1:0] zeroize_hold;
   logic [15:0] restart_limit;
   logic [31:0] dma_timeout;
   logic dispatch_enable;
@@ -186,6 +188,8 @@ module tb_rf_hostq;
     .ctx_busy(ctx_busy),
     .engine_idle(engine_idle),
     .wipe_done(wipe_done),
+    .region_max_key(region_max_key),
+    .zeroize_hold(zeroize_hold),
     .restart_limit(restart_limit),
     .dma_timeout(dma_timeout),
     .dispatch_enable(dispatch_enable),
@@ -461,8 +465,9 @@ module tb_rf_hostq;
     if (!rec.exists(pk) || next_seq[p] >= posted[p]) return 1'b0;
     if (rec[pk].t_full == UNSET || rec[pk].t_full >= cycle) return 1'b0;
     if (context_for(rec[pk].desc.opcode) != c) return 1'b0;
-    if (next_seq[p] > 0 && (rec[key(p, next_seq[p] - 1)].t_done == UNSET ||
-                            rec[key(p, next_seq[p] - 1)].t_done >= cycle)) return 1'b0;
+    if (next_seq[p] > 0 && (rec[key(p, next_seq[p] - 1)].t_resp == UNSET ||
+                            rec[key(p, next_seq[p] - 1)].t_resp >= cycle)) return 1'b0;
+    if (c == 0 && rec[pk].desc.opcode == RF_OP_LOAD_KEY && zeroize_hold != '0) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -506,7 +511,11 @@ module tb_rf_hostq;
   // monitors: fetch, dispatch, completion write, abort landing
   int unsigned doorbells_in_fetch;
   int unsigned aborts_meeting_write;
+  int unsigned local_completions;
   int unsigned fetch_q[$];
+  longint unsigned fetch_rlast;
+  longint unsigned fetch_latency_min;
+  longint unsigned fetch_latency_max;
   int unsigned fetch_seq[$];
   longint unsigned slot_aw[256];
   int unsigned last_slot;
@@ -545,7 +554,11 @@ module tb_rf_hostq;
         else rec[key(fetch_q[$], fetch_seq[$])].t_ar = cycle;
       end
       if (arvalid && arready && arid == 0 && fetch_q.size() == 0) fail("descriptor read handshake with no fetch");
+      if (rvalid && rready && rlast && rid == 0) fetch_rlast = cycle;
       if (rd_beat_valid[0] && rd_beat_ready[0] && rd_beat[0].last) begin
+        if (cycle > fetch_rlast + 5) fail($sformatf("descriptor complete %0d cycles after its last R beat", cycle - fetch_rlast + 1));
+        if (cycle - fetch_rlast > fetch_latency_max) fetch_latency_max = cycle - fetch_rlast;
+        if (cycle - fetch_rlast < fetch_latency_min) fetch_latency_min = cycle - fetch_rlast;
         rec[key(fetch_q[0], fetch_seq[0])].t_full = cycle;
         void'(fetch_q.pop_front());
         void'(fetch_seq.pop_front());
@@ -566,6 +579,8 @@ module tb_rf_hostq;
             if (context_for(rec[k].desc.opcode) != c) fail("descriptor sent to the wrong context");
             if (rec[k].fetch_error) fail("descriptor with a fetch error dispatched");
             if (rec[k].t_full == UNSET || rec[k].t_full >= cycle) fail("dispatch before the fetch completed");
+            if (seq_at_index[q][job[c].index] > 0 && rec[key(q, seq_at_index[q][job[c].index] - 1)].t_resp >= cycle)
+              fail($sformatf("queue %0d index %0d dispatched before the previous completion was answered", q, job[c].index));
             if (check_priority) check_pick(q, c);
             rec[k].dispatched = 1'b1;
             rec[k].t_disp = cycle;
@@ -617,6 +632,22 @@ module tb_rf_hostq;
         if (rec.exists(k) && seq_at_index[q][index] >= hw_written[q] && rec[k].t_land == UNSET &&
             seq_at_index[q][index] < posted[q])
           rec[k].t_land = cycle;
+      end
+
+      // a head completed after an abort enters the FIFO no earlier than ta
+      if (u_dut.local_fire && !u_dut.head_err[u_dut.local_pick]) begin
+        int unsigned q;
+        longint unsigned seq;
+        longint unsigned ta;
+        q = u_dut.local_pick;
+        seq = seq_at_index[q][u_dut.head_index[q]];
+        ta = rec[key(q, seq)].t_land;
+        if (rec[key(q, seq)].t_full + 1 > ta) ta = rec[key(q, seq)].t_full + 1;
+        if (seq > 0 && rec[key(q, seq - 1)].t_resp + 1 > ta) ta = rec[key(q, seq - 1)].t_resp + 1;
+        if (rec[key(q, seq)].t_land == UNSET || cycle < ta)
+          fail($sformatf("queue %0d index %0d completed in its head buffer at %0d, before ta %0d", q,
+                         u_dut.head_index[q], cycle, ta));
+        local_completions++;
       end
     end
   end
@@ -798,8 +829,9 @@ module tb_rf_hostq;
     r = rec[key(q, seq)];
     if (r.dispatched) return r.t_disp - r.t_full - 1;
     last_wait = 0;
-    if (seq > 0 && rec[key(q, seq - 1)].dispatched && rec[key(q, seq - 1)].t_done > r.t_full)
-      last_wait = rec[key(q, seq - 1)].t_done;
+    // the previous job of the queue is in flight until its completion write is answered
+    if (seq > 0 && rec[key(q, seq - 1)].t_resp != UNSET && rec[key(q, seq - 1)].t_resp > r.t_full)
+      last_wait = rec[key(q, seq - 1)].t_resp;
     if (!r.fetch_error && r.t_land != UNSET && r.t_land - 1 > r.t_full && r.t_land - 1 > last_wait)
       last_wait = r.t_land - 1;
     return (last_wait > r.t_full) ? last_wait - r.t_full : 0;
@@ -1043,11 +1075,12 @@ module tb_rf_hostq;
     repeat (300) @(negedge clk);
     lite_read(RF_REG_CPL_TAIL, tail);
     if (tail != ((cpl_read + 255) & 32'hff)) fail($sformatf("ring not full: tail %0d head %0d", tail, cpl_read));
-    // the FIFO is full and a finished job stays in its context
-    if (!done_valid || done_ready) fail("sequencer completion not held back by the full ring");
+    // every queue holds one unwritten entry in the FIFO and dispatches nothing more
+    if (u_dut.u_cpl.count != QUEUES) fail($sformatf("%0d entries wait behind the full ring", u_dut.u_cpl.count));
     repeat (500) @(negedge clk);
     lite_expect(RF_REG_CPL_TAIL, tail);
-    if (!done_valid || done_ready || held == '0) fail("context released while the ring was full");
+    if (done_valid || held != '0) fail("a job dispatched while its queue's entry waited behind the full ring");
+    if (u_dut.u_cpl.count != QUEUES) fail("the completion FIFO changed behind the full ring");
     consume_enabled = 1'b1;
     drain(200000);
     if (max_cpl_backlog != 255) fail($sformatf("ring backlog peaked at %0d", max_cpl_backlog));
@@ -1164,9 +1197,13 @@ module tb_rf_hostq;
       seq = posted[1];
       post(1, make_desc(RF_OP_VERIFY, 4, RF_ST_OK));
       doorbell(1);
+      // the firmware thread keeps off the port, so the sweep moves the abort one cycle a step
+      consume_enabled = 1'b0;
+      while (consumer_busy) @(negedge clk);
       while (!rec[key(1, seq)].done_seen) @(negedge clk);
       repeat (attempt % 24) @(negedge clk);
       abort(1, seq % 64);
+      consume_enabled = 1'b1;
       drain(5000);
       if (rec[key(1, seq)].model_status != RF_ST_OK) fail("a formed completion changed");
     end
@@ -1182,6 +1219,139 @@ module tb_rf_hostq;
     u_lite.delay_max = 2;
     u_mem.set_traffic(70, 0, 20);
     if (aborts_meeting_write == 0) fail("no abort met its completion write");
+  endtask
+
+  // a LOAD_KEY waits while a ZEROIZE holds a region it overwrites, other F jobs go ahead
+  function automatic rf_desc_t key_desc(rf_opcode_e opcode, int unsigned slot, int unsigned half,
+                                        int unsigned logn);
+    rf_desc_t desc;
+    desc = make_desc(opcode, 20, RF_ST_OK);
+    desc.slot = 8'(slot);
+    desc.half = 8'(half);
+    desc.logn = 8'(logn);
+    return desc;
+  endfunction
+
+  task automatic test_load_hold();
+    int unsigned held_seq;
+    int unsigned pair_seq;
+    int unsigned free_seq;
+    int unsigned sign_seq;
+    bit priority_checked;
+    ready_pct = 100;
+    consume_enabled = 1'b1;
+    priority_checked = check_priority;
+    check_priority = 1'b0;
+
+    // region 2 is slot 1 half 0, region 3 holds a key of the largest logn
+    zeroize_hold = 4'b0100;
+    region_max_key = 4'b1000;
+    held_seq = posted[0];
+    post(0, key_desc(RF_OP_LOAD_KEY, 1, 0, 9));
+    pair_seq = posted[1];
+    post(1, key_desc(RF_OP_LOAD_KEY, 1, 1, 9));
+    free_seq = posted[2];
+    post(2, key_desc(RF_OP_LOAD_KEY, 0, 1, 9));
+    sign_seq = posted[3];
+    post(3, key_desc(RF_OP_SIGN, 1, 0, 9));
+    for (int q = 0; q < QUEUES; q++) doorbell(q);
+    repeat (400) @(negedge clk);
+    if (rec[key(0, held_seq)].dispatched) fail("LOAD_KEY of a held region dispatched");
+    if (rec[key(1, pair_seq)].dispatched) fail("LOAD_KEY over the partner of a held region dispatched");
+    if (!rec[key(2, free_seq)].dispatched) fail("LOAD_KEY of a free region held");
+    if (!rec[key(3, sign_seq)].dispatched) fail("SIGN held behind a LOAD_KEY of another queue");
+
+    // a LOAD_KEY of the largest logn overwrites the partner half too
+    region_max_key = '0;
+    zeroize_hold = 4'b0010;
+    for (int wait_cycles = 0; !(rec[key(0, held_seq)].dispatched && rec[key(1, pair_seq)].dispatched);
+         wait_cycles++) begin
+      @(negedge clk);
+      if (wait_cycles == 2000) begin
+        fail("LOAD_KEYs of a released slot stayed held");
+        break;
+      end
+    end
+    free_seq = posted[2];
+    post(2, key_desc(RF_OP_LOAD_KEY, 0, 0, 10));
+    doorbell(2);
+    repeat (200) @(negedge clk);
+    if (rec[key(2, free_seq)].dispatched) fail("LOAD_KEY of the largest logn dispatched beside a held partner");
+    zeroize_hold = '0;
+    drain(20000);
+    check_priority = priority_checked;
+  endtask
+
+  // turnaround of the completion writer: from the B handshake of one entry to the address of
+  // the next entry already waiting in the FIFO
+  longint unsigned b_cycle;
+  bit next_waiting;
+  int unsigned turnarounds;
+  longint unsigned turnaround_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_waiting <= 1'b0;
+    end else begin
+      if (bvalid && bready && bid == 0) begin
+        b_cycle <= cycle;
+        next_waiting <= u_dut.u_cpl.count >= 2 && 8'(u_dut.u_cpl.ring_tail + 8'd2) != u_dut.u_cpl.ring_head;
+      end else if (awvalid && !aw_held && awid == 0 && next_waiting) begin
+        next_waiting <= 1'b0;
+        turnarounds <= turnarounds + 1;
+        if (cycle - b_cycle > turnaround_max) turnaround_max <= cycle - b_cycle;
+        if (cycle - b_cycle > 6)
+          fail($sformatf("completion writer turnaround of %0d cycles, the limit is 6", cycle - b_cycle));
+      end
+    end
+  end
+
+  // a read that meets a write of the same register: the old value up to the cycle of the
+  // later write handshake, the new value after it
+  longint unsigned lite_aw_cycle;
+  longint unsigned lite_w_cycle;
+  longint unsigned lite_ar_cycle;
+
+  always @(posedge clk) begin
+    if (lite_awvalid && lite_awready) lite_aw_cycle <= cycle;
+    if (lite_wvalid && lite_wready) lite_w_cycle <= cycle;
+    if (lite_arvalid && lite_arready) lite_ar_cycle <= cycle;
+  end
+
+  task automatic test_read_write_order();
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] data;
+    logic [1:0] wresp;
+    logic [1:0] rresp;
+    longint unsigned taken;
+    int unsigned olds;
+    int unsigned news;
+    olds = 0;
+    news = 0;
+    lite_read(RF_REG_WEIGHTS, old_value);
+    for (int i = 0; i < 300; i++) begin
+      new_value = $urandom();
+      u_lite.write_and_read_skewed(RF_REG_WEIGHTS, new_value, $urandom_range(3, 0), $urandom_range(3, 0),
+                                   $urandom_range(5, 0), wresp, data, rresp);
+      taken = (lite_aw_cycle > lite_w_cycle) ? lite_aw_cycle : lite_w_cycle;
+      if (wresp != 2'b00 || rresp != 2'b00) fail("read beside a write not OKAY");
+      if (lite_ar_cycle <= taken) begin
+        olds++;
+        if (data != old_value)
+          fail($sformatf("read at %0d, write handshakes at %0d: %h, expected the old %h", lite_ar_cycle, taken,
+                         data, old_value));
+      end else begin
+        news++;
+        if (data != new_value)
+          fail($sformatf("read at %0d, write handshakes at %0d: %h, expected the new %h", lite_ar_cycle, taken,
+                         data, new_value));
+      end
+      old_value = new_value;
+    end
+    if (olds < 20 || news < 20) fail($sformatf("read-write order: %0d old and %0d new reads", olds, news));
+    $display("read-write order: %0d old and %0d new reads", olds, news);
+    lite_write(RF_REG_WEIGHTS, 32'h0101_0101);
   endtask
 
   // a descriptor that cannot be read completes DMA_ERROR without dispatch
@@ -1208,7 +1378,9 @@ module tb_rf_hostq;
     lite_write(RF_REG_WEIGHTS, 32'h0102_0103);
     weight_of = '{8'd3, 8'd1, 8'd2, 8'd1};
     for (int q = 0; q < QUEUES; q++) next_seq[q] = posted[q];
-    ready_pct = 100;
+    // a context slow to take its next job lets the queue holding the turn finish its
+    // completion write and compete again, which a queue can do only once it has no job in flight
+    ready_pct = 3;
     for (int k = 0; k < 40; k++) begin
       for (int q = 0; q < 3; q++) post(q, make_desc((k % 3 == 0) ? RF_OP_SIGN : RF_OP_LOAD_KEY, $urandom_range(150, 80), RF_ST_OK));
       post(3, make_desc((k % 2 == 0) ? RF_OP_SIGN_DET : RF_OP_VERIFY, $urandom_range(60, 20), RF_ST_OK));
@@ -1320,6 +1492,13 @@ module tb_rf_hostq;
     ready_pct = 50;
     model_stall = 1'b0;
     wipe_done = 1'b1;
+    region_max_key = '0;
+    zeroize_hold = '0;
+    turnarounds = 0;
+    turnaround_max = 0;
+    local_completions = 0;
+    fetch_latency_min = UNSET;
+    fetch_latency_max = 0;
     completions = 0;
     cycle_checks = 0;
     doorbells_in_fetch = 0;
@@ -1337,12 +1516,14 @@ module tb_rf_hostq;
     completions = 0;
 
     test_registers();
+    test_read_write_order();
     reset_all();
     setup(1'b1);
     test_traffic(110, 300);
     $display("traffic: %0d completions checked", completions);
     test_aborts();
     test_abort_race();
+    test_load_hold();
     test_fetch_error();
     test_weighted();
     test_full_ring();
@@ -1366,6 +1547,11 @@ module tb_rf_hostq;
                u_mem.aw_waits_for_w);
     end
     $display("%0d completions, %0d cycle counts checked", completions, cycle_checks);
+    $display("completion writer: %0d turnarounds, longest %0d cycles", turnarounds, turnaround_max);
+    $display("%0d descriptors completed in their head buffer", local_completions);
+    $display("last R beat to descriptor complete: %0d to %0d cycles", fetch_latency_min + 1, fetch_latency_max + 1);
+    if (local_completions == 0) fail("no descriptor was completed in its head buffer");
+    if (turnarounds == 0) fail("no completion write followed another waiting in the FIFO");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

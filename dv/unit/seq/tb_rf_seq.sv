@@ -45,6 +45,8 @@ module tb_rf_seq;
   logic [REGIONS-1:0] region_wipe_busy;
   logic [REGIONS-1:0] region_wipe_done;
   logic [2:0] f_region;
+  logic [REGIONS-1:0] region_max_key;
+  logic [REGIONS-1:0] zeroize_hold;
   logic f_req_valid;
   rf_region_req_t f_req;
   logic f_rsp_valid;
@@ -110,6 +112,8 @@ module tb_rf_seq;
     .region_wipe_start(region_wipe_start),
     .region_wipe_done(region_wipe_done),
     .f_region(f_region),
+    .region_max_key(region_max_key),
+    .zeroize_hold(zeroize_hold),
     .logn_v(logn_v),
     .q_v(14'(Q)),
     .hash_kq_v(16'd61445),
@@ -857,18 +861,29 @@ module tb_rf_seq;
     if (f_starts != starts) fail("a LOAD_KEY aborted during its first wipe reached the F flow");
     if (u_seq.state[0] != RF_REG_EMPTY) fail("region 0 after the aborted LOAD_KEY");
 
-    // a LOAD_KEY behind a ZEROIZE of its slot waits for the wipe
+    // a LOAD_KEY offered with a ZEROIZE of its region is refused, and the region stays held
+    // until the ZEROIZE's entry leaves the context
     k = make_job(RF_OP_ZEROIZE, 0, 0, 0, 2, 32'hC100_0004);
     j = make_job(RF_OP_LOAD_KEY, 5, 0, 0, 0, 32'hC100_0005);
-    fork
-      send(k);
-      begin
-        repeat (5) @(posedge clk);
-        send(j);
-      end
-    join
+    @(negedge clk);
+    job[2] = k;
+    job[0] = j;
+    job_valid[2] = 1'b1;
+    job_valid[0] = 1'b1;
+    do @(posedge clk); while (!job_ready[2]);
+    if (job_ready[0]) fail("LOAD_KEY taken in the cycle a ZEROIZE of its region was taken");
+    @(negedge clk);
+    job_valid[2] = 1'b0;
+    job_valid[0] = 1'b0;
+    @(posedge clk);
+    if (zeroize_hold != 4'b0001) fail($sformatf("ZEROIZE of region 0 holds %b", zeroize_hold));
+    while (zeroize_hold[0]) @(posedge clk);
+    if (!(done_valid && done.tag == k.desc.tag) && !order.exists(k.desc.tag))
+      fail("ZEROIZE hold ended before its entry was formed");
+    send(j);
     expect_done(k, RF_ST_OK, 0);
     expect_done(j, RF_ST_OK, 0);
+    if (!(order[k.desc.tag] < order[j.desc.tag])) fail("LOAD_KEY completed ahead of the ZEROIZE that held it");
     if (f_starts != starts + 1) fail("LOAD_KEY behind a ZEROIZE did not run");
     if (u_seq.state[0] != RF_REG_VALID || u_seq.key_logn[0] != 4'd5) fail("region 0 after LOAD_KEY");
     if (peek(0, 1) != pattern(j.desc.tag, 1)) fail("LOAD_KEY behind a ZEROIZE lost its rows");
