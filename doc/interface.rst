@@ -642,8 +642,8 @@ data.
 A ``ZEROIZE`` holds the regions it wipes from the cycle it is dispatched
 until its completion entry has been formed. These are the region named by its
 slot and half, and also the partner half when the named region holds a key of
-logn ``MAX_LOGN``. A ``ZEROIZE`` that completes ``INVALID`` holds no region
-after its dispatch cycle. A ``LOAD_KEY`` overwrites the named region, and also
+logn ``MAX_LOGN``. A ``ZEROIZE`` that completes ``INVALID`` holds no region.
+A ``LOAD_KEY`` overwrites the named region, and also
 the partner half when its logn is ``MAX_LOGN`` or the named region holds a key
 of logn ``MAX_LOGN``. A held ``LOAD_KEY`` waits in its head buffer, whether
 or not it would complete ``INVALID``, and is not dispatched in the cycle a
@@ -670,8 +670,9 @@ advances ``CPL_TAIL`` and the queue's ``HEAD`` when the write response returns
 ``CPL_HEAD`` and writes the new ``CPL_HEAD`` when it is done with them.
 
 Entries from all contexts pass through one FIFO in the order their jobs
-finish. While the ring is full the writer waits, the FIFO fills, and a context
-whose completion cannot enter the FIFO stays occupied. No entry is lost or
+finish. While the ring is full the writer waits. A queue has at most one
+unwritten entry, so the FIFO (4 entries) holds every waiting entry and no
+queue dispatches again until its entry has been written. No entry is lost or
 dropped.
 
 Descriptors
@@ -1054,11 +1055,19 @@ effect. The bit is set in the cycle t0 defined in `Stopping a job`_, so a
 descriptor that has not been dispatched by t0 - 1 is never dispatched.
 
 An aborted descriptor that is not dispatched is completed in its head buffer.
-The abort reaches it at ta, the latest of t0, the cycle in which the
-descriptor is complete in the head buffer, and the first cycle in which its
-queue has no job in flight. Its ``ABORTED`` entry enters the completion FIFO
-within 3 cycles of ta, or later only while the FIFO is full. Its ``cycles``
-field follows `Cycle count`_, and its waiting cycles end at ta.
+The abort reaches it at ta, the latest of these cycles:
+
+* t0,
+* the first cycle in which the descriptor is complete in the head buffer, at
+  most 6 cycles after the last R beat of its fetch,
+* the third cycle after the B handshake of the previous completion write of
+  its queue, when that write was still owed at t0.
+
+Its ``ABORTED`` entry enters the completion FIFO within 3 cycles of ta, or
+later only while the FIFO is full. With the writer idle, ``m_axi_awvalid``
+rises for its completion write 4 cycles after the entry enters the FIFO. Its
+``cycles`` field follows `Cycle count`_. Every cycle in which it is complete
+in its head buffer before ta is a waiting cycle.
 
 The effect of a pending bit depends on how far the descriptor has got.
 
@@ -1185,7 +1194,7 @@ abort. A slave error on a descriptor fetch completes that descriptor with
 write sets ``STATUS.CPL_ERROR`` and ``IRQ_STATUS.CPL_ERROR`` and stops the
 completion writer. The failed entry does not count as written. ``CPL_TAIL``
 and the queue's ``HEAD`` stay where they were. Later completions wait in the
-FIFO, the contexts stall once it is full, and only a reset restarts the ring.
+FIFO, their queues dispatch nothing more, and only a reset restarts the ring.
 
 Bus timeout
 ~~~~~~~~~~~
@@ -1224,9 +1233,9 @@ descriptor waited in its head buffer. A waiting cycle is one in which the
 descriptor was complete in the head buffer and could not be dispatched because
 the queue still had a job in flight, its context was busy or wiping, another
 queue won the context, ``CTRL.DISPATCH`` or ``CONST_VALID`` was clear, a
-wipe was pending, or a ``ZEROIZE`` held a region of the ``LOAD_KEY``. For a
-descriptor completed in its head buffer after an abort, every cycle from the
-end of its fetch to ta is a waiting cycle.
+wipe was pending, or a ``ZEROIZE`` held a region of the ``LOAD_KEY``. A
+descriptor completed in its head buffer after an abort waits until ta (see
+`Abort`_).
 On an idle engine with dispatch enabled there are no waiting cycles, and the
 count equals the interval at the ports. Time spent in the completion FIFO and
 behind a full completion ring is counted.
@@ -1309,7 +1318,8 @@ resource. Where the order is free, a test must accept any order.
        Firmware orders such jobs by putting them in one queue or by waiting
        for the completion entry.
    * - Full completion ring
-     - The writer stalls, then the FIFO and the contexts. No entry is lost.
+     - The writer stalls, and every queue waits with its entry in the FIFO.
+       No entry is lost.
    * - Slave error on a job's transfer
      - The job completes ``DMA_ERROR`` after its outstanding responses.
    * - Bus timeout

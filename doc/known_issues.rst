@@ -94,18 +94,6 @@ Verification gaps
 
    * - Item
      - Reason
-   * - Interface rules left open
-     - doc/interface.rst does not yet say whether a LOAD_KEY dispatched while
-       a ZEROIZE still wipes its region waits, runs or ends ABORTED, how many
-       TRNG words a SIGN aborted in flight takes (an INVALID SIGN takes none),
-       how the completion bounds of an abort grow with entries already in the
-       completion FIFO, whether a descriptor aborted in the head buffer
-       occupies its context for the cycle count, and from which beat the zero
-       data of a write burst cut by an abort starts. It also does not say
-       when a finished job stops counting as in flight for dispatch, or
-       whether a read that meets a write of the same register sees the old or
-       the new value (the design returns the old one). The random, abort and
-       corner tests accept every outcome these rules could allow.
    * - Write data before address at the top level
      - The memory model's mode that holds AWREADY until WVALID runs in the
        rf_dma unit test only. The top-level bus monitor reports a W beat before
