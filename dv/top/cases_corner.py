@@ -122,7 +122,11 @@ def fetch_and_completion_errors(case):
 
 def lite_read_write_together(case):
     # each round of accesses meets a LOAD_KEY, a SIGN_DET and a ZEROIZE in flight, at a later point
-    for number, delay in enumerate((0, 700, 1800, 3000)):
+    delays = (0, 700, 1800, 3000)
+    if case.seed != 1:
+        # other seeds move the later rounds, round 0 keeps its accesses at the start
+        delays = (0,) + tuple(sorted(case.rng.randrange(0, 4000) for _ in range(3)))
+    for number, delay in enumerate(delays):
         case.param("round_%d" % number, case.jobs)
         case.param("delay_%d" % number, delay)
         case.load_key(0, 0, 0, 2)
