@@ -107,12 +107,11 @@ Verification gaps
        completed in its head buffer while another SIGN ran, are not counted,
        and the next SIGN that completes OK finds its place in the stream
        from its salt.
-   * - Head-buffer wait counted to one cycle
-     - doc/interface.rst counts every cycle from the end of the fetch to ta
-       as waiting for a descriptor aborted in its head buffer, without
-       saying whether both ends count. The check of its ``cycles`` field
-       allows one cycle either way (``HEAD_WAIT_SLACK`` in
-       ``dv/top/tb_rf_falcon.sv``).
+   * - Head-buffer wait known to 6 cycles
+     - A descriptor aborted in its head buffer waits from the cycle it is
+       complete there to ta. That cycle lies up to 6 cycles after the last R
+       beat of its fetch and is not seen at the ports, so the check of its
+       ``cycles`` field allows those 6 cycles.
    * - Completion bounds grow by entries written after the start
      - The stop bounds grow by the entries in the completion FIFO when the
        stopped job's entry is formed. The ports do not show that cycle, so
