@@ -432,8 +432,9 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
      - DR-7 and DR-11. Aborts in the head buffer, in flight and before the
        fetch complete ABORTED, or normally for a job whose entry was
        formed before the abort reached it, which requires its last response
-       by t0 + 2. The descriptor aborted in the head buffer counts as waiting
-       from the end of its fetch to t0. A ZEROIZE aborted twice in the head buffer and once in
+       by t0 + 2. The descriptor aborted in the head buffer waits until ta in
+       its ``cycles`` field, and its entry write starts 4 to 7 cycles after
+       ta. A ZEROIZE aborted twice in the head buffer and once in
        flight completes OK and wipes its key. Aborts of an empty queue and of
        a completed index are dropped, flagged and raise ``irq``, and write no
        completion.
@@ -690,8 +691,8 @@ the one outcome the rules give:
   and a hold for a LOAD_KEY when the ZEROIZE was dispatched first, which also
   puts the ZEROIZE's entry first, and ``ABORTED`` when it cut off a job that
   was still receiving responses.
-* The ``cycles`` field of a descriptor aborted before it arrived, counting its
-  waiting cycles from the end of its fetch to ta.
+* For a descriptor aborted before it arrived, the waiting cycles of its
+  ``cycles`` field and the start of its entry write, both from ta.
 * No burst of a job before the write response of the entry ahead of it in its
   queue, and at most the stated completion bound after an abort, grown by the
   entries written ahead of it.

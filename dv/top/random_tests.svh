@@ -501,21 +501,12 @@ function automatic void random_check_queue_order(int id);
   end
 endfunction
 
-// a descriptor completed in its head buffer waits from the end of its fetch to ta, the latest of t0, its arrival
-// and the cycle its queue became free
 function automatic void random_check_head_cycles(int id, int slot);
-  longint ta;
-  longint expected;
-  if (random_abort_t0[id] == 0 || random_queue_free(id) < 0) return;
-  ta = random_abort_t0[id];
-  if (j_rlast_cycle[id] > ta) ta = j_rlast_cycle[id];
-  if (random_queue_free(id) > ta) ta = random_queue_free(id);
-  expected = longint'(cpl_aw_cycle[slot]) - j_ar_cycle[id] - (ta - j_rlast_cycle[id]);
+  int prev;
+  if (random_abort_t0[id] == 0) return;
+  prev = random_queue_prev[id];
   random_head_cycles_checked++;
-  if (j_cycles_seen[id] < expected - HEAD_WAIT_SLACK || j_cycles_seen[id] > expected + HEAD_WAIT_SLACK) begin
-    fail($sformatf("job %0d (%s) completed in its head buffer with cycles %0d, expected %0d (ta at %0d)", id,
-                   op_name(j_op[id]), j_cycles_seen[id], expected, ta));
-  end
+  check_head_abort(id, random_abort_t0[id], prev >= 0 && j_done[prev] ? longint'(cpl_b_cycle[j_cpl_slot[prev]]) : 0);
 endfunction
 
 // firmware completion handler

@@ -1103,9 +1103,42 @@ module tb_rf_falcon #(
   // the rise of AWVALID to its B handshake and the writer's turnaround
   localparam longint CPL_TURNAROUND = 6;
 
-  // the waiting cycles of a descriptor completed in its head buffer run from the end of its fetch to ta, and the
-  // document leaves open whether both ends count
-  localparam longint HEAD_WAIT_SLACK = 1;
+  // a descriptor completed in its head buffer after an abort: ta is the latest of t0, the cycle it is complete
+  // there (up to 6 cycles after its last R beat, not seen at the ports) and the third cycle after the B
+  // handshake of its queue's previous entry if that was owed at t0; it waits from complete to ta, enters the
+  // FIFO within 3 cycles of ta, and an idle writer raises AWVALID 4 cycles later
+  localparam longint HEAD_COMPLETE_LATEST = 6;
+  localparam longint HEAD_QUEUE_AFTER_B = 3;
+  localparam longint HEAD_FIFO_LATEST = 3;
+  localparam longint WRITER_START = 4;
+
+  function automatic void check_head_abort(int id, longint t0, longint prev_b);
+    longint late;
+    longint wait_min;
+    longint wait_max;
+    longint ta_min;
+    longint ta_max;
+    longint interval;
+    longint ahead;
+    late = t0;
+    if (prev_b >= t0 && prev_b + HEAD_QUEUE_AFTER_B > late) late = prev_b + HEAD_QUEUE_AFTER_B;
+    wait_max = late > j_rlast_cycle[id] ? late - j_rlast_cycle[id] : 0;
+    wait_min = late > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ? late - j_rlast_cycle[id] - HEAD_COMPLETE_LATEST : 0;
+    interval = j_aw_cycle[id] - j_ar_cycle[id];
+    if (j_cycles_seen[id] < interval - wait_max || j_cycles_seen[id] > interval - wait_min) begin
+      fail($sformatf("job %0d (%s) completed in its head buffer with cycles %0d, expected %0d to %0d", id,
+                     op_name(j_op[id]), j_cycles_seen[id], interval - wait_max, interval - wait_min));
+    end
+    ta_min = late > j_rlast_cycle[id] ? late : j_rlast_cycle[id];
+    ta_max = late > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ? late : j_rlast_cycle[id] + HEAD_COMPLETE_LATEST;
+    ahead = cpl_ahead_time(j_cpl_slot[id], ta_min);
+    if (j_aw_cycle[id] < ta_min + WRITER_START ||
+        j_aw_cycle[id] > ta_max + HEAD_FIFO_LATEST + WRITER_START + ahead) begin
+      fail($sformatf("job %0d (%s) completed in its head buffer with its entry write at ta + %0d to ta + %0d, expected %0d to %0d and %0d for the entries ahead",
+                     id, op_name(j_op[id]), j_aw_cycle[id] - ta_max, j_aw_cycle[id] - ta_min, WRITER_START,
+                     HEAD_FIFO_LATEST + WRITER_START, ahead));
+    end
+  endfunction
 
   function automatic longint cpl_ahead_time(int slot, longint from);
     longint total;

@@ -149,7 +149,6 @@ endtask
 task automatic test_abort_cases();
   int id;
   longint head_t0;
-  longint expected;
   run_serial(0, int'(param("serial")));
 
   // in the head buffer, dispatch held off
@@ -164,12 +163,8 @@ task automatic test_abort_cases();
   enable_dispatch();
   wait_done(id);
 
-  // the queue was idle and the descriptor in place, so ta is t0 and the waiting cycles end there
-  expected = j_aw_cycle[id] - j_ar_cycle[id] - (head_t0 - j_rlast_cycle[id]);
-  if (j_cycles_seen[id] < expected - HEAD_WAIT_SLACK || j_cycles_seen[id] > expected + HEAD_WAIT_SLACK) begin
-    fail($sformatf("job %0d completed in its head buffer with cycles %0d, expected %0d", id, j_cycles_seen[id],
-                   expected));
-  end
+  // the queue was idle, so ta is t0 or the cycle the descriptor was complete in its head buffer
+  check_head_abort(id, head_t0, 0);
   run_serial(int'(param("after_head")), int'(param("flight")));
 
   // in flight, after the job has started reading its message
