@@ -211,7 +211,19 @@ function automatic int random_abort_effect(int id, int slot);
   t0 = random_abort_t0[id];
   if (t0 == 0 || longint'(cpl_aw_cycle[slot]) <= t0 + 2) return 0;
   if (random_last_response[id] > t0 + 2) return 2;
+  if (random_needs_bus(id, slot) && (random_first_rise[id] == 0 || random_first_rise[id] > t0 + 2)) return 2;
   return 1;
+endfunction
+
+// a job that cannot reach its normal status without a burst, so one with no burst by t0 + 2 formed no entry by then
+function automatic bit random_needs_bus(int id, int slot);
+  case (j_op[id])
+    1: return params.exists($sformatf("v%0x", id));
+    2, 3: return params.exists($sformatf("n%0x", id)) && j_msg_len[id] != 0 && !random_region[j_slot[id]][j_half[id]][0] &&
+                 random_zeroize_near(id, slot) < 0;
+    4: return j_status[id] != RANDOM_INVALID;
+    default: return 1'b0;
+  endcase
 endfunction
 
 function automatic bit random_bytes_match(int id, longint addr, int length);
