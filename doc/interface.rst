@@ -1178,9 +1178,10 @@ same way. For this case t0 is the cycle of the last R beat of the
 ``ZEROIZE`` descriptor fetch, provided the ``ZEROIZE`` is dispatched at once
 (its queue has no job in flight, context Z is free and dispatch is enabled).
 The stop bound then counts from t0 + 12, the TRNG rule of `Salt, seed and the
-TRNG`_ from t0 + 9 and the zero write data from t0 + 10. The F job completes ``ABORTED`` and its entry
-is written before the entry of the ``ZEROIZE``, which completes ``OK`` after
-the region wipe. A ``SIGN`` or ``SIGN_DET`` on that region dispatched after
+TRNG`_ from t0 + 8 in place of t0 + 1, and the zero write data from t0 + 9 in
+place of t0 + 2. The F job completes ``ABORTED`` and its entry is written
+before the entry of the ``ZEROIZE``, which completes ``OK`` after the region
+wipe. A ``SIGN`` or ``SIGN_DET`` on that region dispatched after
 the ``ZEROIZE`` completes ``INVALID``. A ``LOAD_KEY`` stopped this way leaves
 the region empty and wiped.
 
