@@ -642,12 +642,12 @@ data.
 A ``ZEROIZE`` holds the regions it wipes from the cycle it is dispatched
 until its completion entry has been formed. These are the region named by its
 slot and half, and also the partner half when the named region holds a key of
-logn ``MAX_LOGN``. A ``ZEROIZE`` that completes ``INVALID`` holds no region.
-A ``LOAD_KEY`` overwrites the named region, and also
-the partner half when its logn is ``MAX_LOGN`` or the named region holds a key
-of logn ``MAX_LOGN``. A held ``LOAD_KEY`` waits in its head buffer, whether
-or not it would complete ``INVALID``, and is not dispatched in the cycle a
-``ZEROIZE`` of one of its regions is dispatched. When the hold ends it runs
+logn ``MAX_LOGN``. A ``ZEROIZE`` that completes ``INVALID`` holds no region. A
+``LOAD_KEY`` overwrites the named region, and also the partner half when its
+logn is ``MAX_LOGN`` or the named region holds a key of logn ``MAX_LOGN``. A
+held ``LOAD_KEY`` waits in its head buffer, whether or not it would complete
+``INVALID``, and is not dispatched in the cycle a ``ZEROIZE`` of one of its
+regions is dispatched. When the hold ends it runs
 normally and completes with its own status, its entry is written after the
 entry of the ``ZEROIZE``, and the region ends holding the new key. Other
 queues may dispatch F jobs meanwhile. A ``LOAD_KEY`` dispatched before the
@@ -1061,7 +1061,7 @@ The abort reaches it at ta, the latest of these cycles:
 * the first cycle in which the descriptor is complete in the head buffer, at
   most 6 cycles after the last R beat of its fetch,
 * the third cycle after the B handshake of the previous completion write of
-  its queue, when that write was still owed at t0.
+  its queue.
 
 Its ``ABORTED`` entry enters the completion FIFO within 3 cycles of ta, or
 later only while the FIFO is full. With the writer idle, ``m_axi_awvalid``
@@ -1110,13 +1110,12 @@ stops issuing transfers for the job and flushes the operations in flight.
 A read burst whose address has already been presented or queued in the
 master is completed on the bus, and its data is discarded. A write burst whose
 address has already been presented or queued is completed on the bus. Every W
-beat of the job that is first presented (``m_axi_wvalid`` rises with that
-beat, or the beat follows an accepted one) at or after t0 + 2 carries zero
-data with all strobes set. A beat presented earlier carries the job's data
-and keeps it until it is accepted. The master queues at most two addresses
-per direction. No other burst of the job follows. When every response owed to the job has
-returned, the context wipes what it holds (see below) and then forms the
-entry.
+beat of the job that is first presented at or after t0 + 2 (its first cycle
+with ``m_axi_wvalid`` high) carries zero data with all strobes set. A beat
+presented earlier carries the job's data and keeps it until it is accepted.
+The master queues at most two addresses per direction. No other burst of the
+job follows. When every response owed to the job has returned, the context
+wipes what it holds (see below) and then forms the entry.
 
 .. list-table::
    :header-rows: 1
