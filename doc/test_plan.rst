@@ -739,10 +739,10 @@ A stopped job must meet each of these:
      - after t0 + 24
    * - Write beats first presented carry zero data
      - from t0 + 2
-     - from t0 + 10
+     - from t0 + 9
    * - No TRNG word taken by a stopped SIGN
      - from t0 + 1
-     - from t0 + 9
+     - from t0 + 8
 
 The entry must be written within the completion bound of doc/interface.rst,
 grown by the entries written ahead of it, and the wipe probe must show the

@@ -96,7 +96,7 @@ hours:
 
 | Target | What it does | Why not in CI |
 |---|---|---|
-| `make test-full` | `make test`, then logn 9 and 10 at the top level on every build, the logn 9 abort tests and a VERIFY started during a logn 10 SIGN and LOAD_KEY | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
+| `make test-full` | `make test`, then logn 9 and 10 at the top level on every build, the logn 9 abort tests, a VERIFY started during a logn 10 SIGN and LOAD_KEY, and 20 more constrained-random seeds with keys up to logn 9 and VERIFY at every logn | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
 | `make perf` | SIGN of fixed-seed 48-byte messages at logn 9 and 10 with keys resident, VERIFY of each signature and LOAD_KEY at logn 10, on the default build, split over `PERF_JOBS` simulator processes (`PERF_MESSAGES` defaults to 1,000) | 1,000 messages are about 330 million simulated cycles |
 | `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
