@@ -1105,7 +1105,7 @@ module tb_rf_falcon #(
 
   // a descriptor completed in its head buffer after an abort: ta is the latest of t0, the cycle it is complete
   // there (up to 6 cycles after its last R beat, not seen at the ports) and the third cycle after the B
-  // handshake of its queue's previous entry if that was owed at t0; it waits from complete to ta, enters the
+  // handshake of its queue's previous entry; it waits from complete to ta, enters the
   // FIFO within 3 cycles of ta, and an idle writer raises AWVALID 4 cycles later
   localparam longint HEAD_COMPLETE_LATEST = 6;
   localparam longint HEAD_QUEUE_AFTER_B = 3;
@@ -1121,7 +1121,7 @@ module tb_rf_falcon #(
     longint interval;
     longint ahead;
     late = t0;
-    if (prev_b >= t0 && prev_b + HEAD_QUEUE_AFTER_B > late) late = prev_b + HEAD_QUEUE_AFTER_B;
+    if (prev_b != 0 && prev_b + HEAD_QUEUE_AFTER_B > late) late = prev_b + HEAD_QUEUE_AFTER_B;
     wait_max = late > j_rlast_cycle[id] ? late - j_rlast_cycle[id] : 0;
     wait_min = late > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ? late - j_rlast_cycle[id] - HEAD_COMPLETE_LATEST : 0;
     interval = j_aw_cycle[id] - j_ar_cycle[id];
