@@ -57,6 +57,8 @@ int random_read_owner[ID_COUNT][$];
 int random_write_owner[ID_COUNT][$];
 longint random_last_rise[MAX_JOBS];
 longint random_last_response[MAX_JOBS];
+int random_late_reads[MAX_JOBS];
+int random_late_writes[MAX_JOBS];
 logic random_bvalid_q;
 
 always @(posedge clk) begin
@@ -73,6 +75,9 @@ always @(posedge clk) begin
         range_owner(m_axi_araddr, (int'(m_axi_arlen) + 1) * 16, 1'b0, range);
       random_read_owner[m_axi_arid].push_back(owner);
       if (owner >= 0) random_last_rise[owner] = longint'(ar_issue_cycle());
+      if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(ar_issue_cycle()) > random_abort_t0[owner] + 4) begin
+        random_late_reads[owner]++;
+      end
       if (owner >= 0 && random_first_rise[owner] == 0) random_first_rise[owner] = longint'(ar_issue_cycle());
     end
     if (m_axi_rvalid && m_axi_rready && random_read_owner[m_axi_rid].size() != 0) begin
@@ -85,6 +90,9 @@ always @(posedge clk) begin
         range_owner(m_axi_awaddr, (int'(m_axi_awlen) + 1) * 16, 1'b1, range);
       random_write_owner[m_axi_awid].push_back(owner);
       if (owner >= 0) random_last_rise[owner] = longint'(aw_issue_cycle());
+      if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(aw_issue_cycle()) > random_abort_t0[owner] + 4) begin
+        random_late_writes[owner]++;
+      end
       if (owner >= 0 && random_first_rise[owner] == 0) random_first_rise[owner] = longint'(aw_issue_cycle());
     end
     if (m_axi_bvalid && m_axi_bready && random_write_owner[m_axi_bid].size() != 0) begin
@@ -459,6 +467,10 @@ function automatic void random_process(int slot);
   end
   process_entry(slot);
   if (id < 0 || !j_done[id]) return;
+  if (random_late_reads[id] > 2 || random_late_writes[id] > 2) begin
+    fail($sformatf("job %0d (%s): %0d read and %0d write bursts presented after t0 + 4 of its abort, at most 2 each",
+                   id, op_name(j_op[id]), random_late_reads[id], random_late_writes[id]));
+  end
   if (random_abort_t0[id] != 0 && random_last_rise[id] > random_abort_t0[id] + 16) begin
     fail($sformatf("job %0d (%s): a burst address was presented %0d cycles after t0 of its abort", id,
                    op_name(j_op[id]), random_last_rise[id] - random_abort_t0[id]));
@@ -766,6 +778,8 @@ task automatic run_random_test();
     random_last_rise[k] = 0;
     random_last_response[k] = 0;
     random_first_rise[k] = 0;
+    random_late_reads[k] = 0;
+    random_late_writes[k] = 0;
     random_queue_prev[k] = -1;
   end
   random_trng_used = trng_cycles.size();
