@@ -362,6 +362,8 @@ function automatic int random_resolve_sign(int id, int slot, int status, int res
 
   // hand out the words, and check that a SIGN that was not stopped took all 13 before its entry
   if (j_op[id] == 2) begin
+    $display("RANDOM %s: SIGN job %0d %s takes %0d TRNG words from word %0d (%0d taken so far)", test_name, id,
+             status_name(status), words, first, trng_cycles.size());
     if (words < 0) begin
       random_trng_partial++;
       if (random_rotation_known) random_rotation_lost++;
@@ -475,9 +477,12 @@ function automatic void random_process(int slot);
     fail($sformatf("job %0d (%s): a burst address was presented %0d cycles after t0 of its abort", id,
                    op_name(j_op[id]), random_last_rise[id] - random_abort_t0[id]));
   end
-  random_check_stop(id, slot);
+  if (random_abort_strict[id] || (j_status_seen[id] == RANDOM_ABORTED && random_not_dispatched(id))) begin
+    if (j_status_seen[id] == RANDOM_ABORTED) random_check_head_cycles(id, slot);
+  end else begin
+    random_check_stop(id, slot);
+  end
   random_check_queue_order(id);
-  if (random_abort_strict[id] && j_status_seen[id] == RANDOM_ABORTED) random_check_head_cycles(id, slot);
 
   // INVALID makes no memory access, except the key read of a LOAD_KEY whose key fails its checks,
   // and a descriptor aborted before dispatch does not run
@@ -523,6 +528,24 @@ function automatic void random_check_queue_order(int id);
     fail($sformatf("job %0d (%s) began its entry write at %0d, before its queue was free at %0d", id,
                    op_name(j_op[id]), cpl_aw_cycle[j_cpl_slot[id]], free));
   end
+endfunction
+
+// an aborted job that cannot have been dispatched by t0 - 1, because its queue still had a job in flight or its
+// context ran another queue's job, was completed in its head buffer
+function automatic bit random_not_dispatched(int id);
+  longint t0;
+  t0 = random_abort_t0[id];
+  if (t0 == 0) return 1'b0;
+  if (random_queue_free(id) > t0 - 1) return 1'b1;
+  if (random_first_rise[id] != 0 && random_first_rise[id] < t0) return 1'b0;
+  for (int other = 0; other < job_count; other++) begin
+    if (other != id && j_posted[other] && context_of(j_op[other]) == context_of(j_op[id]) &&
+        j_queue[other] != j_queue[id] && random_first_rise[other] != 0 && random_first_rise[other] < t0 - 1 &&
+        random_last_response[other] >= t0 - 1) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
 endfunction
 
 function automatic void random_check_head_cycles(int id, int slot);
