@@ -123,6 +123,21 @@ Verification gaps
        before the abort reached it or not, and the ports do not show which.
        The random and abort tests accept ``ABORTED`` or the normal status for
        it, and require ``ABORTED`` once a response came later.
+   * - Random seeds fail
+     - Seeds 1, 2, 4, 5, 8, 9, 11, 14 and 15 of the random test fail
+       (``dv/top/known_failures.txt``). In seeds 2, 14 and 15 the engine took
+       13 TRNG words more than the finished SIGN jobs and the words that
+       stopped SIGN jobs took before t0 + 1 account for, which points at a
+       SIGN taking its words after its abort or at a SIGN that should take
+       none. The testbench now prints the words it hands to each SIGN, but
+       that version was not run. The completion-bound failures were seen
+       before the testbench judged an aborted job that could not have been
+       dispatched by the head-buffer rule, and may be testbench errors.
+   * - Limit of t0 + 16 on any burst of a stopped job
+     - The random and abort tests fail a stopped job that presents any burst
+       address after t0 + 16, a limit that doc/interface.rst does not state
+       (it allows two bursts per direction after t0 + 4). Seeds 4 and 14
+       fail on it. The limit is kept until the lead decides on it.
    * - Crafted centers use the work-memory layout
      - ``make test-centers`` places the crafted target by a hierarchical
        write into the flop model of the work memory, so it depends on the

@@ -712,7 +712,41 @@ every logn from 2 to 10 is in the mix. A key of logn 10 takes both regions of
 its slot, which the region bookkeeping of the test does not follow, so
 logn 10 appears in VERIFY jobs only.
 
-RANDOM_RESULTS_PLACEHOLDER
+The seeds were run once on the default build (two at a time, by
+``run_tests.py`` with the arguments of ``make test-top-random-full``) with a
+testbench that did not yet tell an aborted job completed in its head buffer
+from one stopped in flight, and that applied the in-flight completion bound to
+both. Seeds 12, 13 and 18 to 23 were not run in the time available.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 18 50
+
+   * - Seeds
+     - Larger key
+     - Write order
+     - Result
+   * - 3, 6, 7, 10, 16, 17
+     - none, 6, 7, 4, 4, 5
+     - ``w_first`` on 6, 10 and 16
+     - passes
+   * - 1, 5, 8, 9, 11
+     - 4, 5, 8, 9, 5
+     - ``w_first`` on 8
+     - fail on the completion bound of an aborted job (4,176 to 7,554
+       cycles against about 2,250), which the head-buffer rule may explain
+   * - 2, 14, 15
+     - 4, 8, 9
+     - ``w_first`` on 2 and 14
+     - fail with 13 TRNG words more than the SIGN jobs account for, 14 also
+       on the testbench limit of t0 + 16, 15 also on a completion bound
+   * - 4
+     - 4
+     - ``w_first``
+     - fails on the testbench limit of t0 + 16 for a burst of an aborted
+       VERIFY
+
+Every failing seed is listed in ``dv/top/known_failures.txt``.
 
 Aborts
 ~~~~~~
