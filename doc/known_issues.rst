@@ -108,22 +108,50 @@ Verification gaps
 
    * - Item
      - Reason
-   * - Interface rules left open
-     - doc/interface.rst does not yet say whether a LOAD_KEY dispatched while
-       a ZEROIZE still wipes its region waits, runs or ends ABORTED, how many
-       TRNG words a SIGN aborted in flight takes (an INVALID SIGN takes none),
-       how the completion bounds of an abort grow with entries already in the
-       completion FIFO, whether a descriptor aborted in the head buffer
-       occupies its context for the cycle count, and from which beat the zero
-       data of a write burst cut by an abort starts. It also does not say
-       when a finished job stops counting as in flight for dispatch, or
-       whether a read that meets a write of the same register sees the old or
-       the new value (the design returns the old one). The random, abort and
-       corner tests accept every outcome these rules could allow.
-   * - Write data before address at the top level
-     - The memory model's mode that holds AWREADY until WVALID runs in the
-       rf_dma unit test only. The top-level bus monitor reports a W beat before
-       its AW as an error, so the mode is not used there.
+   * - Some ZEROIZE races are judged from windows
+     - The ports do not show when a job is dispatched. The random test
+       places the dispatch of a ZEROIZE and of the F job on the same region
+       each in a window seen at the ports, and requires the one stated
+       outcome only where the windows do not overlap. Where they overlap it
+       accepts the outcome of either order and counts the case. It takes a
+       ZEROIZE dispatched at once to be dispatched by t0 + 8, a figure that
+       doc/interface.rst does not state (``ZEROIZE_DISPATCH_LATEST`` in
+       ``dv/top/random_tests.svh``). The TRNG words of a SIGN that a
+       ZEROIZE stops, or of a SIGN without a burst that may have been
+       completed in its head buffer while another SIGN ran, are not counted,
+       and the next SIGN that completes OK finds its place in the stream
+       from its salt.
+   * - Head-buffer wait known to 6 cycles
+     - A descriptor aborted in its head buffer waits from the cycle it is
+       complete there to ta. That cycle lies up to 6 cycles after the last R
+       beat of its fetch and is not seen at the ports, so the check of its
+       ``cycles`` field allows those 6 cycles.
+   * - Completion bounds grow by entries written after the start
+     - The stop bounds grow by the entries in the completion FIFO when the
+       stopped job's entry is formed. The ports do not show that cycle, so
+       the tests add every entry written ahead of the job's own whose write
+       response came no earlier than 6 cycles before the start of the
+       bound. This can only lengthen the bound.
+   * - An abort that lands after the last response
+     - A job whose last response came by t0 + 2 may have formed its entry
+       before the abort reached it or not, and the ports do not show which.
+       The random and abort tests accept ``ABORTED`` or the normal status for
+       it, and require ``ABORTED`` once a response came later.
+   * - Random seeds fail
+     - Seeds 1, 2, 4, 5, 8, 9, 11, 14 and 15 of the random test fail
+       (``dv/top/known_failures.txt``). In seeds 2, 14 and 15 the engine took
+       13 TRNG words more than the finished SIGN jobs and the words that
+       stopped SIGN jobs took before t0 + 1 account for, which points at a
+       SIGN taking its words after its abort or at a SIGN that should take
+       none. The testbench now prints the words it hands to each SIGN, but
+       that version was not run. The completion-bound failures were seen
+       before the testbench judged an aborted job that could not have been
+       dispatched by the head-buffer rule, and may be testbench errors.
+   * - Limit of t0 + 16 on any burst of a stopped job
+     - The random and abort tests fail a stopped job that presents any burst
+       address after t0 + 16, a limit that doc/interface.rst does not state
+       (it allows two bursts per direction after t0 + 4). Seeds 4 and 14
+       fail on it. The limit is kept until the lead decides on it.
    * - Crafted centers use the work-memory layout
      - ``make test-centers`` places the crafted target by a hierarchical
        write into the flop model of the work memory, so it depends on the

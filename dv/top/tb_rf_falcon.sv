@@ -297,6 +297,7 @@ module tb_rf_falcon #(
   longint j_rlast_cycle[MAX_JOBS];
   longint j_aw_cycle[MAX_JOBS];
   longint j_cycles_seen[MAX_JOBS];
+  int j_cpl_slot[MAX_JOBS];
   int j_status_seen[MAX_JOBS];
   int j_msg_beats[MAX_JOBS];
   int j_data_reads[MAX_JOBS];
@@ -317,9 +318,16 @@ module tb_rf_falcon #(
   bit service_busy = 1'b0;
   bit hold_dispatch = 1'b1;
   longint cpl_aw_cycle[CPL_RING];
+  longint cpl_b_cycle[CPL_RING];
 
   // bus observation
   int rd_owner[ID_COUNT][$];
+  int b_cpl_slot[ID_COUNT][$];
+  longint lite_aw_cycle = 0;
+  longint lite_w_cycle = 0;
+  longint lite_ar_cycle = 0;
+  longint lite_b_rise = 0;
+  logic lite_bvalid_q = 1'b0;
   addr_t aw_addr_q[$];
   int aw_len_q[$];
   int aw_beat = 0;
@@ -483,6 +491,7 @@ module tb_rf_falcon #(
   int trng_pos = 0;
   int trng_taken = 0;
   int trng_stall_pct = 30;
+  longint trng_cycles[$];
 
   function automatic logic [63:0] trng_word(int pos);
     if (pos < trng_words.size()) return trng_words[pos];
@@ -504,6 +513,7 @@ module tb_rf_falcon #(
       if (trng_valid && trng_ready) begin
         trng_pos <= trng_pos + 1;
         trng_taken <= trng_taken + 1;
+        trng_cycles.push_back(cycle);
       end
       if (!(trng_valid && !trng_ready)) trng_offer <= $urandom_range(99, 0) >= trng_stall_pct;
     end
@@ -583,6 +593,39 @@ module tb_rf_falcon #(
     return aw_waiting ? aw_first_cycle : cycle;
   endfunction
 
+  // write beats in address order
+  int w_ahead_beats = 0;
+  bit w_ahead_done = 1'b0;
+  int w_ahead_count = 0;
+  logic [127:0] w_early_data[$];
+  logic [15:0] w_early_strb[$];
+
+  function automatic void take_w_beat(addr_t beat_addr, logic [127:0] data, logic [15:0] strb);
+    int range;
+    int owner;
+    if (strb != 16'hFFFF) fail($sformatf("W beat at %h with strobes %h", beat_addr, strb));
+    if (in_cpl_ring(beat_addr)) begin
+      int q;
+      int index;
+      q = int'(data[15:8]);
+      index = int'(data[23:16]);
+      if (q < QUEUES && index < RING && ring_job[q][index] >= 0) j_entry_seen[ring_job[q][index]] = 1'b1;
+    end else begin
+      owner = range_owner(beat_addr, 16, 1'b1, range);
+      if (owner != NO_OWNER) j_wrote[owner] = 1'b1;
+    end
+  endfunction
+
+  function automatic void next_w_beat();
+    if (aw_beat == aw_len_q[0]) begin
+      void'(aw_addr_q.pop_front());
+      void'(aw_len_q.pop_front());
+      aw_beat = 0;
+    end else begin
+      aw_beat++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       // read address
@@ -651,43 +694,52 @@ module tb_rf_falcon #(
           fail($sformatf("write of %0d beats at %h outside every output buffer of a running job",
                          m_axi_awlen + 1, m_axi_awaddr));
         end
+        b_cpl_slot[m_axi_awid].push_back(in_cpl_ring(m_axi_awaddr) ? int'((m_axi_awaddr - CPL_BASE) >> 4) : -1);
         aw_addr_q.push_back(m_axi_awaddr);
         aw_len_q.push_back(int'(m_axi_awlen));
-      end
-
-      // write data
-      if (m_axi_wvalid && m_axi_wready) begin
-        if (aw_addr_q.size() == 0) begin
-          // data ahead of its address is legal, but this testbench tracks writes by address
-          fail("W beat before its AW");
-        end else begin
-          addr_t beat_addr;
-          int range;
-          int owner;
-          beat_addr = aw_addr_q[0] + addr_t'(aw_beat * 16);
-          last_w_cycle = cycle;
-          if (m_axi_wstrb != 16'hFFFF) fail($sformatf("W beat at %h with strobes %h", beat_addr, m_axi_wstrb));
-          if (in_cpl_ring(beat_addr)) begin
-            int q;
-            int index;
-            q = int'(m_axi_wdata[15:8]);
-            index = int'(m_axi_wdata[23:16]);
-            if (q < QUEUES && index < RING && ring_job[q][index] >= 0) j_entry_seen[ring_job[q][index]] = 1'b1;
-          end else begin
-            owner = range_owner(beat_addr, 16, 1'b1, range);
-            if (owner != NO_OWNER) j_wrote[owner] = 1'b1;
-          end
-          if (aw_beat == aw_len_q[0]) begin
-            void'(aw_addr_q.pop_front());
-            void'(aw_len_q.pop_front());
-            aw_beat = 0;
-          end else begin
-            aw_beat++;
-          end
+        if (aw_addr_q.size() == 1 && w_ahead_beats != 0) begin
+          aw_beat = w_ahead_beats - 1;
+          next_w_beat();
+        end
+        w_ahead_beats = 0;
+        w_ahead_done = 1'b0;
+        while (w_early_data.size() != 0 && aw_addr_q.size() != 0) begin
+          take_w_beat(aw_addr_q[0] + addr_t'(aw_beat * 16), w_early_data.pop_front(), w_early_strb.pop_front());
+          next_w_beat();
         end
       end
 
-      if (m_axi_bvalid && m_axi_bready) last_b_cycle = cycle;
+      // write data, where a beat taken ahead of its address belongs to the address now presented on AW
+      if (m_axi_wvalid && m_axi_wready) begin
+        last_w_cycle = cycle;
+        if (aw_addr_q.size() != 0) begin
+          take_w_beat(aw_addr_q[0] + addr_t'(aw_beat * 16), m_axi_wdata, m_axi_wstrb);
+          next_w_beat();
+        end else if (m_axi_awvalid && !m_axi_awready && w_early_data.size() == 0 && !w_ahead_done) begin
+          take_w_beat(m_axi_awaddr + addr_t'(w_ahead_beats * 16), m_axi_wdata, m_axi_wstrb);
+          w_ahead_beats++;
+          w_ahead_done = m_axi_wlast;
+          w_ahead_count++;
+        end else begin
+          w_early_data.push_back(m_axi_wdata);
+          w_early_strb.push_back(m_axi_wstrb);
+          w_ahead_count++;
+        end
+      end
+
+      if (m_axi_bvalid && m_axi_bready) begin
+        last_b_cycle = cycle;
+        if (b_cpl_slot[m_axi_bid].size() != 0) begin
+          int slot;
+          slot = b_cpl_slot[m_axi_bid].pop_front();
+          if (slot >= 0) cpl_b_cycle[slot] = cycle;
+        end
+      end
+
+      if (s_axil_awvalid && s_axil_awready) lite_aw_cycle = cycle;
+      if (s_axil_wvalid && s_axil_wready) lite_w_cycle = cycle;
+      if (s_axil_arvalid && s_axil_arready) lite_ar_cycle = cycle;
+      if (s_axil_bvalid && !lite_bvalid_q) lite_b_rise = cycle;
 
       if (irq && !irq_q) irq_rise_cycle = cycle;
       if (fault_seen && cycle > fault_cycle + 8) begin
@@ -700,6 +752,7 @@ module tb_rf_falcon #(
       end
     end
     irq_q <= irq;
+    lite_bvalid_q <= s_axil_bvalid;
     arvalid_q <= m_axi_arvalid;
     awvalid_q <= m_axi_awvalid;
   end
@@ -818,10 +871,17 @@ module tb_rf_falcon #(
     for (int id = 0; id < job_count; id++) begin
       if (j_posted[id] && !j_done[id]) j_dropped[id] = 1'b1;
     end
-    for (int k = 0; k < ID_COUNT; k++) rd_owner[k].delete();
+    for (int k = 0; k < ID_COUNT; k++) begin
+      rd_owner[k].delete();
+      b_cpl_slot[k].delete();
+    end
     aw_addr_q.delete();
     aw_len_q.delete();
     aw_beat = 0;
+    w_ahead_beats = 0;
+    w_ahead_done = 1'b0;
+    w_early_data.delete();
+    w_early_strb.delete();
     cpl_read = 0;
     fault_seen = 1'b0;
     for (int k = 0; k < CPL_RING * 16; k++) u_mem.write_byte(CPL_BASE + addr_t'(k), 8'h00);
@@ -1043,6 +1103,59 @@ module tb_rf_falcon #(
 
   // completion entries
 
+  // the completion bound of a stopped job grows by every entry written ahead of its own, each by its time from
+  // the rise of AWVALID to its B handshake and the writer's turnaround
+  localparam longint CPL_TURNAROUND = 6;
+
+  // a descriptor completed in its head buffer after an abort: ta is the latest of t0, the cycle it is complete
+  // there (up to 6 cycles after its last R beat, not seen at the ports) and the third cycle after the B
+  // handshake of its queue's previous entry; it waits from complete to ta, enters the
+  // FIFO within 3 cycles of ta, and an idle writer raises AWVALID 4 cycles later
+  localparam longint HEAD_COMPLETE_LATEST = 6;
+  localparam longint HEAD_QUEUE_AFTER_B = 3;
+  localparam longint HEAD_FIFO_LATEST = 3;
+  localparam longint WRITER_START = 4;
+
+  function automatic void check_head_abort(int id, longint t0, longint prev_b);
+    longint late;
+    longint wait_min;
+    longint wait_max;
+    longint ta_min;
+    longint ta_max;
+    longint interval;
+    longint ahead;
+    late = t0;
+    if (prev_b != 0 && prev_b + HEAD_QUEUE_AFTER_B > late) late = prev_b + HEAD_QUEUE_AFTER_B;
+    wait_max = late > j_rlast_cycle[id] ? late - j_rlast_cycle[id] : 0;
+    wait_min = late > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ? late - j_rlast_cycle[id] - HEAD_COMPLETE_LATEST : 0;
+    interval = j_aw_cycle[id] - j_ar_cycle[id];
+    if (j_cycles_seen[id] < interval - wait_max || j_cycles_seen[id] > interval - wait_min) begin
+      fail($sformatf("job %0d (%s) completed in its head buffer with cycles %0d, expected %0d to %0d", id,
+                     op_name(j_op[id]), j_cycles_seen[id], interval - wait_max, interval - wait_min));
+    end
+    ta_min = late > j_rlast_cycle[id] ? late : j_rlast_cycle[id];
+    ta_max = late > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ? late : j_rlast_cycle[id] + HEAD_COMPLETE_LATEST;
+    ahead = cpl_ahead_time(j_cpl_slot[id], ta_min);
+    if (j_aw_cycle[id] < ta_min + WRITER_START ||
+        j_aw_cycle[id] > ta_max + HEAD_FIFO_LATEST + WRITER_START + ahead) begin
+      fail($sformatf("job %0d (%s) completed in its head buffer with its entry write at ta + %0d to ta + %0d, expected %0d to %0d and %0d for the entries ahead",
+                     id, op_name(j_op[id]), j_aw_cycle[id] - ta_max, j_aw_cycle[id] - ta_min, WRITER_START,
+                     HEAD_FIFO_LATEST + WRITER_START, ahead));
+    end
+  endfunction
+
+  function automatic longint cpl_ahead_time(int slot, longint from);
+    longint total;
+    total = 0;
+    for (int back = 1; back < CPL_RING; back++) begin
+      int other;
+      other = (slot + CPL_RING - back) % CPL_RING;
+      if (cpl_aw_cycle[other] >= cpl_aw_cycle[slot] || cpl_b_cycle[other] + CPL_TURNAROUND < from) break;
+      total += cpl_b_cycle[other] - cpl_aw_cycle[other] + CPL_TURNAROUND;
+    end
+    return total;
+  endfunction
+
   function automatic bit bytes_match(int id, int first, int length, output string detail);
     detail = "";
     for (int k = 0; k < length; k++) begin
@@ -1127,6 +1240,7 @@ module tb_rf_falcon #(
     if (!j_entry_seen[id]) fail($sformatf("job %0d: entry in memory but its write was not seen on the bus", id));
     j_status_seen[id] = status;
     j_cycles_seen[id] = seen_cycles;
+    j_cpl_slot[id] = slot;
     if (j_op[id] == 2) signs_live--;
 
     if (status != j_status[id] && status != j_alt[id] && !(status == 0 && j_alt_len[id] != 0)) begin

@@ -148,6 +148,7 @@ endtask
 
 task automatic test_abort_cases();
   int id;
+  longint head_t0;
   run_serial(0, int'(param("serial")));
 
   // in the head buffer, dispatch held off
@@ -157,9 +158,13 @@ task automatic test_abort_cases();
   post(id);
   wait_fetched(id, 20_000);
   abort_write(j_queue[id], j_index[id]);
+  head_t0 = abort_t0;
   reg_expect(RF_REG_STATUS, 32'h1 << RF_STATUS_ABORT_DROPPED, 32'h0, "abort in the window not dropped");
   enable_dispatch();
   wait_done(id);
+
+  // the queue was idle, so ta is t0 or the cycle the descriptor was complete in its head buffer
+  check_head_abort(id, head_t0, 0);
   run_serial(int'(param("after_head")), int'(param("flight")));
 
   // in flight, after the job has started reading its message
@@ -173,6 +178,10 @@ task automatic test_abort_cases();
   end
   abort_write(j_queue[id], j_index[id]);
   wait_done(id);
+  if (j_status_seen[id] != 3 && job_response[id] > abort_t0 + 2) begin
+    fail($sformatf("job %0d completed %s, but its last response came at t0 + %0d, after the abort reached it", id,
+                   status_name(j_status_seen[id]), job_response[id] - abort_t0));
+  end
   if (j_status_seen[id] != 3) begin
     // the abort may then have arrived after the entry and been dropped
     $display("abort_cases: job %0d finished before a safe point", id);
