@@ -92,7 +92,7 @@ module rf_keyx #(
 
   localparam int unsigned PK_COEFS = RF_ROW_W / RF_COEF_W;
   // cycles from an abort seen with the DMA client idle to the completion
-  localparam int unsigned ABORT_CYCLES = 3;
+  localparam int unsigned ABORT_CYCLES = 4;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -114,6 +114,7 @@ module rf_keyx #(
   logic [AW-1:0] n;
   logic [AW-1:0] half_n;
   logic aborted;
+  logic abort_q;
   logic abort_start;
   logic side_clear;
   logic key_bad;
@@ -133,6 +134,11 @@ module rf_keyx #(
   logic load_region_valid;
   region_req_t load_region_req;
   logic load_beat_ready;
+  logic load_dma_valid;
+  logic load_spg_cmd_valid;
+  logic load_absorb_valid;
+  logic load_coef_valid;
+  logic load_ntt_load_valid;
   logic tree_start;
   logic tree_done;
   logic leaf_fail;
@@ -140,11 +146,19 @@ module rf_keyx #(
   pass_cmd_t tree_pass_cmd;
   logic tree_region_valid;
   region_req_t tree_region_req;
+  logic tree_leaf_valid;
 
   assign load_start = state == ST_IDLE && start;
 
-  // an abort drops every command at once, the flush of the receivers closes the handshakes
-  assign abort_start = job_abort && state inside {ST_LOAD, ST_TREE, ST_NTT, ST_CLEAR};
+  // The abort is taken from a register, as it is decoded from the sequencer state two units
+  // away. The context flushes the receivers in the cycle it raises the abort, so every command
+  // is held back in the cycle after, before the state catches up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_q <= 1'b0;
+    else abort_q <= job_abort && !kill;
+  end
+
+  assign abort_start = abort_q && state inside {ST_LOAD, ST_TREE, ST_NTT, ST_CLEAR};
   assign side_clear = kill || abort_start;
 
   always_comb begin
@@ -172,16 +186,16 @@ module rf_keyx #(
       .half_n(half_n),
       .done(load_done),
       .read_error(load_error),
-      .dma_cmd_valid(dma_cmd_valid),
+      .dma_cmd_valid(load_dma_valid),
       .dma_cmd_ready(dma_cmd_ready),
       .dma_beat_valid(dma_beat_valid),
       .dma_beat_ready(load_beat_ready),
       .dma_beat(dma_beat),
-      .spg_cmd_valid(spg_cmd_valid),
+      .spg_cmd_valid(load_spg_cmd_valid),
       .spg_cmd_ready(spg_cmd_ready),
       .spg_cmd(spg_cmd),
       .spg_cmd_done(spg_cmd_done),
-      .spg_absorb_valid(spg_absorb_valid),
+      .spg_absorb_valid(load_absorb_valid),
       .spg_absorb_ready(spg_absorb_ready),
       .spg_absorb(spg_absorb),
       .spg_state_valid(spg_state_valid),
@@ -191,19 +205,25 @@ module rf_keyx #(
       .pass_ready(pass_ready),
       .pass_cmd(load_pass_cmd),
       .passes_idle(passes_idle),
-      .coef_valid(coef_valid),
+      .coef_valid(load_coef_valid),
       .coef_ready(coef_ready),
       .coef(coef),
       .ntt_cmd_valid(load_ntt_valid),
       .ntt_cmd_ready(ntt_cmd_ready),
       .ntt_cmd(load_ntt_cmd),
       .ntt_done_valid(ntt_done_valid),
-      .ntt_load_valid(ntt_load_valid),
+      .ntt_load_valid(load_ntt_load_valid),
       .ntt_load_ready(ntt_load_ready),
       .ntt_load(ntt_load),
       .region_valid(load_region_valid),
       .region_req(load_region_req)
   );
+
+  assign dma_cmd_valid = load_dma_valid && !abort_start;
+  assign spg_cmd_valid = load_spg_cmd_valid && !abort_start;
+  assign spg_absorb_valid = load_absorb_valid && !abort_start;
+  assign coef_valid = load_coef_valid && !abort_start;
+  assign ntt_load_valid = load_ntt_load_valid && !abort_start;
 
   // after an abort the rest of the image is dropped, so the client drains even where the
   // context cancels it late
@@ -230,7 +250,7 @@ module rf_keyx #(
       .pass_ready(pass_ready),
       .pass_cmd(tree_pass_cmd),
       .passes_idle(passes_idle),
-      .leaf_valid(leaf_valid),
+      .leaf_valid(tree_leaf_valid),
       .leaf_ready(leaf_ready),
       .leaf_req(leaf_req),
       .leaf_rsp_valid(leaf_rsp_valid),
@@ -238,6 +258,8 @@ module rf_keyx #(
       .region_valid(tree_region_valid),
       .region_req(tree_region_req)
   );
+
+  assign leaf_valid = tree_leaf_valid && !abort_start;
 
   // commands of the NTT checks and the final clear
   pass_cmd_t clear_pass_cmd;
@@ -278,12 +300,12 @@ module rf_keyx #(
       .idle(passes_idle)
   );
 
-  assign pass_valid = load_pass_valid || tree_pass_valid || clear_pass_valid;
+  assign pass_valid = (load_pass_valid || tree_pass_valid || clear_pass_valid) && !abort_start;
   always_comb begin
     pass_cmd = load_pass_valid ? load_pass_cmd : tree_pass_valid ? tree_pass_cmd : clear_pass_cmd;
     pass_cmd.tag = pass_tag;
   end
-  assign ntt_cmd_valid = load_ntt_valid || (ntt_state == ISSUE_IDLE && ntt_want);
+  assign ntt_cmd_valid = (load_ntt_valid || (ntt_state == ISSUE_IDLE && ntt_want)) && !abort_start;
   assign ntt_cmd = load_ntt_valid ? load_ntt_cmd : ntt_cmd_d;
 
   // NTT(h) into the public key rows
@@ -312,6 +334,7 @@ module rf_keyx #(
       region_req.row = RF_RADDR_W'(pk_row + pk_index);
       region_req.wdata = pk_data;
     end
+    if (abort_start) region_valid = 1'b0;
   end
 
   // sequencer

@@ -88,6 +88,48 @@ module rf_keyx_tree #(
   assign left_offset = node.offset + node_half;
   assign right_offset = left_offset + (AW'(node.level) << (node.level - 4'd2));
 
+  // Pushes reach the stack one cycle late, from a registered frame and a registered one-hot
+  // select, to keep the pass handshake off the stack inputs. A pop is at least one leaf away.
+  frame_t push_frame;
+  frame_t push_frame_q;
+  logic [STACK-1:0] push_sel;
+  logic push_first;
+  logic push_node;
+
+  assign push_first = state == ST_BASIS && pass_valid && pass_ready && step == BASIS_LAST;
+  assign push_node = state == ST_NODE && pass_valid && pass_ready && step == 5'd3;
+
+  always_comb begin
+    if (state == ST_BASIS) begin
+      push_frame.level = logn - 1'b1;
+      push_frame.slot = child_slot(logn - 1'b1, 1'b1, logn, half_n);
+      push_frame.offset = half_n + (AW'(logn) << (logn - 4'd2));
+    end else begin
+      push_frame.level = node.level - 1'b1;
+      push_frame.slot = child_slot(node.level - 1'b1, 1'b1, logn, half_n);
+      push_frame.offset = right_offset;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_sel <= '0;
+      push_frame_q <= '0;
+    end else begin
+      push_sel <= '0;
+      push_frame_q <= push_frame;
+      for (int i = 0; i < STACK; i++) begin
+        if (!clear && ((push_first && i == 0) || (push_node && 32'(sp) == i))) push_sel[i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < STACK; i++) begin
+      if (push_sel[i]) stack[i] <= push_frame_q;
+    end
+  end
+
   // leaf access
   logic [1:0] leaf_index;
   logic leaf_wait;
@@ -226,9 +268,6 @@ module rf_keyx_tree #(
               node.level <= logn - 1'b1;
               node.slot <= child_slot(logn - 1'b1, 1'b0, logn, half_n);
               node.offset <= half_n;
-              stack[0].level <= logn - 1'b1;
-              stack[0].slot <= child_slot(logn - 1'b1, 1'b1, logn, half_n);
-              stack[0].offset <= half_n + (AW'(logn) << (logn - 4'd2));
               sp <= SP_W'(1);
               state <= (logn == 4'd2) ? ST_LEAF_LDL : ST_NODE;
             end
@@ -241,9 +280,6 @@ module rf_keyx_tree #(
             step <= step + 1'b1;
             if (step == 5'd3) begin
               step <= '0;
-              stack[sp].level <= node.level - 1'b1;
-              stack[sp].slot <= child_slot(node.level - 1'b1, 1'b1, logn, half_n);
-              stack[sp].offset <= right_offset;
               sp <= sp + 1'b1;
               node.level <= node.level - 1'b1;
               node.slot <= child_slot(node.level - 1'b1, 1'b0, logn, half_n);
@@ -341,6 +377,12 @@ module rf_keyx_tree #(
     pass_valid && !pass_ready |=> pass_valid && $stable(pass_cmd));
   a_stack_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(sp) <= STACK);
+  a_push_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(push_sel));
+  // a pop never reads a frame whose push is still in flight
+  a_pop_after_push :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    state == ST_POP && sp != '0 |-> !push_sel[sp-1'b1]);
   // a NaN leaf, or a NaN product with sigma_min or sigma_max, always fails the key
   logic leaf_nan;
 
