@@ -14,19 +14,23 @@ Targets and measurements
 
    * - Item
      - Reason
-   * - Timing at 333 MHz is not met
-     - ``make synth`` of the default full-size build gave a worst setup slack
-       of -2,000.9 ps (TNS -238,196 ps) at the slow corner. All 244 failing
-       endpoints are in rf_keyx, on the path from the pass-state register
-       through the LDL stack write select (18 logic levels). The first
-       synthesis, before the memory and area changes, gave -2,902.7 ps on the
-       same path. Every other unit has positive slack (rf_ntt memory +147 ps is
-       the tightest). The figures are taken before placement, with
-       high-fanout nets unbuffered and the paths from the reset synchronizer
-       and the asynchronous reset checks left out. The synthesized RTL
-       predates the last changes to rf_keyx, rf_sign, rf_seq and rf_fctx
-       (prompt abort, bus-fault wipe and pass chaining), which have not been
-       synthesized. ``make pnr`` is not written, so no layout has been run.
+   * - Timing at 333 MHz is not shown to be met
+     - The last completed ``make synth`` of the default full-size build ran on
+       the RTL before rf_keyx took the abort from a register and wrote its
+       tree stack from a registered push. It gave a worst setup slack of
+       -753.8 ps (TNS -62,960 ps) at the slow corner. All 120 failing
+       endpoints were tree stack registers of rf_keyx (bits 11 and 12 of
+       every frame), on paths from the F-context state register of rf_seq
+       through rf_fctx in 25 to 28 logic levels. Every other unit had
+       positive slack. The tightest were the NTT memory macro inputs
+       (+343 ps), the rf_fft item register (+607 ps) and the rf_ntt lane
+       quotient (+763 ps). The registered abort and stack push take these
+       paths apart, but the current RTL has not completed a synthesis. The
+       figures are taken before placement with high-fanout nets unbuffered.
+       Paths from the reset synchronizer are left out, because the reset net
+       is unbuffered before placement. The layout will time them as recovery
+       and removal checks. ``make pnr`` is not written, so no layout has been
+       run.
    * - SIGN mean over 1,000 messages is not measured
      - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
        messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well

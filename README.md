@@ -118,8 +118,10 @@ the target that printed it.
 | LOAD_KEY logn 10 | 445,774 to 445,803 cycles over four keys | `make perf PERF_MESSAGES=100` | at most 600,000 |
 | SIGN, SIGN_DET, LOAD_KEY inside the F context | SIGN 104,293 and 206,451, SIGN_DET 103,595 and 206,288 at logn 9 and 10, LOAD_KEY 443,677 at logn 10; before pass chaining 110,617, 218,495, 109,920, 218,334 and 515,181 | `make perf-fctx` | none at this boundary |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
-| Synthesis, default build at full size | 905,168 cells, 242,605 um2, 89 macros, worst setup slack -2,000.9 ps (TNS -238,196 ps) at the slow corner, all failing paths in rf_keyx | `make synth` | no negative slack at 3.0 ns |
+| Synthesis, default build at full size | 930,530 cells, 245,387 um2, 89 macros, worst setup slack -753.8 ps (TNS -62,960 ps) at the slow corner before placement, all failing paths in rf_keyx, reset synchronizer paths left out | `make synth` | no negative slack at 3.0 ns |
 
 `make perf` was run with 100 messages per degree, not 1,000, and on the design
-before its final abort and dispatch changes. The synthesis figures also predate
-those changes. Timing at 333 MHz is not met. See doc/known_issues.rst.
+before its final abort and dispatch changes. The synthesis figures predate the
+registered abort and tree stack push of rf_keyx, made for those failing paths,
+and the current RTL has not completed a synthesis. Timing at 333 MHz is
+therefore not shown to be met. See doc/known_issues.rst.
