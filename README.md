@@ -125,12 +125,15 @@ the target that printed it.
 | F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs` | none |
 | Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
-| Synthesis, default build at full size | 905,168 cells, 242,605 um2, 89 macros, worst setup slack -2,000.9 ps (TNS -238,196 ps) at the slow corner, all failing paths in rf_keyx | `make synth` | no negative slack at 3.0 ns |
+| Synthesis, default build at full size | 930,530 cells, 245,387 um2, 89 macros, worst setup slack -753.8 ps (TNS -62,960 ps) at the slow corner before placement, all failing paths in rf_keyx, reset synchronizer paths left out | `make synth` | no negative slack at 3.0 ns |
 
 `make perf` was run with 100 messages per degree, not 1,000, and on the design
 before its final abort and dispatch changes and before the wipe after every F
 job. The wipe does not change the `cycles` of a job, because a descriptor
 held by it counts the time as waiting. It lowers SIGN throughput of one queue
 by about 1,010 cycles per job, about 1 % at logn 9 and 0.5 % at logn 10 from
-the means above. These two percentages are computed, not measured. The synthesis figures also predate
-those changes. Timing at 333 MHz is not met. See doc/known_issues.rst.
+the means above. These two percentages are computed, not measured. The
+synthesis figures also predate those changes and the registered abort and tree
+stack push of rf_keyx, made for the failing paths, and the current RTL has not
+completed a synthesis. Timing at 333 MHz is therefore not shown to be met. See
+doc/known_issues.rst.
