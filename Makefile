@@ -19,6 +19,7 @@ MUTANT_UNITS :=
 
 include $(ROOT)/dv/common.mk
 include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/*.mk $(ROOT)/syn/*.mk))
+include $(ROOT)/dv/coverage.mk
 
 all: lint test elab
 

@@ -53,11 +53,19 @@ def read_test_args(path):
     return args
 
 
-def run_one(binary, name, cases, log_dir, seed, extra):
+def run_one(binary, name, cases, log_dir, seed, extra, coverage_list):
     log_path = os.path.join(log_dir, name + ".log")
     signatures = os.path.join(log_dir, name + ".sig")
     if os.path.exists(signatures):
         os.remove(signatures)
+    if coverage_list:
+        # each test writes its own coverage file, named in the run list before it starts
+        coverage = os.path.join(log_dir, name + ".cov.dat")
+        if os.path.exists(coverage):
+            os.remove(coverage)
+        with open(coverage_list, "a") as runs:
+            runs.write(coverage + "\n")
+        extra = extra + ["+verilator+coverage+file+" + coverage]
     if not any(arg.startswith("+verilator+seed+") for arg in extra):
         extra = ["+verilator+seed+%d" % seed] + extra
     with open(log_path, "w") as log:
@@ -138,6 +146,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="simulations run at once")
     parser.add_argument("--plusarg", action="append", default=[], help="extra simulator argument, repeatable")
     parser.add_argument("--test-args", help="file of per-test simulator arguments, whose seed replaces --seed")
+    parser.add_argument("--coverage", metavar="LIST", help="write a coverage file per test and name it in LIST")
     parser.add_argument("--compare", action="store_true", help="compare signature files instead of running")
     parser.add_argument("--group", nargs="+", action="append", default=[],
                         help="with --compare: a test name and its signature files")
@@ -178,7 +187,7 @@ def main():
     if built:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
             futures = {name: pool.submit(run_one, args.binary, name, args.cases, log_dir, args.seed,
-                                         per_test.get(name, []) + args.plusarg)
+                                         per_test.get(name, []) + args.plusarg, args.coverage)
                        for name in args.tests}
             for name in args.tests:
                 results[name] = futures[name].result()

@@ -39,7 +39,7 @@ top_cases = $(PYTHON) $(ROOT)/dv/top/gen_cases.py --out $(call top_dir,$(1))/cas
   --build $(subst -,$(comma),$(1))
 top_run = $(PYTHON) $(ROOT)/dv/top/run_tests.py --binary $(call top_dir,$(1))/obj/Vtb_rf_falcon \
   --build-log $(call top_dir,$(1))/build.log --cases $(call top_dir,$(1))/cases --build $(1) --jobs $(TOP_JOBS) \
-  $(addprefix --test-args ,$(wildcard $(ROOT)/dv/top/test_args.txt))
+  $(addprefix --test-args ,$(wildcard $(ROOT)/dv/top/test_args.txt)) $(if $(COVERAGE),--coverage $(COV_RUNS))
 top_compare = $(PYTHON) $(ROOT)/dv/top/run_tests.py --compare $(foreach t,$(1),--group $(t) \
   $(foreach v,$(2),$(call top_dir,$(v))/$(t).sig))
 comma := ,

@@ -12,5 +12,7 @@ HOSTQ_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # once with WREADY after the address, once with AWREADY after the data
 test-hostq:
 	$(call rf_verilate,hostq,$(HOSTQ_TB),tb_rf_hostq,$(HOSTQ_OPT),+verilator+seed+11 +axi_write_order=aw_first)
-	cd $(BUILD)/hostq && ./Vtb_rf_hostq +verilator+seed+11 +axi_write_order=w_first | tee run_w_first.log
+	$(call rf_cov_expect,$(BUILD)/hostq/coverage_w_first.dat)
+	cd $(BUILD)/hostq && ./Vtb_rf_hostq +verilator+seed+11 +axi_write_order=w_first $(call rf_cov_file,$(BUILD)/hostq/coverage_w_first.dat) \
+	  | tee run_w_first.log
 	grep -q "^TEST PASSED" $(BUILD)/hostq/run_w_first.log
