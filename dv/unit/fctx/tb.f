@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 -f rtl/fctx.f
 -f rtl/const.f
 -f rtl/keccak.f
