@@ -950,6 +950,16 @@ module tb_rf_hostq;
     lite_expect(RF_REG_Q_BASE_LO + RF_REG_QUEUE_BASE + RF_REG_QUEUE_STRIDE, 32'hFFFF_FFC0);
     lite_write(RF_REG_CPL_BASE_LO, 32'hFFFF_FFFF);
     lite_expect(RF_REG_CPL_BASE_LO, 32'hFFFF_FFF0);
+    // upper halves, queue enable and completion head read back as written
+    lite_write(RF_REG_Q_BASE_HI + RF_REG_QUEUE_BASE + RF_REG_QUEUE_STRIDE, 32'h89AB_CDEF);
+    lite_expect(RF_REG_Q_BASE_HI + RF_REG_QUEUE_BASE + RF_REG_QUEUE_STRIDE, 32'h89AB_CDEF);
+    lite_write(RF_REG_CPL_BASE_HI, 32'h0123_4567);
+    lite_expect(RF_REG_CPL_BASE_HI, 32'h0123_4567);
+    lite_write(RF_REG_Q_ENABLE + RF_REG_QUEUE_BASE + 3 * RF_REG_QUEUE_STRIDE, 32'hFFFF_FFFF);
+    lite_expect(RF_REG_Q_ENABLE + RF_REG_QUEUE_BASE + 3 * RF_REG_QUEUE_STRIDE, 1);
+    lite_write(RF_REG_Q_ENABLE + RF_REG_QUEUE_BASE + 3 * RF_REG_QUEUE_STRIDE, 0);
+    lite_expect(RF_REG_Q_ENABLE + RF_REG_QUEUE_BASE + 3 * RF_REG_QUEUE_STRIDE, 0);
+    lite_expect(RF_REG_CPL_HEAD, 0);
     // read-only registers ignore writes with OKAY
     u_lite.write(RF_REG_ID, 0, resp);
     if (resp != 2'b00) fail("write to ID not OKAY");
