@@ -39,9 +39,31 @@ Targets and measurements
      - ``make perf`` gives 445,792 cycles from descriptor fetch to completion
        write (four keys). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
-   * - Coverage is not measured
-     - No coverage target exists, so the 90 % line and branch goal and the
-       cover points of doc/test_plan.rst are unchecked.
+   * - Coverage is measured on the unit testbenches only
+     - The figures of doc/test_plan.rst come from 21 runs of ``make coverage``,
+       every unit testbench of ``make test`` except ``fpu_p2`` and five of the
+       six crafted-center builds. The instrumented top-level builds had not
+       finished, so the top-level tests, the corner builds and the functional
+       cover points have no figures yet, and no functional point has a hit
+       count. Every unit reached 90 % of lines and of branches in those runs.
+   * - Uncovered points not yet judged
+     - Of the points not hit in those runs, the unreachable ones are listed in
+       doc/test_plan.rst and four register reads have a test. The others have
+       neither a test nor a reason yet: the fault attribution of a V-context
+       or completion-write fault (``rf_hostq.sv`` 567 and 574), the waits on a
+       ready signal in ``rf_hostq.sv`` 320 and ``rf_hostq_cpl.sv`` 135 and 142,
+       a key read that fails, a leaf check that fails and the related
+       ``rf_keyx`` and ``rf_keyx_tree`` arms, a tree walk that reaches its
+       limit, a verify-after-sign failure, the norm checks of ``rf_sign_norm``,
+       the F job cut before it starts in ``rf_seq.sv`` (399 to 402 and 633 to
+       637), the slave error during a VERIFY drain, and single arms in
+       ``rf_fft_mem``, ``rf_fft_ports``, ``rf_keccak_round``,
+       ``rf_keccak_sponge``, ``rf_sign_front``, ``rf_sign_pack``,
+       ``rf_sign_verify``, ``rf_fctx``, ``rf_tree`` and ``rf_tree_leaf``.
+   * - Function bodies are not measured
+     - Verilator 5.052 counts no point inside a function body, so
+       ``make coverage`` leaves them out of the figures and counts them apart.
+       The logic that uses each function's result is measured.
 
 Features and behaviour
 ----------------------

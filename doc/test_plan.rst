@@ -661,12 +661,221 @@ where the table names ``make test-full``.
        takes that word first and signs as the model does.
      - passes
 
-Cover points
-------------
+Coverage
+--------
 
-Line and branch coverage must reach 90 % and every point below must be hit. No
-coverage target exists yet, so nothing has been measured. The table names the
-tests that reach each point by construction.
+``make coverage`` runs ``make test`` again with every testbench built for
+Verilator line, branch and user coverage (``--coverage-line`` and
+``--coverage-user``) in ``build/coverage``. Toggle coverage is not collected.
+Each simulation writes its own coverage file and names it in a run list before
+it starts. ``scripts/coverage_report.py`` then merges every file with
+``verilator_coverage`` into ``build/coverage/report/merged.dat``, writes the
+annotated sources into ``build/coverage/report/annotated``, the uncovered
+points into ``uncovered.txt`` and the summary into ``summary.txt``. The
+summary gives each unit (one folder of ``rtl/``) and each file in it. The
+target fails when a test fails, when a coverage file of the run list is
+missing or cannot be read, when a unit reports no points, or when no
+functional point is found. A unit below the target is marked in the summary
+and does not fail the target. Like ``make test``, it needs the Python packages
+of ``dv/requirements.txt`` (the environment that ``.ci/run`` sets up).
+
+Verilator block points are counted as lines, and its ``if``/``else`` and
+``?:`` points as branches. A point counts as hit when any instance hit it in
+any run. Line and branch coverage must reach 90 % in every unit. Two kinds of
+point are left out of the figures and counted in columns of their own:
+
+* points inside an `` `ifndef SYNTHESIS`` block, which holds the assertions
+  and the other simulation-only checks of a module;
+* points inside a function body. Verilator 5.052 never counts them: a
+  three-arm function called on every clock edge reads zero on every arm. The
+  logic that uses a function's result is counted.
+
+The figures below come from 21 runs of ``make coverage``: every unit
+testbench of ``make test`` except ``fpu_p2`` and the crafted-center builds
+other than ``l1p1``. The top-level tests, the corner builds and the functional
+points are not in them (doc/known_issues.rst). The ``rtl/hostq`` figure predates
+the register read-backs of ``test-hostq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 20 20 10 10
+
+   * - Folder
+     - Units
+     - Lines
+     - Branches
+     - Simulation-only
+     - In functions
+   * - ``rtl/hostq``
+     - rf_hostq
+     - 90.4 % (66 of 73)
+     - 96.6 % (143 of 148)
+     - 0
+     - 6
+   * - ``rtl/dma``
+     - rf_dma
+     - 100.0 % (49 of 49)
+     - 98.6 % (71 of 72)
+     - 0
+     - 0
+   * - ``rtl/keccak``
+     - rf_keccak
+     - 97.1 % (68 of 70)
+     - 94.4 % (68 of 72)
+     - 0
+     - 14
+   * - ``rtl/fpu``
+     - rf_fpu
+     - 98.9 % (93 of 94)
+     - 100.0 % (96 of 96)
+     - 25
+     - 9
+   * - ``rtl/fft``
+     - rf_fft
+     - 100.0 % (130 of 130)
+     - 98.3 % (173 of 176)
+     - 17
+     - 17
+   * - ``rtl/keyx``
+     - rf_keyx, rf_key_regions
+     - 98.8 % (81 of 82)
+     - 95.1 % (156 of 164)
+     - 5
+     - 0
+   * - ``rtl/tree``
+     - rf_tree
+     - 96.6 % (86 of 89)
+     - 97.8 % (88 of 90)
+     - 0
+     - 21
+   * - ``rtl/sampz``
+     - rf_sampz
+     - 100.0 % (82 of 82)
+     - 100.0 % (96 of 96)
+     - 0
+     - 9
+   * - ``rtl/sign``
+     - rf_sign
+     - 100.0 % (109 of 109)
+     - 96.5 % (222 of 230)
+     - 5
+     - 0
+   * - ``rtl/ntt``
+     - rf_ntt
+     - 97.2 % (106 of 109)
+     - 100.0 % (122 of 122)
+     - 5
+     - 32
+   * - ``rtl/seq``
+     - rf_seq
+     - 92.9 % (92 of 99)
+     - 94.3 % (200 of 212)
+     - 0
+     - 17
+   * - ``rtl/const``
+     - rf_const
+     - 97.4 % (38 of 39)
+     - 97.7 % (84 of 86)
+     - 0
+     - 29
+   * - ``rtl/common``
+     - shared pieces
+     - 100.0 % (21 of 21)
+     - 100.0 % (38 of 38)
+     - 0
+     - 3
+   * - ``rtl/top``
+     - rf_falcon, rf_fctx
+     - 100.0 % (14 of 14)
+     - 98.6 % (73 of 74)
+     - 9
+     - 0
+
+Unreachable points
+~~~~~~~~~~~~~~~~~~
+
+The points below were not hit in those runs and cannot be reached by any
+stimulus, for the reason given. ``build/coverage/report/uncovered.txt`` lists
+every point that was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Points
+     - Reason
+   * - ``default`` arms: ``rf_const.sv`` 223, ``rf_fpu_divsqrt.sv`` 194,
+       ``rf_hostq.sv`` 331, ``rf_keccak_sponge.sv`` 384, ``rf_ntt_core.sv``
+       293, 408 and 510, ``rf_seq.sv`` 424 and 529, ``rf_seq_vctx.sv`` 151,
+       ``rf_seq_verify.sv`` 283, ``rf_tree.sv`` 364, ``rf_tree_leaf.sv`` 365
+       and 407
+     - Each ``case`` names every value its state or step register can take
+       after reset, so the ``default`` arm never runs.
+   * - ``rf_dma_timer.sv`` 16 (``else`` of the saturation test)
+     - The stall counter saturates only after 2^32 - 1 stalled cycles.
+   * - ``rf_hostq_cpl.sv`` 138 (``then`` arm of the cycle saturation)
+     - The cycle count saturates only for a job of 2^32 or more cycles.
+   * - ``rf_seq_vctx.sv`` 128 (``aborted`` check of a VERIFY)
+     - Unreachable in the engine, because ``rf_hostq`` completes an aborted
+       descriptor before dispatch itself and always hands jobs over with
+       ``aborted`` low. ``seq_unit`` does not send an aborted VERIFY.
+
+
+Functional cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The functional points are covergroups in ``dv/top/rf_cover_points.sv``, which
+is bound into ``rf_falcon`` in the coverage builds of the top-level testbench
+only. The hit counts are read from the merged coverage data. A completion takes
+its opcode from the dispatch of its job, or from the head buffer for an entry
+that hostq writes itself. An abort is placed in the step that the job is in
+when the abort reaches it. The logn of a ``ZEROIZE`` is that of the key it
+wipes. Hits at logn 9 and 10 come only from ``make test-full``, which
+``make coverage`` does not run.
+
+The functional points have no hit counts yet, because the top-level tests
+have not been run with coverage. The bins are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins
+   * - ``cg_completion``
+     - Every opcode against every status it can return (26 bins, with an
+       unknown opcode and a failed descriptor fetch as opcodes of their own),
+       and a SIGN and a SIGN_DET that complete with one or more norm restarts.
+   * - ``cg_degree``
+     - LOAD_KEY, SIGN, SIGN_DET, VERIFY and ZEROIZE crossed with logn 2 to 10.
+   * - ``cg_sampler``
+     - Pairs that end in one, two and three or more rounds, a pair at the
+       round limit, and a pair end that discards a speculative trial still in
+       a lane.
+   * - ``cg_abort``
+     - An abort in the head buffer, during the descriptor fetch, the key read,
+       the key expansion, the message hash, ffSampling, the signature write and
+       the message read of a VERIFY.
+   * - ``cg_slave_error``, ``cg_timeout``
+     - A slave error on each DMA client (descriptor fetch, F read, V read,
+       completion write, signature write) and a bus timeout on each channel.
+   * - ``cg_message``
+     - Message offsets 0 to 15 and lengths 0, 1, 15, 16, 17 and over 256 bytes,
+       each for a signing job and for a VERIFY.
+   * - ``cg_dispatch``, ``cg_ring``, ``cg_completion_ring``
+     - A dispatch from each queue under strict and under weighted priority, a
+       wrap of each descriptor ring and of the completion ring, and an entry
+       waiting on a full completion ring.
+
+``message_shapes`` is written for the message bins. It signs with SIGN_DET and
+verifies one message at each offset 0 to 15 at logn 2, with the lengths of the
+bins in turn.
+
+Scenarios
+~~~~~~~~~
+
+These scenarios were planned before the functional points and are reached by
+construction in the tests named. They are not counted.
 
 .. list-table::
    :header-rows: 1

@@ -101,6 +101,7 @@ hours:
 | `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
+| `make coverage` | `make test` again with Verilator line, branch and user coverage in `build/coverage`, then the merged per-unit summary, the annotated sources and the hit counts of the top-level cover points (doc/test_plan.rst); fails on a failing test, a missing coverage file or a unit without points | every testbench and the four top-level builds are built again with coverage instrumentation |
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 
 ## Measured results
@@ -123,3 +124,32 @@ the target that printed it.
 `make perf` was run with 100 messages per degree, not 1,000, and on the design
 before its final abort and dispatch changes. The synthesis figures also predate
 those changes. Timing at 333 MHz is not met. See doc/known_issues.rst.
+
+### Coverage
+
+Line and branch coverage per `rtl/` folder, from the unit testbenches of `make
+coverage` (21 of its runs: every unit testbench of `make test` except `fpu_p2`
+and five of the six crafted-center builds). The top-level tests, the corner
+builds and the functional cover points have not yet been run with coverage,
+because the instrumented top-level build had not finished when these figures
+were taken. The `rtl/hostq` figure predates the register read-backs in
+`test-hostq`, which reach four more of its lines. Simulation-only blocks and function bodies are left out, as
+doc/test_plan.rst describes. The target is 90 % of lines and of branches in
+every unit.
+
+| Folder | Units | Lines | Branches |
+|---|---|---|---|
+| `rtl/hostq` | rf_hostq | 90.4 % (66 of 73) | 96.6 % (143 of 148) |
+| `rtl/dma` | rf_dma | 100.0 % (49 of 49) | 98.6 % (71 of 72) |
+| `rtl/keccak` | rf_keccak | 97.1 % (68 of 70) | 94.4 % (68 of 72) |
+| `rtl/fpu` | rf_fpu | 98.9 % (93 of 94) | 100.0 % (96 of 96) |
+| `rtl/fft` | rf_fft | 100.0 % (130 of 130) | 98.3 % (173 of 176) |
+| `rtl/keyx` | rf_keyx, rf_key_regions | 98.8 % (81 of 82) | 95.1 % (156 of 164) |
+| `rtl/tree` | rf_tree | 96.6 % (86 of 89) | 97.8 % (88 of 90) |
+| `rtl/sampz` | rf_sampz | 100.0 % (82 of 82) | 100.0 % (96 of 96) |
+| `rtl/sign` | rf_sign | 100.0 % (109 of 109) | 96.5 % (222 of 230) |
+| `rtl/ntt` | rf_ntt | 97.2 % (106 of 109) | 100.0 % (122 of 122) |
+| `rtl/seq` | rf_seq | 92.9 % (92 of 99) | 94.3 % (200 of 212) |
+| `rtl/const` | rf_const | 97.4 % (38 of 39) | 97.7 % (84 of 86) |
+| `rtl/common` | shared pieces | 100.0 % (21 of 21) | 100.0 % (38 of 38) |
+| `rtl/top` | rf_falcon, rf_fctx | 100.0 % (14 of 14) | 98.6 % (73 of 74) |
