@@ -40,9 +40,9 @@ Targets and measurements
        write (four keys). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
    * - Coverage is measured on the unit testbenches only
-     - The figures of doc/test_plan.rst come from 21 runs of ``make coverage``,
-       every unit testbench of ``make test`` except ``fpu_p2`` and five of the
-       six crafted-center builds. The instrumented top-level builds had not
+     - The figures of doc/test_plan.rst come from 22 runs of ``make coverage``,
+       every unit testbench of ``make test`` except five of the six
+       crafted-center builds. The instrumented top-level builds had not
        finished, so the top-level tests, the corner builds and the functional
        cover points have no figures yet, and no functional point has a hit
        count. Every unit reached 90 % of lines and of branches in those runs.

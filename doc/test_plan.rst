@@ -690,9 +690,9 @@ point are left out of the figures and counted in columns of their own:
   three-arm function called on every clock edge reads zero on every arm. The
   logic that uses a function's result is counted.
 
-The figures below come from 21 runs of ``make coverage``: every unit
-testbench of ``make test`` except ``fpu_p2`` and the crafted-center builds
-other than ``l1p1``. The top-level tests, the corner builds and the functional
+The figures below come from 22 runs of ``make coverage``: every unit
+testbench of ``make test`` except the crafted-center builds other than
+``l1p1``. The top-level tests, the corner builds and the functional
 points are not in them (doc/known_issues.rst). The ``rtl/hostq`` figure predates
 the register read-backs of ``test-hostq``.
 

@@ -128,8 +128,8 @@ those changes. Timing at 333 MHz is not met. See doc/known_issues.rst.
 ### Coverage
 
 Line and branch coverage per `rtl/` folder, from the unit testbenches of `make
-coverage` (21 of its runs: every unit testbench of `make test` except `fpu_p2`
-and five of the six crafted-center builds). The top-level tests, the corner
+coverage` (22 of its runs: every unit testbench of `make test` except five of
+the six crafted-center builds). The top-level tests, the corner
 builds and the functional cover points have not yet been run with coverage,
 because the instrumented top-level build had not finished when these figures
 were taken. The `rtl/hostq` figure predates the register read-backs in
