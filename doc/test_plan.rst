@@ -867,10 +867,6 @@ have not been run with coverage. The bins are:
        wrap of each descriptor ring and of the completion ring, and an entry
        waiting on a full completion ring.
 
-``message_shapes`` is written for the message bins. It signs with SIGN_DET and
-verifies one message at each offset 0 to 15 at logn 2, with the lengths of the
-bins in turn.
-
 Scenarios
 ~~~~~~~~~
 
