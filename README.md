@@ -101,6 +101,7 @@ hours:
 | `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
+| `make sweep-lite-rw` | `lite_read_write_together` over `LITE_SWEEP_SEEDS` case and simulator seeds (100 by default), split over `LITE_SWEEP_JOBS` processes | about ten seconds per seed after the top-level build |
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 
 ## Measured results
