@@ -224,8 +224,10 @@ Unit tests
        bytes, ``SLVERR`` and ``DECERR`` ranges on reads and writes, and 8 write
        bursts in flight. A hang on each of AR, R, AW, W and B raises the fault
        within 100 to 112 cycles of a 100-cycle timeout with its channel,
-       address and client, and nothing is issued afterwards. A command in the
-       first cycle after reset. Run once with a slave that holds WREADY until
+       address and client, and nothing is issued afterwards. Write cancels
+       with sparse client data and behind a stalled WREADY, where every beat
+       first presented a cycle or more after the cancel must be zero. A
+       command in the first cycle after reset. Run once with a slave that holds WREADY until
        the address is accepted and once with one that holds AWREADY until
        WVALID.
      - passes
@@ -238,9 +240,17 @@ Unit tests
        the completion cycle and outside the window, aborts swept across their
        own completion write, and a ZEROIZE with a pending abort. A descriptor
        fetch error, weighted dispatch with weights 3, 1, 2 and 1 against an
-       arbitration model, a full completion ring, a completion write error,
-       reset in mid-traffic and a hung descriptor read. Run with both slaves
-       of ``test-dma``.
+       arbitration model (with contexts slow to take a job, so a queue can
+       compete again after its completion write), a full completion ring
+       holding one entry per queue, a completion write error, reset in
+       mid-traffic and a hung descriptor read. No dispatch before the previous
+       completion write of the queue is answered. A write and a read of one
+       register at 300 offsets, where the read must return the old value up
+       to the later write handshake and the new one after it. LOAD_KEYs held
+       by a ZEROIZE of a region they overwrite while other F jobs go ahead,
+       the completion writer turnaround of at most 6 cycles, and head-buffer
+       aborts entering the FIFO no earlier than ta. Run with both slaves of
+       ``test-dma``.
      - passes
    * - ``rf_seq``
      - ``seq_unit``
@@ -248,7 +258,9 @@ Unit tests
        MAX_LOGN 9 and two slots. The wipe after reset, INVALID descriptors
        that make no access, LOAD_KEY and SIGN through the key regions, a
        MAX_LOGN key across both regions, ZEROIZE and abort during LOAD_KEY and
-       SIGN, a failed key check, VERIFY operands and statuses, a VERIFY abort
+       SIGN, a LOAD_KEY offered in the cycle a ZEROIZE of its region is taken
+       (refused, and held until the ZEROIZE's entry leaves the context), a
+       failed key check, VERIFY operands and statuses, a VERIFY abort
        in mid-message (no DMA command after the abort, completion within 100
        cycles, all four quarters of the partition cleared), a constant write
        that empties every region, reset in mid-traffic, and a bus fault during
