@@ -67,6 +67,18 @@ Features and behaviour
        the divider, which requires a held request. Without that rule the bound
        would be about 35 cycles. The abort bounds of doc/interface.rst include
        it.
+   * - Strict and weighted dispatch order between busy queues
+     - A queue keeps its job in flight until the write response of its
+       completion entry, while the context is free once the entry enters the
+       completion FIFO. When several queues have a backlog, the context is
+       therefore freed before the queue that ran last can compete again, and
+       another waiting queue takes it. Under strict priority queue 0 then
+       alternates with queue 1, and under weighted round robin a turn never
+       lasts more than one dispatch while another queue waits. Both orders
+       are allowed by doc/interface.rst, which leaves the order between
+       queues free, but the top-level tests ``strict_dispatch`` and
+       ``weighted_dispatch`` expect the order of a queue that competes again
+       at once and fail. They are not in dv/top/known_failures.txt.
    * - Descriptor fetch and completion writes are serial
      - rf_hostq fetches one descriptor at a time across the queues and writes
        one completion entry at a time, waiting for its write response.
@@ -107,15 +119,18 @@ Verification gaps
      - An abort that meets a slave error, an abort of a logn 10 LOAD_KEY and
        the pre-wipe of a LOAD_KEY into a region being zeroized are not run at
        the top level.
-   * - One unexplained top-level failure
-     - An early form of ``lite_read_write_together`` failed once on an
-       earlier design: with a logn 2 LOAD_KEY, a SIGN_DET and a ZEROIZE of the
-       same region in flight beside simultaneous AXI4-Lite reads and writes,
-       the LOAD_KEY completed ABORTED and the SIGN_DET INVALID, although every
-       register response was right. Both outcomes may be ones the ordering
-       rules allow for a ZEROIZE that cuts the LOAD_KEY off. The same jobs and
-       accesses, kept as round 0 of the current test, and eight other seeds
-       did not repeat it.
+   * - Unexplained ABORTED and INVALID in ``lite_read_write_together``
+     - An early form of this test failed once on an earlier design. With a
+       logn 2 LOAD_KEY and a SIGN_DET in queue 0 and a ZEROIZE in queue 1
+       beside simultaneous AXI4-Lite reads and writes, the LOAD_KEY completed
+       ABORTED and the SIGN_DET INVALID, although every register response was
+       right. The ZEROIZE names slot 1 half 0 and the LOAD_KEY slot 0 half 0,
+       so the ZEROIZE cannot cut the LOAD_KEY off, and no rule of
+       doc/interface.rst allows either outcome there. ``make sweep-lite-rw``
+       runs the case with case and simulator seeds 1 to 100 (seed 1 is the
+       default case, and the other seeds move rounds 1 to 3 to random
+       delays). On the current design every seed passed, so the cause is
+       not found.
    * - Small SIGN jobs slow beside a large VERIFY
      - A logn 2 or 3 SIGN takes about 12,600 cycles while a logn 10 VERIFY
        runs, against 2,000 to 5,000 alone, and a logn 10 LOAD_KEY about

@@ -660,11 +660,11 @@ where the table names ``make test-full``.
        head, then released with weights 4, 3, 2 and 1. While every queue
        waits, the queue holding the turn must take exactly its weight in
        consecutive dispatches.
-     - passes
+     - fails, see doc/known_issues.rst
    * - ``strict_dispatch``
      - Ten VERIFY jobs in each queue, released together under strict
        priority, must complete queue by queue from queue 0.
-     - passes
+     - fails, see doc/known_issues.rst
    * - ``reset_first_cycle``
      - Three resets with SIGN, VERIFY and LOAD_KEY in flight. A write in the
        first cycle after the first, a write and a read together after the
