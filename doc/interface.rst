@@ -635,9 +635,7 @@ A head that waits blocks only its queue.
 
 A context is free from the cycle after the entry of its previous job has
 entered the completion FIFO. Context F is free only once it has also finished
-the wipe that follows every ``LOAD_KEY``, ``SIGN`` and ``SIGN_DET``, whatever
-the status, and that clears every store that held key-derived or secret-seed
-data.
+its wipe after that job (see `Wipe after a job`_).
 
 A ``ZEROIZE`` holds the regions it wipes from the cycle it is dispatched
 until its completion entry has been formed. These are the region named by its
