@@ -23,7 +23,7 @@ TOP_FULL_MATRIX_TESTS_10 := degree_10
 
 # the proof properties run here too, bound into the units as concurrent assertions
 TOP_SVA := $(foreach u,common dma hostq seq tree sampz,$(filter-out %/rf_formal_fifo.sv %/rf_formal_skid.sv \
-  %/rf_formal_dma.sv %/rf_formal_hostq.sv %/rf_formal_seq.sv %/rf_formal_tree.sv %/rf_formal_sampz.sv,\
+  %/rf_formal_dma.sv %/rf_formal_hostq.sv %/rf_formal_lite.sv %/rf_formal_seq.sv %/rf_formal_tree.sv %/rf_formal_sampz.sv,\
   $(wildcard $(ROOT)/formal/$(u)/*.sv)))
 TOP_TB := -f $(ROOT)/rtl/rf_falcon.f $(ROOT)/dv/common_tb/rf_tb_axi_mem.sv $(ROOT)/dv/common_tb/rf_tb_axil_master.sv \
   $(TOP_SVA) $(ROOT)/dv/top/rf_wipe_probe.sv +incdir+$(ROOT)/dv/top $(ROOT)/dv/top/tb_rf_falcon.sv
