@@ -1169,6 +1169,32 @@ On an idle engine with dispatch enabled there are no waiting cycles, and the
 count equals the interval at the ports. Time spent in the completion FIFO and
 behind a full completion ring is counted.
 
+ffSampling walk bound
+~~~~~~~~~~~~~~~~~~~~~
+
+The ffSampling walker (``rf_tree``) of a ``SIGN`` or ``SIGN_DET`` descends the
+tree, issues the split and merge passes to the FFT unit and hands each logn 2
+leaf to the leaf sampler. Its own share of the job is bounded. The bound counts
+from the cycle in which the walker takes its command to the cycle in which it
+reports the walk done. It holds when the FFT unit takes every pass after at
+most 4 waiting cycles and, while passes are open, answers them in issue order
+with at most 4 cycles between answers, and when the leaf sampler takes and
+finishes every leaf after at most 4 waiting cycles each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - logn
+     - Bound
+     - Measured by
+   * - 2
+     - 24 cycles
+     - ``make formal-tree``
+   * - 3
+     - 80 cycles
+     - ``make formal-tree``
+
 Reset
 -----
 

@@ -1,3 +1,9 @@
+# logn2: abc pdr, unbounded
+# logn3: smtbmc bitwuzla, k-induction at depth 72, the step closes at 69 cycles
+# stack4: smtbmc bitwuzla, bounded at 40 cycles. That reaches the deepest stack of a
+# logn 4 walk (cover4), but it is not shown to reach every stack state at logn 4.
+# covers: smtbmc bitwuzla, one whole walk at logn 2 and 3 and the deepest stack at logn 4
+
 [tasks]
 logn2 prove
 logn3 prove
@@ -7,9 +13,10 @@ cover3 cover
 cover4 cover
 
 [options]
-prove: mode bmc
-logn2: depth 40
-logn3: depth 100
+logn2: mode prove
+logn3: mode prove
+logn3: depth 72
+stack4: mode bmc
 stack4: depth 40
 cover: mode cover
 cover2: depth 40
@@ -18,7 +25,10 @@ cover4: depth 40
 timeout 900
 
 [engines]
-smtbmc bitwuzla
+logn2: abc pdr
+logn3: smtbmc bitwuzla
+stack4: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 logn2: read_slang -D SYNTHESIS -f rtl/tree.f formal/tree/rf_formal_tree.sv --top rf_formal_tree -G LOGN=2 -G BOUND=24

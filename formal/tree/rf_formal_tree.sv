@@ -18,8 +18,14 @@ module rf_formal_tree #(
 
   localparam int unsigned FRAMES = rf_stack_frames(CFG);
   localparam int unsigned WAIT_W = 8;
+  localparam logic [2:0] WALK_IDLE = 3'd0;
+  localparam logic [2:0] WALK_PASS = 3'd2;
   localparam logic [2:0] WALK_LEAF = 3'd4;
   localparam logic [2:0] WALK_LEAF_WAIT = 3'd5;
+  localparam logic [2:0] WALK_POP = 3'd6;
+
+  // leaves sit at logn 2, so a walk saves at most logn - 3 frames
+  localparam int unsigned DEEPEST = LOGN > 3 ? LOGN : 3;
 
   logic cmd_ready;
   logic done_valid;
@@ -168,8 +174,30 @@ module rf_formal_tree #(
     if (started && rst_n) begin
       assert (32'(u_tree.depth) + 1 <= LOGN + 1);
       assert (32'(u_tree.depth) < FRAMES);
+      assert (32'(u_tree.depth) + 3 <= DEEPEST);
       if (walking) assert (32'(walk_cycles) < BOUND);
       if (done_valid) assert (walking);
+    end
+  end
+
+  // induction invariants: the walker and the pass model agree on the open passes,
+  // and a walk in progress keeps the logn of its command
+  always_comb begin
+    if (started && rst_n) begin
+      assert (u_tree.state <= WALK_POP);
+      assert (32'(u_tree.passes_open) == 32'(passes_open));
+      assert (u_tree.passes_open == 4'(u_tree.pass_tag - u_tree.done_tag));
+      assert (u_tree.done_tag == oldest_tag);
+      assert (u_tree.pass_valid == (u_tree.state == WALK_PASS));
+      assert (walking == (u_tree.state != WALK_IDLE || done_valid));
+      if (u_tree.state == WALK_IDLE) assert (u_tree.passes_open == '0);
+      if (done_valid) assert (u_tree.state == WALK_IDLE);
+      if (walking) begin
+        assert (!u_tree.wipe);
+        assert (u_tree.job_logn == 4'(LOGN));
+        if (u_tree.state == WALK_POP) assert (32'(u_tree.frame.logn) + 32'(u_tree.depth) + 1 == LOGN);
+        else assert (32'(u_tree.frame.logn) + 32'(u_tree.depth) == LOGN);
+      end
     end
   end
 

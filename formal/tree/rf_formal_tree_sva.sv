@@ -55,6 +55,8 @@ module rf_formal_tree_sva #(
 
   a_stack_frames: assert property (@(posedge clk) disable iff (!rst_n)
     walking |-> 32'(depth) + 1 <= 32'(walk_logn) + 1 && 32'(depth) < FRAMES);
+  a_stack_leaves: assert property (@(posedge clk) disable iff (!rst_n)
+    walking |-> 32'(depth) + 3 <= (walk_logn > 4'd3 ? 32'(walk_logn) : 3));
   a_walk_bound: assert property (@(posedge clk) disable iff (!rst_n)
     walking |-> walk_cycles < walk_limit(walk_logn));
   a_done_walking: assert property (@(posedge clk) disable iff (!rst_n || flush)
