@@ -1,3 +1,10 @@
+# logn2, logn3: smtbmc bitwuzla, bounded at 32 cycles. k-induction did not close
+# (doc/test_plan.rst). 32 cycles hold a LOAD_KEY from dispatch through its pre-wipe and
+# expansion, a SIGN on its key and a ZEROIZE that takes the region from the F job, but
+# not every order of several jobs per context, so the depth is not shown to reach every
+# state of the property.
+# cover: smtbmc bitwuzla to 32 cycles at logn 2
+
 [tasks]
 logn2 prove
 logn3 prove

@@ -188,6 +188,18 @@ module rf_formal_seq #(
     if (f_req_valid) assume (32'(f_req.row) < 2 * rf_region_rows(CFG));
   end
 
+  // the constant window takes a write only while no context holds a job
+  logic busy_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy_before <= 1'b0;
+    else busy_before <= ctx_busy != '0;
+  end
+
+  always_comb begin
+    if (wipe_regions) assume (ctx_busy == '0 && !busy_before);
+  end
+
   // previous cycle of the table
   logic [REGIONS-1:0] z_took_f;
 
@@ -215,12 +227,38 @@ module rf_formal_seq #(
     end
   end
 
+  // induction invariants: the region table, the F and ZEROIZE masks and the wipe sequencers agree
+  always_comb begin
+    if (started && rst_n) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        if (region_owner[r] == RF_OWN_F) assert (u_seq.f_own[r]);
+        assert (!(u_seq.z_mask[r] && u_seq.f_own[r]));
+        assert (u_seq.z_mask[r] == (u_seq.state[r] == RF_REG_ZEROIZING));
+        if (u_seq.f_own[r]) assert (u_seq.state[r] == RF_REG_IN_USE || u_seq.state[r] == RF_REG_EXPANDING);
+        if (u_seq.state[r] == RF_REG_IN_USE) assert (region_owner[r] == RF_OWN_F);
+        if (u_seq.state[r] == RF_REG_VALID) assert (region_owner[r] == RF_OWN_NONE);
+        if (u_seq.state[r] == RF_REG_EXPANDING) assert (region_owner[r] == RF_OWN_F || region_owner[r] == RF_OWN_WIPE);
+        if (region_owner[r] == RF_OWN_WIPE) assert (region_wipe_start[r] || region_wipe_busy[r] || region_wipe_done[r]);
+        if (region_wipe_done[r]) assert (!region_wipe_busy[r]);
+        assert (region_owner[r] != RF_OWN_V);
+        if (u_seq.f_key[r]) assert (u_seq.f_own[r]);
+        if (u_seq.pending[r]) assert (u_seq.state[r] != RF_REG_VALID);
+      end
+    end
+  end
+
   // covers
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       cover (u_regions.f_enable != '0);
       cover (z_took_f != '0);
       cover (f_abort && z_took_f != '0);
+      cover (f_abort && u_seq.f_abort_req);
+      for (int r = 0; r < REGIONS; r++) begin
+        cover (u_seq.state[r] == RF_REG_EXPANDING && region_owner[r] == RF_OWN_F);
+        cover (u_seq.state[r] == RF_REG_IN_USE && u_regions.f_enable[r]);
+        cover (u_seq.state[r] == RF_REG_ZEROIZING && u_seq.z_mask[r]);
+      end
     end
   end
 
