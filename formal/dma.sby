@@ -1,3 +1,9 @@
+# prove: smtbmc bitwuzla, bounded at 24 cycles, cancel at 13. abc pdr did not decide
+# every assertion (doc/test_plan.rst). 24 cycles reach 8 read bursts outstanding and a
+# write response, but not a command split into more bursts than that or a bus timeout,
+# so the depth is not enough to reach every state of the property.
+# cover: smtbmc bitwuzla to 24 cycles
+
 [tasks]
 prove
 cancel

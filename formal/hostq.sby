@@ -1,6 +1,13 @@
+# prove: smtbmc bitwuzla, bounded at 28 cycles. k-induction did not close
+# (doc/test_plan.rst). 28 cycles hold the fetch, dispatch, completion and completion
+# write of one descriptor on each of two queues and a second one of a queue, but not
+# a ring index past 63 or a full completion FIFO, so the depth is not enough to reach
+# every state of the property.
+# queues, wrap: smtbmc yices to 40 cycles, the first with all four queues open
+
 [tasks]
 prove
-cover
+queues cover
 wrap cover
 
 [options]
@@ -16,7 +23,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-~wrap: read_slang -D SYNTHESIS -f rtl/hostq.f formal/hostq/rf_formal_hostq.sv --top rf_formal_hostq
+prove: read_slang -D SYNTHESIS -f rtl/hostq.f formal/hostq/rf_formal_hostq.sv --top rf_formal_hostq
+queues: read_slang -D SYNTHESIS -D RF_FORMAL_ALL_QUEUES -f rtl/hostq.f formal/hostq/rf_formal_hostq.sv --top rf_formal_hostq
 wrap: read_slang -D SYNTHESIS -D RF_FORMAL_WRAP -f rtl/hostq.f formal/hostq/rf_formal_hostq.sv --top rf_formal_hostq
 hierarchy -top rf_formal_hostq
 proc

@@ -1,3 +1,10 @@
+# prove: smtbmc bitwuzla, bounded at 100 cycles. k-induction did not close (doc/test_plan.rst).
+# A check at cycle 100 covers the trials started in the first 22 cycles, so a trial is
+# checked beside the later trials of a full lane but beside at most one earlier trial.
+# The last of six trials started one interval apart returns at cycle 144, so 100 is not
+# enough to reach every state of the property.
+# cover: smtbmc bitwuzla to 84 cycles, a trial accepted, one rejected, five in flight
+
 [tasks]
 prove
 cover
@@ -6,7 +13,9 @@ cover
 prove: mode bmc
 prove: depth 100
 cover: mode cover
-cover: depth 100
+cover: depth 84
+# the cover traces are long, so only the witness files are written
+cover: vcd off
 timeout 900
 
 [engines]

@@ -40,7 +40,11 @@ module rf_formal_hostq #(
   localparam int unsigned INDEX_W = $clog2(RF_RING_ENTRIES);
   localparam int unsigned DESC_BEATS = $bits(rf_desc_t) / RF_AXI_DATA_W;
   localparam int unsigned CPL_FIFO = 4;
+`ifdef RF_FORMAL_ALL_QUEUES
+  localparam int unsigned ACTIVE_QUEUES = RF_QUEUES;
+`else
   localparam int unsigned ACTIVE_QUEUES = 2;
+`endif
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -378,11 +382,16 @@ module rf_formal_hostq #(
   end
 
 `ifndef RF_FORMAL_WRAP
-  // second completion of a queue, and a completion of queue 1 after one of queue 0
+  // a completion of every open queue, a second one of a queue, and an abort that meets a held job
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
+      for (int q = 0; q < ACTIVE_QUEUES; q++) cover (ring_ok && sent_queue == 8'(q));
       cover (ring_ok && sent_index == 8'd1);
       cover (ring_ok && sent_queue == 8'd1 && cpl_next[0] == index_t'(1));
+      for (int c = 0; c < CONTEXTS; c++) begin
+        cover (abort_valid && held[c] && !finished[c] && abort_queue == held_queue[c] &&
+          abort_index == 6'(held_index[c]));
+      end
     end
   end
 `else

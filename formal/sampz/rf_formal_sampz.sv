@@ -98,7 +98,8 @@ module rf_formal_sampz
   // covers
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      cover (result_valid);
+      cover (result_valid && result_accept);
+      cover (result_valid && !result_accept);
       cover (result_valid && $countones(history) >= 5);
     end
   end

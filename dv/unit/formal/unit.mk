@@ -1,20 +1,25 @@
-FORMAL_TARGETS += formal-fifo formal-hostq formal-seq formal-tree formal-dma formal-sampz
+FORMAL_TARGETS += formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz
 
-# each proof runs from the repository root, where the sby files name their sources
+# each proof runs from the repository root, where the sby files name their sources,
+# and sby fails a cover task on any cover statement it does not reach
 FORMAL_OUT := $(BUILD)/formal
 SBY ?= sby
 rf_sby = cd $(ROOT) && $(SBY) -f -j 2 --prefix $(FORMAL_OUT)/$(1) formal/$(1).sby $(2)
 
-.PHONY: formal-fifo formal-hostq formal-seq formal-tree formal-dma formal-sampz formal-cover
+.PHONY: formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz
 
 formal-fifo:
 	mkdir -p $(FORMAL_OUT)
 	$(call rf_sby,fifo,prove_depth4 prove_depth3 cover)
 	$(call rf_sby,skid,prove cover)
 
+formal-lite:
+	mkdir -p $(FORMAL_OUT)
+	$(call rf_sby,lite,prove cover)
+
 formal-hostq:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,hostq,prove)
+	$(call rf_sby,hostq,prove queues wrap)
 
 formal-seq:
 	mkdir -p $(FORMAL_OUT)
@@ -22,7 +27,7 @@ formal-seq:
 
 formal-tree:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,tree,logn2 logn3 stack4 cover2 cover4)
+	$(call rf_sby,tree,logn2 logn3 stack4 cover2 cover3 cover4)
 
 formal-dma:
 	mkdir -p $(FORMAL_OUT)
@@ -30,13 +35,4 @@ formal-dma:
 
 formal-sampz:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,sampz,prove)
-
-# reachability of the longer scenarios, kept out of the proof targets for time
-formal-cover:
-	mkdir -p $(FORMAL_OUT)
-	status=0; \
-	$(call rf_sby,hostq,cover wrap) || status=1; \
-	$(call rf_sby,tree,cover3) || status=1; \
-	$(call rf_sby,sampz,cover) || status=1; \
-	exit $$status
+	$(call rf_sby,sampz,prove cover)
