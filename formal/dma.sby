@@ -16,6 +16,8 @@ cancel: mode bmc
 cancel: depth 13
 cover: mode cover
 cover: depth 24
+# the cover traces of the whole master are slow to write, so only the witness files are written
+cover: vcd off
 timeout 900
 
 [engines]
