@@ -133,3 +133,20 @@ Verification gaps
        runs, against 2,000 to 5,000 alone, and a logn 10 LOAD_KEY about
        52,000 cycles more (``verify_during_f_jobs``). No requirement bounds
        either.
+   * - Bounded proofs short of every state
+     - k-induction and abc pdr did not close F1, F2, F4 (the AXI4 master)
+       and F5, which stay bounded model checks from reset
+       (doc/test_plan.rst). ``formal-hostq`` at 28 cycles reaches neither a
+       ring index past 63 nor a full completion FIFO with ring writes.
+       ``formal-seq`` at 32 cycles holds a LOAD_KEY, a SIGN and a ZEROIZE
+       of one region but not every order of several jobs per context.
+       ``formal-dma`` at 24 cycles reaches neither a command split into more
+       than 8 bursts nor a bus timeout. ``formal-sampz`` at 100 cycles checks
+       the trials started in the first 22 cycles, so a trial is never
+       checked beside more than one earlier trial, while a full lane holds
+       six and its last returns at cycle 144.
+   * - Stack at logn 4 and the logn + 1 cover
+     - The stack of the walker never exceeds logn - 2 frames, because leaves
+       sit at logn 2, so no cover can reach logn + 1 frames. The covers reach
+       the deepest stack instead. At logn 4 the stack is checked by a bounded
+       proof of 40 cycles, which is not shown to reach every stack state.

@@ -712,62 +712,203 @@ The proofs run SymbiYosys through ``make formal``, which is part of
 ``make ci``. Each harness in ``formal/<block>/`` states its properties as
 immediate assertions and constrains the inputs with assumptions, and the same
 properties are bound as concurrent assertions into the top-level testbench.
-Every task except F6 is a bounded model check. The depths of F1 and F3 are still
-below the planned ones (40 cycles for F1, 160 at logn 2 and 400 at logn 3 for
-F3). ``make formal-cover`` runs the longer reachability tasks outside
-``make ci``.
+Where a proof needs an invariant to close, the invariant is an assertion of the
+harness, so the bounded tasks check it too. Every property has cover statements
+that show it is not vacuous, and a cover task fails on any cover it does not
+reach. The header of each ``.sby`` file names the engine and depth of every
+task.
+
+A proof is unbounded where abc pdr or k-induction closes it. Otherwise it is a
+bounded model check from reset, and its depth is compared with the states the
+property talks about. A depth that is not shown to reach all of them is listed
+in doc/known_issues.rst.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 14 42 24 14
+   :widths: 6 14 40 26 14
 
    * - ID
      - Block
      - Property
-     - Target and depth
+     - Target, method and depth
      - Status
    * - F1
      - ``rf_hostq``
      - Completion entries leave in descriptor order per queue, no job or
        completion names an index that has already been written, and a queue
        has at most one job in flight. The proof limits host writes to ``CTRL``,
-       ``ABORT`` and queues 0 and 1.
-     - ``formal-hostq``, 28 cycles
+       ``ABORT`` and queues 0 and 1, and its covers open all four queues.
+     - ``formal-hostq``, bounded, 28 cycles
      - passes
    * - F2
      - ``rf_seq``, ``rf_key_regions``
      - Only the F job that owns a region reaches its port, never while the
        region is wiped. A ZEROIZE never shares a region with the F job, and a
-       ZEROIZE of an F region takes it over in the next cycle.
-     - ``formal-seq``, 32 cycles at logn 2 and 3
+       ZEROIZE of an F region takes it over in the next cycle. The region
+       wipe of a constant-window write comes only while no context holds a
+       job, because the window accepts writes only then.
+     - ``formal-seq``, bounded, 32 cycles at logn 2 and 3
      - passes
    * - F3
      - ``rf_tree``
-     - The stack stays within logn + 1 frames, and a walk completes within its
-       bound when the passes and the leaf engine answer in time.
-     - ``formal-tree``, 40 cycles at logn 2 (bound 24), 100 at logn 3 (bound
-       80), and the stack alone at logn 4 to 40 cycles
+     - The stack stays within logn + 1 frames (and within logn - 2, since
+       leaves sit at logn 2), and a walk completes within its bound when the
+       passes and the leaf engine answer in time.
+     - ``formal-tree``, unbounded at logn 2 (abc pdr, bound 24) and logn 3
+       (k-induction at 72, bound 80), the stack alone at logn 4 bounded to 40
+       cycles
      - passes
    * - F4
-     - ``rf_dma``
+     - ``rf_dma``, ``rf_hostq_lite``
      - AXI4 master rules: address and data held stable until ready, bursts of
        16-byte INCR beats, at most 16 beats, no 4 KB crossing, at most 8
-       bursts outstanding, ``m_axi_rready`` and ``m_axi_bready`` high. The
-       AXI4-Lite slave of ``rf_hostq`` is not included.
-     - ``formal-dma``, 24 cycles
+       bursts outstanding, ``m_axi_rready`` and ``m_axi_bready`` high.
+       AXI4-Lite slave rules: responses held stable until taken, a response
+       only for an accepted request, at most two requests owed per channel,
+       ``OKAY`` or ``SLVERR`` only, no ready or valid in reset.
+     - ``formal-dma``, bounded, 24 cycles (cancel rules 13).
+       ``formal-lite``, unbounded (abc pdr)
      - passes
    * - F5
      - ``rf_sampz``
      - Each trial returns its result exactly the fixed latency after its
        start, with its own call. The lane datapath is cut.
-     - ``formal-sampz``, 100 cycles
+     - ``formal-sampz``, bounded, 100 cycles
      - passes
    * - F6
      - ``rf_fifo``, ``rf_skid``
      - Count, ready and valid match the entries held, and entries leave in
-       order with their data. Unbounded proofs, the FIFO at depths 3 and 4.
-     - ``formal-fifo``
+       order with their data. The FIFO at depths 3 and 4.
+     - ``formal-fifo``, unbounded (abc pdr)
      - passes
+
+The covers of each target are listed below with the cycle in which the cover
+task reached them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - ID
+     - Cover
+     - Task and cycle
+   * - F1
+     - A completion written on each of queues 0 to 3
+     - ``queues``, cycle 19
+   * - F1
+     - A second completion of one queue, and one of queue 1 after one of
+       queue 0
+     - ``queues``, cycles 26 and 27
+   * - F1
+     - An abort that names the job held by each of the three contexts
+     - ``queues``, cycle 15
+   * - F1
+     - The completion FIFO pointer wraps while the ring refuses every write
+     - ``wrap``, cycle 35
+   * - F2
+     - A region of each half expanded by a LOAD_KEY under F ownership
+     - ``cover``, cycle 12
+   * - F2
+     - A region of each half read by a SIGN while in use
+     - ``cover``, cycle 20
+   * - F2
+     - A region of each half zeroized by a ZEROIZE
+     - ``cover``, cycle 9
+   * - F2
+     - A ZEROIZE takes a region from the F job, also while the job is stopped
+     - ``cover``, cycles 10 and 15
+   * - F2
+     - A host abort stops a running F job
+     - ``cover``, cycle 15
+   * - F3
+     - A whole walk at logn 2 and at logn 3
+     - ``cover2``, cycle 7, ``cover3``, cycle 21
+   * - F3
+     - A leaf under the deepest stack of logn 4 (one saved frame), and two
+       passes open
+     - ``cover4``, cycles 9 and 8
+   * - F4
+     - A 16-beat read ending at a page boundary, a one-beat write in the last
+       block of a page, 8 reads outstanding, a write response
+     - ``dma`` ``cover``, cycles 5, 5, 13 and 9
+   * - F4
+     - A cancelled read and write still completing on the bus, and a new
+       read after a cancel has drained
+     - ``dma`` ``cover``, cycles 6, 6 and 5
+   * - F4
+     - AXI4-Lite responses held under back-pressure, window reads and writes
+       held until taken, a write and a read response together, two writes and
+       two reads owed
+     - ``lite`` ``cover``, cycles 5 and 6
+   * - F5
+     - A trial accepted, a trial rejected, and a result with five trials in
+       flight
+     - ``sampz`` ``cover``, cycle 80
+   * - F6
+     - A full FIFO popped after a wrap, a full skid buffer popped
+     - ``fifo`` and ``skid`` ``cover``, cycles 7 and 4
+
+Induction was tried on every property at logn 2 and 3. These did not close:
+
+* F1. k-induction without invariants fails at depth 6 on the completion
+  order. The invariants it needs span the head buffers, the three contexts,
+  the completion FIFO and the writer, and they have not been written.
+* F2. k-induction at depth 8 failed four times, first without invariants.
+  Each failure showed a missing relation between the region table, the F and
+  ZEROIZE masks and the F state, and each relation found was added as an
+  assertion. The last counterexample pairs an F state with masks it never
+  holds.
+* F4. abc pdr proved 12 of the 15 assertions of the master task within four
+  minutes and was stopped undecided on the rest. Induction was not tried.
+* F5. k-induction at depth 84 failed twice, the second time with invariants
+  on the trial count, the trial spacing and the phase. Operations of trials
+  that never started can sit in the adder and multiplier pipelines of the
+  induction state and collide with a real trial. The invariant that ties
+  every pipeline stage to the start history has not been written. The three
+  invariants are not kept, because they did not close the proof and they
+  lengthen the bounded run.
+
+Depths of the bounded proofs:
+
+* F1 at 28 cycles. The first completion of a queue is written at cycle 19
+  and a second one of the same queue at cycle 26, so the depth holds two jobs
+  of a queue and their completion writes. It does not reach a ring index past
+  63 or a full completion FIFO with ring writes, so it is not enough.
+* F2 at 32 cycles. Every claim cover is reached by cycle 20, so the depth
+  holds a LOAD_KEY from dispatch to completion and a ZEROIZE that takes its
+  region, but not every order of several jobs per context, so it is not shown
+  to be enough.
+* F4 at 24 cycles, the cancel rules at 13. Eight reads are outstanding at
+  cycle 13. A command split into more than 8 bursts and a bus timeout
+  are not reached, so the depth is not enough.
+* F5 at 100 cycles. A result comes 78 cycles after its start, so only trials
+  started in the first 22 cycles are checked. A full lane holds six trials,
+  and the last of six started one trial interval apart returns at cycle 144,
+  so the depth is not enough.
+* F3 at logn 4, the stack alone, at 40 cycles. The deepest stack is reached
+  at cycle 9, but the depth is not shown to reach every stack state.
+
+Wall time of each target on the eight-core machine shared with other runs,
+with ``sby -j 2``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Wall time
+   * - ``formal-fifo`` and ``formal-lite``
+     - 2 min 6 s together
+   * - ``formal-hostq``
+     - 12 min 55 s (``prove`` 549 s, ``queues`` 233 s, ``wrap`` 508 s)
+   * - ``formal-seq``
+     - 7 min 11 s
+   * - ``formal-tree``
+     - 6 min 7 s (``logn3`` 287 s, ``stack4`` 112 s, ``cover3`` 93 s)
+   * - ``formal-dma``
+     - about 9 min (``prove`` 544 s, ``cancel`` 227 s, ``cover`` 39 s)
+   * - ``formal-sampz``
+     - 4 min 7 s (``prove`` 236 s, ``cover`` 177 s)
 
 Mutants
 -------

@@ -83,7 +83,7 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
-| `make formal` | the SymbiYosys proofs at logn 2 and 3, each bounded proof at the depth its `.sby` file states |
+| `make formal` | the SymbiYosys proofs at logn 2 and 3 and their cover tasks; the walker, AXI4-Lite, FIFO and skid proofs are unbounded, the others bounded at the depth each `.sby` file states |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test; the rows are deliberate test bugs |
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
