@@ -59,6 +59,12 @@ A bus monitor fails the test on any of the following:
   fault. An output high during reset, or ``trng_ready`` high with no SIGN
   posted.
 
+Two checks read internal state through hierarchical references, because the
+faults they catch leave the ports unchanged. When ``rst_n`` rises, the wipe
+flags and wipe step of ``rf_fctx_job`` must be clear. The sponge 2 flag
+``s_sent`` of ``rf_sign_front`` may rise only in the cycle after the sponge
+took a command.
+
 The concurrent forms of the proof properties (``formal/<block>/*_sva.sv``) are
 bound into the units of this testbench, so every top-level test also checks
 them in simulation. ``make test-top`` builds the testbench at the default

@@ -771,6 +771,26 @@ module tb_rf_falcon #(
     end
   end
 
+  // F-context wipe state as every reset ends; the engine is still in reset when rst_n rises
+  always @(posedge rst_n) begin
+    if (u_dut.u_fctx.u_job.wipe_pass_sent || u_dut.u_fctx.u_job.wipe_pass_done ||
+        u_dut.u_fctx.u_job.wipe_ntt_sent || u_dut.u_fctx.u_job.wipe_ntt_done ||
+        u_dut.u_fctx.u_job.wipe_tape_full || u_dut.u_fctx.u_job.wipe_part != '0) begin
+      fail("F-context wipe state not cleared by reset");
+    end
+  end
+
+  // the SIGN front marks a sponge 2 command sent only after the sponge has taken it
+  logic front_s_sent = 1'b1;
+  logic front_s_taken = 1'b0;
+  always @(posedge clk) begin
+    if (u_dut.rst_n_sync && u_dut.u_fctx.u_sign.u_front.s_sent && !front_s_sent && !front_s_taken) begin
+      fail("SIGN front set its sponge 2 sent flag with no command taken");
+    end
+    front_s_sent <= u_dut.u_fctx.u_sign.u_front.s_sent;
+    front_s_taken <= u_dut.u_fctx.u_sign.u_front.s_cmd_valid && u_dut.u_fctx.u_sign.u_front.s_cmd_ready;
+  end
+
 `ifndef SYNTHESIS
   a_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) && $stable(m_axi_arlen) &&
