@@ -56,8 +56,8 @@ CONTROL = re.compile(
 SKIP = re.compile(r"^\s*(//|`|assert|a_\w+\s*:|assume|cover|localparam|parameter|typedef|import|module|endmodule|input|output|logic|genvar|function|endfunction|return)")
 
 
-# a row is killed only by a failing check of a simulation that ran, never by a tool or generator error.
-# run_tests.py shows only four lines of a failing test, so the testbench's own ERROR lines count too.
+# a row is killed only by a failing check of a simulation that ran, never by a tool or generator error
+# run_tests.py shows only four lines of a failing test, so the testbench's own ERROR lines count too
 SIM_FAILED = re.compile(r"TEST FAILED|%Error: |%Fatal: |watchdog|^\s*ERROR \[\d+\] ", re.MULTILINE)
 
 
