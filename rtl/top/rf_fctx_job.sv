@@ -90,8 +90,9 @@ module rf_fctx_job #(
   // they drive are flushed in the cycle the abort arrives
   assign unit_flush = job_state == JOB_FLUSH || wipe_end || (flow_abort && !abort_seen);
   assign wiping = job_state == JOB_WIPE;
-  // the datapath registers are held at zero whenever the context has no job
-  assign datapath_clear = job_state inside {JOB_IDLE, JOB_FLUSH, JOB_HALT};
+  // the datapath registers are held at zero whenever no flow runs, wipes included,
+  // so they read zero from the first cycle of any wipe
+  assign datapath_clear = !flows_on;
   assign wipe_pass_valid = wiping && !wipe_pass_sent;
   assign wipe_ntt_valid = wiping && !wipe_ntt_sent && !wipe_ntt_done;
 
