@@ -34,6 +34,7 @@ int job_write_beats[MAX_JOBS];
 int job_late_data[MAX_JOBS];
 int job_late_reads[MAX_JOBS];
 int job_late_writes[MAX_JOBS];
+longint job_dispatch[MAX_JOBS];
 logic [14:0] job_wipe_flags[MAX_JOBS];
 bit job_wipe_seen[MAX_JOBS];
 
@@ -71,6 +72,7 @@ initial begin
     job_late_data[id] = 0;
     job_late_reads[id] = 0;
     job_late_writes[id] = 0;
+    job_dispatch[id] = 0;
     job_wipe_seen[id] = 1'b0;
   end
 end
@@ -140,6 +142,16 @@ always @(posedge clk) begin
   end else begin
     int range;
     int owner;
+
+    // context F takes one job at a time in these tests, the last one posted
+    if (u_dut.u_fctx.job_valid && u_dut.u_fctx.job_ready) begin
+      for (int id = job_count - 1; id >= 0; id--) begin
+        if (j_posted[id] && j_op[id] inside {1, 2, 3}) begin
+          job_dispatch[id] = cycle;
+          break;
+        end
+      end
+    end
 
     // address rises and handshakes
     if (m_axi_arvalid && !ar_waiting && ring_queue_of(m_axi_araddr) < 0) begin
@@ -249,6 +261,7 @@ function automatic int data_beats(int id);
 endfunction
 
 function automatic longint reference_length(int ref_id, int origin);
+  if (origin == ORIGIN_DISPATCH && j_op[ref_id] inside {1, 2, 3}) return j_aw_cycle[ref_id] - job_dispatch[ref_id];
   if (origin == ORIGIN_DISPATCH) return j_aw_cycle[ref_id] - j_rlast_cycle[ref_id];
   if (j_op[ref_id] == 1) return j_aw_cycle[ref_id] - job_read_end[ref_id];
   return job_first_write[ref_id] - job_read_end[ref_id];
@@ -325,6 +338,8 @@ function automatic longint landing_start(int id, int origin);
   if (origin == ORIGIN_READ_END) begin
     return (job_read_beats[id] >= data_beats(id) && data_beats(id) != 0) ? job_read_end[id] : 0;
   end
+  // an F job may wait for the wipe after the job before it, so its interval starts at its dispatch
+  if (j_op[id] inside {1, 2, 3}) return job_dispatch[id];
   return (j_fetched[id] && j_rlast_cycle[id] > j_ar_cycle[id]) ? j_rlast_cycle[id] : 0;
 endfunction
 

@@ -8,8 +8,9 @@ from gen_cases import (ABORTED, CFG, FLAG_UNDEFINED, OK, OP_LOAD_KEY, OP_SIGN, O
 SPREAD = (200, 500, 800)
 SAMPLING_SPREAD = (300, 500, 700)
 
-# the reference interval runs from the descriptor's arrival to the completion write, or from the end of the
-# job's data read (message or key source) to its first output write, or to its completion write for a LOAD_KEY
+# the reference interval runs from the job's dispatch to the completion write (from the descriptor's arrival
+# for a VERIFY), or from the end of the job's data read (message or key source) to its first output write, or
+# to its completion write for a LOAD_KEY
 FROM_DISPATCH = 0
 FROM_READ_END = 1
 
