@@ -16,6 +16,12 @@
     ({u.s1_op, u.s1_sign, u.s1_guard, u.s1_sticky, u.s1_saturate, u.s1_nan, u.s1_value, u.s2_op, \
     u.s2_sign, u.s2_zeros, u.s2_saturate, u.s2_nan, u.s2_value, u.y} == '0)
 
+`define RF_PROBE_MODMUL(u) \
+    ({u.full, u.full_late, u.quotient, u.product, u.result} == '0)
+`define RF_PROBE_LANE(u) \
+    ({u.keep_q[0], u.keep_q[1], u.keep_q[2], u.keep_q[3], u.mul_a_q, u.mul_b_q, u.out0, u.out1, \
+    u.square} == '0 && `RF_PROBE_MODMUL(u.u_mul))
+
 module rf_wipe_probe #(
     parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT
 ) (
@@ -91,22 +97,78 @@ module rf_wipe_probe #(
     end
   end
 
+  // bank read registers, the F port and the shared core, whose registers drain once it is idle
+  logic [1:0] ntt_read_zero;
+  logic ntt_port_zero = 1'b0;
+  logic ntt_core_zero = 1'b0;
+
+  for (genvar c = 0; c < 2; c++) begin : g_ntt_read
+    always @(posedge clk) begin
+      if (sample) begin
+        automatic logic zero = 1'b1;
+        for (int k = 0; k < 4; k++) begin
+          if (u_ntt.g_ctx[c].u_mem.bank_rdata[k] != '0) zero = 1'b0;
+        end
+        ntt_read_zero[c] <= zero;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (sample) begin
-      ntt_f_zero <= &ntt_bank_zero[0];
+      ntt_port_zero <= u_ntt.g_ctx[0].u_port.magnitude_q == '0 &&
+        u_ntt.g_ctx[0].u_port.load_negative == '0 && u_ntt.g_ctx[0].u_port.norm_value == '0 &&
+        `RF_PROBE_MODMUL(u_ntt.g_ctx[0].u_port.u_reduce) && u_ntt.done[0] == '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sample) begin
+      automatic logic zero;
+      zero = u_ntt.u_core.read_q == '0 && u_ntt.u_core.held == '0 && u_ntt.u_core.acc[0] == '0 &&
+        u_ntt.u_core.norm[0] == '0 && u_ntt.u_core.chain[0] == '0 && u_ntt.u_core.power[0] == '0;
+      for (int l = 0; l < 2; l++) begin
+        if (!`RF_PROBE_LANE(u_ntt.u_core.g_lane[l].u_lane)) zero = 1'b0;
+      end
+      ntt_core_zero <= zero;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sample) begin
+      ntt_f_zero <= &ntt_bank_zero[0] && ntt_read_zero[0] && ntt_port_zero && ntt_core_zero;
       ntt_v_zero <= &ntt_bank_zero[1];
     end
   end
 
-  // sponge states and byte queues
+  // sponge states, byte queues, output fifos and hash-to-point reduction stages
+  logic [2:0] sponge_outputs_zero;
+
+  for (genvar g = 0; g < 3; g++) begin : g_sponge_out
+    always_comb begin
+      sponge_outputs_zero[g] = 1'b1;
+      foreach (u_keccak.g_sponge[g].u_sponge.u_out_fifo.store[i]) begin
+        if (u_keccak.g_sponge[g].u_sponge.u_out_fifo.store[i] != '0) sponge_outputs_zero[g] = 1'b0;
+      end
+      foreach (u_keccak.g_sponge[g].u_sponge.u_coef_fifo.store[i]) begin
+        if (u_keccak.g_sponge[g].u_sponge.u_coef_fifo.store[i] != '0) sponge_outputs_zero[g] = 1'b0;
+      end
+      foreach (u_keccak.g_sponge[g].u_sponge.u_reduce.residue[i]) begin
+        if (i > 0 && u_keccak.g_sponge[g].u_sponge.u_reduce.residue[i] != '0) begin
+          sponge_outputs_zero[g] = 1'b0;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (sample) begin
       sponge0_zero <= u_keccak.g_sponge[0].u_sponge.state == '0 &&
-        u_keccak.g_sponge[0].u_sponge.queue == '0;
+        u_keccak.g_sponge[0].u_sponge.queue == '0 && sponge_outputs_zero[0];
       sponge1_zero <= u_keccak.g_sponge[1].u_sponge.state == '0 &&
-        u_keccak.g_sponge[1].u_sponge.queue == '0;
+        u_keccak.g_sponge[1].u_sponge.queue == '0 && sponge_outputs_zero[1];
       sponge2_zero <= u_keccak.g_sponge[2].u_sponge.state == '0 &&
-        u_keccak.g_sponge[2].u_sponge.queue == '0;
+        u_keccak.g_sponge[2].u_sponge.queue == '0 && sponge_outputs_zero[2];
     end
   end
 

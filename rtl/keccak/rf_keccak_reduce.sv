@@ -42,7 +42,8 @@ module rf_keccak_reduce #(
     end
 
     always_ff @(posedge clk) begin
-      if (valid[s]) begin
+      if (flush) residue[s+1] <= '0;
+      else if (valid[s]) begin
         residue[s+1] <= ladder(residue[s], modulus, VALUE_W - 1 - s * STEPS_PER_STAGE);
       end
     end

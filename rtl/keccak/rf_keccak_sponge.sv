@@ -447,7 +447,8 @@ module rf_keccak_sponge #(
 
   rf_fifo #(
       .data_t(logic [15:0]),
-      .DEPTH (COEF_DEPTH)
+      .DEPTH(COEF_DEPTH),
+      .CLEAR_ON_FLUSH(1'b1)
   ) u_coef_fifo (
       .clk(clk),
       .rst_n(rst_n),

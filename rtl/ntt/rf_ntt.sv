@@ -74,6 +74,7 @@ module rf_ntt #(
         done_valid[c] <= 1'b0;
         if (flush[c]) begin
           busy[c] <= 1'b0;
+          done[c] <= '0;
         end else begin
           if (accept[c]) busy[c] <= 1'b1;
           if (port_finish[c] || core_finish[c]) begin

@@ -311,12 +311,19 @@ module rf_ntt_core #(
 
   // operand registers
 
+  logic [3:0] read_issued;
   logic [3:0][C_W-1:0] read_q;
   logic [3:0][C_W-1:0] held;
   logic [1:0][15:0] twiddle_held;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_issued <= '0;
+    else read_issued <= rd_valid;
+  end
+
+  // a word is taken only from a read this core issued, so an idle core holds no coefficient
   always_ff @(posedge clk) begin
-    read_q <= rd_data;
+    for (int unsigned p = 0; p < 4; p++) read_q[p] <= read_issued[p] ? rd_data[p] : '0;
     held <= read_q;
     twiddle_held <= tw_data;
   end
@@ -340,6 +347,7 @@ module rf_ntt_core #(
 
   // lanes
 
+  logic lane_valid;
   pass_e lane_kind;
   logic lane_first;
   logic lane_square;
@@ -353,60 +361,63 @@ module rf_ntt_core #(
   logic [1:0][2*Q_W-1:0] square;
   value_t ninv;
 
+  assign lane_valid = tokens[READ_LATENCY-1].valid;
   assign lane_kind = tokens[READ_LATENCY-1].kind;
   assign lane_first = tokens[READ_LATENCY-1].first;
   assign lane_square = tokens[READ_LATENCY-1].square;
   assign lane_bit = tokens[READ_LATENCY-1].power_bit;
   assign ninv = scalars[grant].ninv;
 
+  // the lanes see zero operands without a valid token, so their registers drain to zero
   always_comb begin
     mode   = LANE_MUL;
     lane_u = '0;
     lane_v = '0;
     lane_w = '0;
-    unique case (lane_kind)
-      PASS_FWD, PASS_INV: begin
-        mode = (lane_kind == PASS_FWD) ? LANE_CT : LANE_GS;
-        lane_u[0] = value_t'(held[0]);
-        lane_v[0] = value_t'(held[1]);
-        lane_w[0] = value_t'(twiddle_held[0]);
-        lane_u[1] = value_t'(held[2]);
-        lane_v[1] = value_t'(held[3]);
-        lane_w[1] = value_t'(twiddle_held[1]);
-      end
-      PASS_SCALE: begin
-        lane_u[0] = value_t'(held[0]);
-        lane_u[1] = value_t'(held[1]);
-        lane_v = {2{ninv}};
-      end
-      PASS_MUL, PASS_SUB, PASS_VER: begin
-        mode = (lane_kind == PASS_MUL) ? LANE_MUL : (lane_kind == PASS_SUB) ? LANE_SUB : LANE_VER;
-        lane_u[0] = value_t'(held[0]);
-        lane_u[1] = value_t'(held[1]);
-        lane_v[0] = value_t'(read_q[0]);
-        lane_v[1] = value_t'(read_q[1]);
-      end
-      PASS_NORM, PASS_CHECK: begin
-        mode = (lane_kind == PASS_NORM) ? LANE_NORM : LANE_PASS;
-        lane_u[0] = value_t'(held[0]);
-        lane_u[1] = value_t'(held[1]);
-      end
-      PASS_PREFIX: begin
-        lane_u[0] = value_t'(held[0]);
-        lane_v[0] = chain[grant];
-      end
-      PASS_POWER: begin
-        lane_u[0] = power[grant];
-        lane_v[0] = lane_square ? power[grant] : lane_bit ? chain[grant] : value_t'(1);
-      end
-      PASS_BACK: begin
-        lane_u[0] = power[grant];
-        lane_v[0] = lane_first ? value_t'(1) : value_t'(held[0]);
-        lane_u[1] = power[grant];
-        lane_v[1] = value_t'(read_q[0]);
-      end
-      default: ;
-    endcase
+    if (lane_valid)
+      unique case (lane_kind)
+        PASS_FWD, PASS_INV: begin
+          mode = (lane_kind == PASS_FWD) ? LANE_CT : LANE_GS;
+          lane_u[0] = value_t'(held[0]);
+          lane_v[0] = value_t'(held[1]);
+          lane_w[0] = value_t'(twiddle_held[0]);
+          lane_u[1] = value_t'(held[2]);
+          lane_v[1] = value_t'(held[3]);
+          lane_w[1] = value_t'(twiddle_held[1]);
+        end
+        PASS_SCALE: begin
+          lane_u[0] = value_t'(held[0]);
+          lane_u[1] = value_t'(held[1]);
+          lane_v = {2{ninv}};
+        end
+        PASS_MUL, PASS_SUB, PASS_VER: begin
+          mode = (lane_kind == PASS_MUL) ? LANE_MUL : (lane_kind == PASS_SUB) ? LANE_SUB : LANE_VER;
+          lane_u[0] = value_t'(held[0]);
+          lane_u[1] = value_t'(held[1]);
+          lane_v[0] = value_t'(read_q[0]);
+          lane_v[1] = value_t'(read_q[1]);
+        end
+        PASS_NORM, PASS_CHECK: begin
+          mode = (lane_kind == PASS_NORM) ? LANE_NORM : LANE_PASS;
+          lane_u[0] = value_t'(held[0]);
+          lane_u[1] = value_t'(held[1]);
+        end
+        PASS_PREFIX: begin
+          lane_u[0] = value_t'(held[0]);
+          lane_v[0] = chain[grant];
+        end
+        PASS_POWER: begin
+          lane_u[0] = power[grant];
+          lane_v[0] = lane_square ? power[grant] : lane_bit ? chain[grant] : value_t'(1);
+        end
+        PASS_BACK: begin
+          lane_u[0] = power[grant];
+          lane_v[0] = lane_first ? value_t'(1) : value_t'(held[0]);
+          lane_u[1] = power[grant];
+          lane_v[1] = value_t'(read_q[0]);
+        end
+        default: ;
+      endcase
   end
 
   for (genvar l = 0; l < 2; l++) begin : g_lane
@@ -603,6 +614,9 @@ module rf_ntt_core #(
           acc[c] <= '0;
           saturated[c] <= 1'b0;
           finish[c] <= 1'b0;
+          norm[c] <= '0;
+          chain[c] <= '0;
+          power[c] <= '0;
         end
       end
       if (flush[grant] && ex != EX_IDLE) begin

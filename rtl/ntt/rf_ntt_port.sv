@@ -87,9 +87,10 @@ module rf_ntt_port #(
     end
   end
 
+  // values move only with an accepted coefficient, so the reduction stages drain to zero
   always_ff @(posedge clk) begin
-    magnitude_q <= magnitude;
-    load_negative <= {load_negative[REDUCE_STAGES-2:0], negative};
+    magnitude_q <= accept ? magnitude : '0;
+    load_negative <= {load_negative[REDUCE_STAGES-2:0], accept && negative};
     load_addr <= {load_addr[REDUCE_STAGES-2:0], origin + ADDR_W'(issued)};
   end
 
@@ -114,7 +115,7 @@ module rf_ntt_port #(
   end
 
   always_ff @(posedge clk) begin
-    norm_value <= 32'(magnitude) * 32'(magnitude);
+    norm_value <= accept ? 32'(magnitude) * 32'(magnitude) : '0;
   end
 
   // store: reads run ahead of the output fifo by at most its depth
@@ -160,9 +161,11 @@ module rf_ntt_port #(
 
   // memory requests
 
+  // a clear also reads back the group it wrote the cycle before, which leaves zero in the
+  // read register of every bank once the partition has been cleared
   always_comb begin
-    rd_valid = read_now;
-    rd_addr  = origin + ADDR_W'(issued);
+    rd_valid = read_now || (clear_now && issued != '0);
+    rd_addr  = clear_now ? origin + ADDR_W'(issued) - ADDR_W'(4) : origin + ADDR_W'(issued);
     wr_valid = '0;
     wr_addr  = '0;
     wr_data  = '0;
