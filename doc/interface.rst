@@ -1161,11 +1161,13 @@ hold zero:
      - Stores wiped
    * - F
      - The work memory, the F partition of the NTT memory (all 4 x 2^MAX_LOGN
-       coefficients), sponges 0 and 2, the ffSampling stack and leaf
-       registers, the sampler, lane and tape registers, the FP pipes and the
-       divider, the row buffers and write-back registers of rf_fft, the
-       squared-norm accumulator, and the key and seed registers of rf_keyx
-       and rf_sign.
+       coefficients and the read registers of its banks), the load and norm
+       registers of the F NTT port and the F registers of the NTT core,
+       sponges 0 and 2 with their output FIFOs and reduction stages, the
+       ffSampling stack and leaf registers, the sampler, lane and tape
+       registers, the FP pipes and the divider, the row buffers and
+       write-back registers of rf_fft, the squared-norm accumulator, and the
+       key and seed registers of rf_keyx and rf_sign.
    * - V
      - The V partition of the NTT memory (all 4 x 2^MAX_LOGN coefficients)
        and sponge 1.
@@ -1237,8 +1239,11 @@ every ``LOAD_KEY``, ``SIGN`` and ``SIGN_DET`` it runs, whatever the status, and
 takes its next job only when the wipe has finished. After an abort or a slave
 error the wipe comes before the completion entry, as described there. After
 any other completion the wipe starts as the entry is handed on to the
-completion FIFO, so it adds nothing to the job's ``cycles``. Between jobs the
-datapath registers of the context are held at zero.
+completion FIFO, so it adds nothing to the job's ``cycles``. The datapath
+registers of the context are held at zero from the first cycle of every wipe
+until the next job starts. The operand and lane registers of the NTT core,
+which context V shares, take a word only from a read the core issued and hold
+zero a few cycles after the core goes idle.
 
 The wipe after a completion runs from the cycle after the F context hands
 over the entry until the context is free again. It takes about

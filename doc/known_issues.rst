@@ -52,26 +52,22 @@ Features and behaviour
 
    * - Item
      - Reason
-   * - Shared datapath registers outside the F-context wipe
-     - The wipe after an F job clears the stores listed in doc/interface.rst
-       and the wipe probe reads each of them. Registers shared with context
-       V or with the bus were not audited or probed: the butterfly and
-       modular multiplier pipelines of rf_ntt, the read buffer of rf_dma
-       (key image and message beats) and the round pipeline of rf_keccak.
-       They can keep words of the last F job until other traffic overwrites
-       them.
-   * - ``abort_latency`` fails after the wipe was added
-     - The SIGN and the LOAD_KEY aborted at 200 per mille now arrive while
-       context F still wipes after the reference job, so they are aborted in
-       the head buffer and complete at once. At their entries the probe reads
-       ``fp_pipes_zero`` and ``sampler_lanes_zero`` low, because the FP pipe
-       and lane registers are held at zero only outside the wipe state and
-       take values from zero operands during it. The LOAD_KEY never reached
-       its region, so the old key stays valid and the next SIGN_DET completes
-       OK where the case expects INVALID. Holding the datapath clear during
-       the wipe as well and letting the case accept a head-buffer abort are
-       the likely fixes. Neither has been made or run. Listed in
-       ``dv/top/known_failures.txt``.
+   * - The rf_dma read buffer is not cleared after an F job
+     - The read buffer of rf_dma (its beat RAM, head and hold registers and
+       output beat) keeps the last key image or message beats an F job read
+       until later reads overwrite them. rf_dma also serves context V and the
+       descriptor fetch, and clearing it needs a change there that has not
+       been made. The wipe probe does not read it.
+   * - Registers left out of the wipe by design
+     - The registers of rf_ntt, rf_keccak, rf_fft and rf_tree were read for
+       words that can come from a key or seed. The NTT core twiddle register
+       holds public constants, the keccak round is combinational and sees
+       zero without a grant, and the registers with asynchronous reset in
+       rf_fft, rf_tree and rf_ntt hold counters, tags, addresses and
+       commands only. None of these is cleared or probed. The operand and
+       lane registers of the NTT core are shared with context V and drain to
+       zero only once the core is idle, so a VERIFY that runs while context
+       F wipes may leave its own words there.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
        V partition of the NTT memory is cleared. It holds the public key, the

@@ -96,12 +96,18 @@ probe reads the flop model of the RAM wrappers and does not build with
    * - ``work_memory_zero``
      - Every row of every bank of the rf_fft work memory is zero.
    * - ``ntt_f_zero``
-     - All 4 x 2^MAX_LOGN coefficients of the F partition of the NTT memory
-       are zero.
+     - All 4 x 2^MAX_LOGN coefficients of the F partition of the NTT memory,
+       the read registers of its four banks, the load and norm registers of
+       the F port, the done record of context F, the F accumulator, norm,
+       chain and power registers of the NTT core, and the operand and lane
+       registers that the core shares with context V are zero. The shared
+       registers are zero only while the core is idle, so the flag is read
+       where no VERIFY runs.
    * - ``ntt_v_zero``
-     - The same for the V partition.
+     - All 4 x 2^MAX_LOGN coefficients of the V partition are zero.
    * - ``sponge0_zero``, ``sponge1_zero``, ``sponge2_zero``
-     - The 1,600-bit state and the byte queue of that sponge are zero.
+     - The 1,600-bit state, the byte queue, the output and coefficient FIFOs
+       and the hash-to-point reduction stages of that sponge are zero.
    * - ``tree_stack_zero``
      - Every frame of the ffSampling stack in rf_tree is zero.
    * - ``leaf_registers_zero``
@@ -774,6 +780,13 @@ A stopped job must meet each of these:
 The entry must be written within the completion bound of doc/interface.rst,
 grown by the entries written ahead of it, and the wipe probe must show the
 context's stores zero when it is written.
+
+``abort_latency`` places its aborts at 200, 500 and 800 per mille of a
+reference job of the same kind. For a LOAD_KEY, SIGN or SIGN_DET both
+intervals start when context F takes the job, which the testbench reads at
+the F context's job handshake, because a job posted as the entry before it is
+written waits in its head buffer for the wipe after that job. For a VERIFY
+they start at the last R beat of the descriptor fetch.
 
 Cover points
 ------------

@@ -47,8 +47,9 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
   every internal store without using the master.
 - After every LOAD_KEY, SIGN and SIGN_DET the F context wipes its memories,
   sponges, sampler and datapath registers before it takes another job, and
-  holds its datapath registers at zero while idle. A ZEROIZE of the key the
-  last F job used completes only after that wipe.
+  holds its datapath registers at zero during the wipe and while idle. The
+  read buffer of rf_dma is not cleared (doc/known_issues.rst). A ZEROIZE of
+  the key the last F job used completes only after that wipe.
 - Binary64 datapath with one rounding per operation, exact subnormals and no
   fused operations, in the order of doc/falcon_math.rst.
 - Pass chaining: rf_fft takes the next pass while earlier ones drain and holds
