@@ -6,9 +6,14 @@ started, by working concrete cases through it and recomputing its budgets. Each
 finding below is a case that the plan got wrong, with the fix now in
 doc/architecture.rst and doc/interface.rst and the test or run that covers it.
 DR-10 to DR-12 record three interface rules that were settled afterwards in the
-same way, and DR-13 a fault of the plan found once the walker was built. Each covering test is named with the make target that runs it, and
-its result on the current tree is recorded in doc/test_plan.rst. A case marked
-"not written yet" is planned there and has no test.
+same way, and DR-13 a fault of the plan found once the walker was built.
+DR-14 to DR-22 were found in the same way, by working cases through the
+requirements and the plan, after the wipe of context F after every job was
+added and the open interface rules were made exact, and their fixes state what
+the specification must still say. Each covering test is named with the make
+target that runs it, and its result on the current tree is recorded in
+doc/test_plan.rst. A case marked "not written yet" has no test, and for DR-1 to
+DR-13 it is planned there.
 
 .. list-table::
    :header-rows: 1
@@ -241,3 +246,131 @@ its result on the current tree is recorded in doc/test_plan.rst. A case marked
        bit-exact against the model on one, two and four lanes. ``make
        perf-fctx`` gave SIGN at logn 9 as 110,617 cycles before and 104,293
        after the change.
+   * - DR-14
+     - A LOAD_KEY of key A at logn 10 completes OK with no other traffic, and a
+       ZEROIZE of A then completes OK after the F wipe. The last beats of the
+       key image can still be in the read buffer and R skid buffer of
+       ``rf_dma``, and words of the key checks in the butterfly and
+       multiplier pipelines of ``rf_ntt`` (doc/known_issues.rst lists both as
+       unaudited). None of these is in the F row of the wipe table, yet the
+       specification says that no store holds a word derived from the key.
+     - High
+     - The F row must name these stores and the wipe must clear them:
+       ``rf_dma`` zeroes every read-buffer entry and skid register of
+       context F as it is handed on, and ``rf_ntt`` passes zeros through its
+       pipelines at the end of every F grant. Until then the ZEROIZE
+       sentence must be limited to the stores of the F row.
+     - ``wipe_after_jobs`` (``make test-top``) probes only the stores of the
+       F row at the ZEROIZE's entry. A probe of the shared stores is not
+       written yet.
+   * - DR-15
+     - A SIGN_DET ends without error, hands its entry on at cycle T, and
+       starts its wipe (to about T + 1,042). An abort of its index with
+       t0 = T reaches the context by T + 2. An entry counts as formed only
+       once the wipe of the context has finished, so the rules for stopping
+       a job require ``ABORTED``, while the entry is already in the FIFO with
+       ``OK`` and the abort table says it is written unchanged. A ZEROIZE of
+       its region dispatched at T + 1 likewise either cuts off a running F
+       job or waits for the wipe.
+     - Medium
+     - For a job that ends without abort or slave error, the entry is formed
+       when it is handed on, before the wipe. An abort that reaches context F
+       during that wipe changes nothing, and a ZEROIZE of the job's region
+       waits for the wipe and stops no job.
+     - Not written yet.
+   * - DR-16
+     - Queues 0 and 1 each hold ten VERIFY jobs under strict priority. The V
+       context is free in the cycle after queue 0's entry enters the FIFO,
+       but queue 0 keeps its job in flight until that entry's write response
+       (its write address alone rises 4 cycles after the entry enters the
+       FIFO). Queue 1 is then the only waiting queue and takes the context,
+       so the two queues alternate. Under weighted round
+       robin a turn never lasts more than one dispatch while another queue
+       waits, so ``WEIGHT_q`` has no effect. Context F escapes only because
+       its wipe outlasts the completion write.
+     - Medium
+     - A queue whose job is in flight only for its completion write, and
+       whose head needs the same context, still competes. If it wins, the
+       context waits for its write response. The specification then states
+       the order of backlogged queues in both modes instead of leaving it
+       free.
+     - ``strict_dispatch`` and ``weighted_dispatch`` (``make test-top``)
+       check this order. They were recorded as failing once a job was kept
+       in flight until its write response.
+   * - DR-17
+     - A bus timeout hits the signature write of a SIGN. The fault wipe lists
+       the work memory, both NTT partitions, the sponges, the stack and leaf
+       registers and the sampler and tape registers, but not the key and seed
+       registers of ``rf_keyx`` and ``rf_sign`` (the TRNG tape seed), the FP
+       pipes and divider, the row buffers of ``rf_fft`` or the squared-norm
+       accumulator, which the F row lists. Separately, ``STATUS.IDLE`` does
+       not cover the post-job wipe, so a planned reset can cut it, and the
+       reset wipe names only the regions, the work memory and the NTT memory.
+       Nothing then requires sponge 2 (key prefix and message) or the seed
+       registers to be zero.
+     - Medium
+     - The fault wipe and the reset wipe name every store of the F row, and
+       ``STATUS.IDLE`` is set only once the F wipe has finished.
+     - ``bus_fault_sign`` and ``bus_fault_verify`` (``make test``) check
+       through the wipe probe that every probed store holds zero after the
+       fault bound. A reset during the post-job wipe is not written yet.
+   * - DR-18
+     - A SIGN with key A ends and its wipe runs. A ZEROIZE of A in another
+       queue is complete in its head buffer 10 cycles later. The dispatch
+       conditions give no reason to hold it, so it is dispatched at once,
+       waits in context Z and counts about 1,030 cycles of wipe. The section
+       on the wipe says that a descriptor held by the wipe counts those cycles
+       as waiting, which implies the ZEROIZE is held. The two readings give
+       different ``cycles`` and different starts of the LOAD_KEY hold, which
+       begins at the ZEROIZE's dispatch.
+     - Low
+     - The dispatch conditions state that a ZEROIZE of a region named by the
+       last F job is dispatched only once that job's wipe has finished, and
+       that those cycles are waiting cycles.
+     - Not written yet. The top-level testbench checks this count only
+       within the port interval.
+   * - DR-19
+     - A LOAD_KEY into slot 0 half 0 fails its key checks, returns
+       ``INVALID`` with the region empty, and starts its wipe while the work
+       memory still holds the FFTs of f, g, F and G. A ZEROIZE of slot 0
+       half 0 finds no key in the region, so the rule that waits for the wipe
+       of "a key that the last F job used" does not apply and the ZEROIZE can
+       complete ``OK`` during the wipe.
+     - Low
+     - The wait applies to every ZEROIZE whose regions the last F job named,
+       whatever the state of the region.
+     - Not written yet.
+   * - DR-20
+     - The F row names "the squared-norm accumulator", and
+       doc/architecture.rst places the only one it names in ``rf_ntt``, which
+       the V job shares. Built that way, the wipe after a SIGN clears it
+       during a VERIFY norm pass, and the VERIFY compares only the rest of its
+       sum, so it accepts a signature above the bound.
+     - Low
+     - The F row names the accumulator of ``rf_sign``. The accumulator of the
+       ``rf_ntt`` verify check is cleared only by the job that holds the
+       ``rf_ntt`` grant.
+     - The ``norm_zero`` probe of ``wipe_after_jobs`` (``make test-top``)
+       reads the accumulator of ``rf_sign``. A VERIFY of an over-bound
+       signature whose norm pass spans the end of a SIGN is not written yet.
+   * - DR-21
+     - A SIGN still waits for TRNG words (``trng_valid`` low) when the
+       completion write of another queue times out. The SIGN is dropped
+       without an entry. It is not aborted, so the rule that such a SIGN
+       takes exactly 13 words would have it keep taking words after the
+       fault, while the rules for a bus fault stop the job. A TRNG model
+       cannot tell whether ``trng_ready`` stays high until reset.
+     - Low
+     - From the cycle the fault is recorded until reset, no TRNG handshake
+       occurs.
+     - Not written yet.
+   * - DR-22
+     - A register write takes effect "in the cycle after" its later AW or W
+       handshake at T, and a read returns the value held in the cycle after
+       its AR handshake. Read literally, a read with AR at T sees the new
+       value in T + 1, the opposite of the rule stated next.
+     - Low
+     - The register holds the new value from T + 2. A read with AR at or
+       before T returns the old value, and a later one the new value.
+     - ``lite_read_write_together`` (``make test-top``) checks the stated
+       rule.
