@@ -102,8 +102,8 @@ Units
      - None.
    * - ``rf_ntt``
      - NTT and inverse NTT with two butterflies per cycle for q up to 14 bits,
-       pointwise operations, batch inversion, the verify check and the
-       squared-norm accumulator.
+       pointwise operations, batch inversion, the verify check and one
+       squared-norm accumulator per partition.
      - NTT memory.
    * - ``rf_keccak``
      - SHAKE256 with one Keccak-f[1600] round per cycle, shared round robin by

@@ -273,11 +273,17 @@ DR-13 it is planned there.
        its region dispatched at T + 1 likewise either cuts off a running F
        job or waits for the wipe.
      - Medium
-     - For a job that ends without abort or slave error, the entry is formed
-       when it is handed on, before the wipe. An abort that reaches context F
-       during that wipe changes nothing, and a ZEROIZE of the job's region
-       waits for the wipe and stops no job.
-     - Not written yet.
+     - For an F job whose flow ends without an abort or a slave error, the
+       entry is formed in the cycle context F hands it over, before the wipe,
+       and an abort that reaches context F during that wipe changes nothing.
+       A ZEROIZE of the job's region dispatched in that cycle or later stops
+       no job and waits for the wipe, and one dispatched earlier cuts the job
+       off. doc/interface.rst states this in the section on stopping a job,
+       as the design does it.
+     - ``wipe_after_jobs`` (``make test-top``) posts a ZEROIZE of the region
+       once each F job's entry is written, while the wipe runs, and checks
+       that the ZEROIZE's entry is written after the wipe. An abort that
+       reaches context F during the wipe is not written yet.
    * - DR-16
      - Queues 0 and 1 each hold ten VERIFY jobs under strict priority. The V
        context is free in the cycle after queue 0's entry enters the FIFO,
@@ -309,11 +315,18 @@ DR-13 it is planned there.
        Nothing then requires sponge 2 (key prefix and message) or the seed
        registers to be zero.
      - Medium
-     - The fault wipe and the reset wipe name every store of the F row, and
-       ``STATUS.IDLE`` is set only once the F wipe has finished.
-     - ``bus_fault_sign`` and ``bus_fault_verify`` (``make test``) check
+     - The fault wipe is now stated as the rows of the wipe table, which the
+       design clears on a fault. The design sets ``STATUS.IDLE`` while the F
+       wipe after a normal completion still runs, and reset wipes only the key
+       regions, so the specification states both with a firmware workaround
+       (a ZEROIZE of the last key before a planned reset) and
+       doc/known_issues.rst lists them. Both need an RTL change: ``IDLE`` must
+       include the busy state of ``rf_fctx``, and reset must run the context
+       wipes before ``WIPE_DONE`` is set.
+     - ``bus_fault_sign`` and ``bus_fault_verify`` (``make test-top``) check
        through the wipe probe that every probed store holds zero after the
-       fault bound. A reset during the post-job wipe is not written yet.
+       fault bound. A reset during the post-job wipe and a probe of the stores
+       after reset are not written yet.
    * - DR-18
      - A SIGN with key A ends and its wipe runs. A ZEROIZE of A in another
        queue is complete in its head buffer 10 cycles later. The dispatch
@@ -324,11 +337,16 @@ DR-13 it is planned there.
        different ``cycles`` and different starts of the LOAD_KEY hold, which
        begins at the ZEROIZE's dispatch.
      - Low
-     - The dispatch conditions state that a ZEROIZE of a region named by the
-       last F job is dispatched only once that job's wipe has finished, and
-       that those cycles are waiting cycles.
-     - Not written yet. The top-level testbench checks this count only
-       within the port interval.
+     - The design dispatches the ZEROIZE at once and holds its entry in
+       context Z until the wipe has finished. doc/interface.rst now says so
+       in the sections on dispatch and on the wipe after a job. The wipe holds
+       back only F jobs, the wait is part of the ZEROIZE's ``cycles`` and not
+       a waiting cycle, and the hold of a LOAD_KEY starts at the ZEROIZE's
+       dispatch.
+     - ``wipe_after_jobs`` (``make test-top``) checks that such a ZEROIZE's
+       entry is written after the wipe. Its ``cycles`` field is checked only
+       within the port interval, and the start of the LOAD_KEY hold is not
+       checked (``zeroize_during_f_wipe``, not written yet).
    * - DR-19
      - A LOAD_KEY into slot 0 half 0 fails its key checks, returns
        ``INVALID`` with the region empty, and starts its wipe while the work
@@ -337,9 +355,11 @@ DR-13 it is planned there.
        of "a key that the last F job used" does not apply and the ZEROIZE can
        complete ``OK`` during the wipe.
      - Low
-     - The wait applies to every ZEROIZE whose regions the last F job named,
-       whatever the state of the region.
-     - Not written yet.
+     - The wait applies to every ZEROIZE whose regions include one that the
+       last F job named, whatever the state of the region and the status of
+       the job. doc/interface.rst states this in the section on key slots, as
+       the design does it.
+     - Not written yet (``zeroize_after_rejected_key``).
    * - DR-20
      - The F row names "the squared-norm accumulator", and
        doc/architecture.rst places the only one it names in ``rf_ntt``, which
@@ -347,9 +367,11 @@ DR-13 it is planned there.
        during a VERIFY norm pass, and the VERIFY compares only the rest of its
        sum, so it accepts a signature above the bound.
      - Low
-     - The F row names the accumulator of ``rf_sign``. The accumulator of the
-       ``rf_ntt`` verify check is cleared only by the job that holds the
-       ``rf_ntt`` grant.
+     - The F row names the accumulator of ``rf_sign``. ``rf_ntt`` keeps one
+       accumulator per partition, and commands of one context never change
+       the accumulator of the other, so the F wipe clears only the F one.
+       doc/interface.rst and doc/architecture.rst say so, as the design does
+       it.
      - The ``norm_zero`` probe of ``wipe_after_jobs`` (``make test-top``)
        reads the accumulator of ``rf_sign``. A VERIFY of an over-bound
        signature whose norm pass spans the end of a SIGN is not written yet.
@@ -361,16 +383,25 @@ DR-13 it is planned there.
        fault, while the rules for a bus fault stop the job. A TRNG model
        cannot tell whether ``trng_ready`` stays high until reset.
      - Low
-     - From the cycle the fault is recorded until reset, no TRNG handshake
-       occurs.
-     - Not written yet.
+     - The design takes no TRNG word from the cycle after the fault is
+       recorded until reset. A SIGN dropped by the fault can take words up to
+       and including that cycle, and they are discarded. The rule of exactly
+       13 words no longer covers it. doc/interface.rst states this, and
+       doc/known_issues.rst lists the words taken after the count expires,
+       which only an RTL change can stop.
+     - The assertion ``a_quiet_after_fault`` of ``rf_fctx`` checks that
+       ``trng_ready`` is low from the cycle after the fault is recorded, in
+       every top-level test. A fault that meets a SIGN still taking its words is
+       not written yet.
    * - DR-22
      - A register write takes effect "in the cycle after" its later AW or W
        handshake at T, and a read returns the value held in the cycle after
        its AR handshake. Read literally, a read with AR at T sees the new
        value in T + 1, the opposite of the rule stated next.
      - Low
-     - The register holds the new value from T + 2. A read with AR at or
-       before T returns the old value, and a later one the new value.
+     - With the later of the AW and W handshakes in cycle T, the register
+       holds the new value from T + 2, when ``s_axil_bvalid`` rises. A read
+       with AR at or before T returns the old value, and a later one the new
+       value. doc/interface.rst states this, as the design does it.
      - ``lite_read_write_together`` (``make test-top``) checks the stated
        rule.

@@ -241,15 +241,15 @@ for several cycles, but no access is lost. Accesses below ``0x8000``
 reach the register file and accesses from ``0x8000`` to ``0xFFFF`` reach the
 constant store (see `Constant store`_).
 
-A register write takes effect in the cycle after the later of its AW and W
-handshakes, and ``s_axil_bvalid`` rises in the cycle after that. A read of a
-register returns the value the register holds in the cycle after its AR
-handshake. A read that meets a write of the same register therefore returns
-the old value when its AR handshake is in the same cycle as, or earlier than,
-the later of the write's AW and W handshakes, and the new value when it is in
-any later cycle. To keep these offsets fixed, the slave takes no AW or W
-handshake while ``s_axil_bvalid`` is high and no AR handshake while
-``s_axil_rvalid`` is high.
+When the later of the AW and W handshakes of a register write is in cycle T,
+the register holds the new value from cycle T + 2, and ``s_axil_bvalid`` rises
+in that cycle. A read of a register returns the value the register holds in
+the cycle after its AR handshake. A read that meets a write of the same
+register therefore returns the old value when its AR handshake is in cycle T
+or earlier, and the new value when it is in cycle T + 1 or later. To keep
+these offsets fixed, the slave takes no AW or W handshake while
+``s_axil_bvalid`` is high and no AR handshake while ``s_axil_rvalid`` is
+high.
 
 Register map
 ------------
@@ -440,8 +440,11 @@ Register fields
      - 0
      - ``IDLE``
      - RO
-     - No job in any context, no descriptor fetch or completion write
-       outstanding, completion FIFO empty.
+     - No job in any context, no key-region wipe running or pending, no
+       descriptor fetch or completion write outstanding, completion FIFO
+       empty. The wipe of context F after a job that completed without an
+       abort or a slave error is not covered and can still run while
+       ``IDLE`` is set (see `Reset`_).
    * -
      - 1
      - ``WIPE_DONE``
@@ -637,6 +640,13 @@ A context is free from the cycle after the entry of its previous job has
 entered the completion FIFO. Context F is free only once it has also finished
 its wipe after that job (see `Wipe after a job`_).
 
+The wipe of context F holds back only F jobs. A ``ZEROIZE`` is dispatched
+while it runs as at any other time, and its hold on a ``LOAD_KEY`` starts at
+that dispatch. A ``ZEROIZE`` whose regions include one that the last F job
+named then waits in context Z for the end of the wipe before it forms its
+entry (see `Key slots`_). Those cycles are part of its ``cycles`` and are not
+waiting cycles.
+
 A ``ZEROIZE`` holds the regions it wipes from the cycle it is dispatched
 until its completion entry has been formed. These are the region named by its
 slot and half, and also the partner half when the named region holds a key of
@@ -781,11 +791,18 @@ wipes every region it overwrites, including both regions of a ``MAX_LOGN`` key
 that shares the slot. Loading a smaller key into either half of a slot that
 holds a ``MAX_LOGN`` key therefore removes that key. ``ZEROIZE`` wipes every
 region of the key it names, both regions for a ``MAX_LOGN`` key, and completes
-``OK`` also when the region is already empty. A ``ZEROIZE`` of a key that the
-last F job used also waits for the F-context wipe after that job (see `Wipe
-after a job`_), so when it completes ``OK`` no store of the engine holds a word
-derived from that key. The key checks and the contents of a
-region are given in doc/architecture.rst and doc/falcon_math.rst.
+``OK`` also when the region is already empty. A ``ZEROIZE`` whose regions
+include one that the last F job named also waits for the F-context wipe after
+that job (see `Wipe after a job`_), whatever the state of the region and the
+status of that job, so when it completes ``OK`` no store of the engine holds
+a word derived from that key. The regions an F job names are those a ``LOAD_KEY``
+overwrites (see `Dispatch`_) and both regions of the key that a ``SIGN`` or
+``SIGN_DET`` uses. A ``LOAD_KEY`` whose key fails its checks therefore holds
+back a ``ZEROIZE`` of its regions until its wipe has finished, although the
+regions are already empty. An F job that completes ``INVALID`` without a
+memory access names no region and has no wipe. The key checks and the
+contents of a region are given in doc/architecture.rst and
+doc/falcon_math.rst.
 
 Completion entries
 ------------------
@@ -924,13 +941,20 @@ opcode reads the TRNG. The engine does not time the TRNG, and a ``SIGN`` waits
 as long as ``trng_valid`` stays low.
 
 A dispatched ``SIGN`` takes its 13 words before any other step. A ``SIGN``
-that is not aborted takes exactly 13 words, whatever its status (``OK``,
-``VERIFY_FAIL``, ``DMA_ERROR`` or ``LIMIT``). A ``SIGN`` that completes
-``INVALID`` takes none. When an abort, or a ``ZEROIZE`` that cuts the ``SIGN``
-off, reaches a ``SIGN`` that is still taking words, no TRNG handshake of that
-``SIGN`` occurs from t0 + 1 on (t0 as in `Stopping a job`_). The words already
-taken are discarded and never reused, and the next ``SIGN`` takes the next
-words of the stream.
+that is neither aborted nor dropped by a bus fault takes exactly 13 words,
+whatever its status (``OK``, ``VERIFY_FAIL``, ``DMA_ERROR`` or ``LIMIT``). A
+``SIGN`` that completes ``INVALID`` takes none. When an abort, or a
+``ZEROIZE`` that cuts the ``SIGN`` off, reaches a ``SIGN`` that is still taking
+words, no TRNG handshake of that ``SIGN`` occurs from t0 + 1 on (t0 as in
+`Stopping a job`_). The words already taken are discarded and never reused,
+and the next ``SIGN`` takes the next words of the stream.
+
+After a bus fault no TRNG handshake occurs from the cycle after the fault is
+recorded (the first cycle with ``STATUS.FAULT`` set, in which ``irq`` rises
+when ``IRQ_ENABLE.FAULT`` is set) until reset. A ``SIGN`` dropped by the fault
+can still take words up to and including that cycle, which lies up to 8 cycles
+after the timeout count expires (see `Bus timeout`_), and those words are
+discarded.
 
 A ``SIGN_DET`` uses the fixed salt of deterministic Falcon: byte 0 is the
 version 0, byte 1 is logn, bytes 2 to 11 are the ASCII string ``FALCON_DET``
@@ -1098,11 +1122,17 @@ Stopping a job
 The bounds below count from t0, the first cycle in which ``s_axil_bvalid`` is
 high for the write to ``ABORT``. The abort reaches the job's context by
 t0 + 2. A job whose completion entry is already formed by then completes with
-its normal status. An entry is formed when the job has received the last
-response of its transfers and has finished the wipe of its context. Every
-other job of the F or V context completes ``ABORTED``. A job that received a
-slave error before the abort reached it completes either ``DMA_ERROR`` or
-``ABORTED``.
+its normal status, and every other job of the F or V context completes
+``ABORTED``. A job that received a slave error before the abort reached it
+completes either ``DMA_ERROR`` or ``ABORTED``.
+
+A ``LOAD_KEY``, ``SIGN`` or ``SIGN_DET`` whose flow ends before the abort
+reaches it and without a slave error forms its entry in the cycle in which
+context F hands the entry over, before the wipe after the job (see `Wipe after
+a job`_). An abort that reaches context F during that wipe changes nothing,
+and the entry is written unchanged. Every other entry is formed when the job
+has received the last response of its transfers and its context has finished
+its wipe.
 
 An abort applies at any step of a job, including the key expansion of a
 ``LOAD_KEY``, the message hash, ffSampling and the signature write of a
@@ -1162,11 +1192,17 @@ hold zero:
        coefficients), sponges 0 and 2, the ffSampling stack and leaf
        registers, the sampler, lane and tape registers, the FP pipes and the
        divider, the row buffers and write-back registers of rf_fft, the
-       squared-norm accumulator, and the key and seed registers of rf_keyx
+       squared-norm accumulator of rf_sign, and the key and seed registers of
+       rf_keyx
        and rf_sign.
    * - V
      - The V partition of the NTT memory (all 4 x 2^MAX_LOGN coefficients)
        and sponge 1.
+
+rf_ntt keeps one squared-norm accumulator per partition, and the NTT clears
+of the F wipe clear the one of the F partition. Commands of one context never
+change the accumulator of the other, so the wipe of an F job does not disturb
+the norm pass of a ``VERIFY`` that runs beside it.
 
 An aborted ``LOAD_KEY`` also wipes the regions it was expanding, which end
 empty. An aborted ``SIGN`` or ``SIGN_DET`` leaves its key region valid. Once
@@ -1187,6 +1223,12 @@ before the entry of the ``ZEROIZE``, which completes ``OK`` after the region
 wipe. A ``SIGN`` or ``SIGN_DET`` on that region dispatched after
 the ``ZEROIZE`` completes ``INVALID``. A ``LOAD_KEY`` stopped this way leaves
 the region empty and wiped.
+
+A ``ZEROIZE`` of a region of an F job that is dispatched before the cycle in
+which context F hands over the job's entry cuts the job off, and the job
+completes ``ABORTED`` even if its flow had already ended. A ``ZEROIZE``
+dispatched in that cycle or later stops no job and waits for the wipe after
+it (see `Key slots`_).
 
 Errors
 ------
@@ -1218,14 +1260,12 @@ burst address in ``FAULT`` and ``FAULT_ADDR``, sets ``STATUS.FAULT`` and
 keeps ``m_axi_rready`` and ``m_axi_bready`` high. Register reads keep working.
 
 Jobs in flight in the F and V contexts are dropped without a completion entry,
-and no further completion entry is written. Without using the master, both
-contexts then wipe everything they hold: the work memory, both partitions of
-the NTT memory, sponges 0, 1 and 2, the ffSampling stack and leaf registers,
-and the sampler and tape registers. The wipe has finished 2^(MAX_LOGN+1) + 256
-cycles after the count expires (2,304 cycles at ``MAX_LOGN`` 10), whether or
-not a job was running. The key regions and the constant store keep their
-contents until reset, which wipes the regions. The engine then waits for
-reset.
+and no further completion entry is written. Without using the master, each
+context then wipes the stores of its row in the table of `Stopping a job`_.
+The wipe has finished 2^(MAX_LOGN+1) + 256 cycles after the count expires
+(2,304 cycles at ``MAX_LOGN`` 10), whether or not a job was running. The key
+regions and the constant store keep their contents until reset, which wipes
+the regions. The engine then waits for reset.
 
 Wipe after a job
 ----------------
@@ -1245,9 +1285,10 @@ four clears of the NTT partition at four coefficients a cycle, the second the
 clear pass of the work memory at one row of every bank a cycle. At FP_PIPES 2
 the NTT clears set it, 1,042 cycles at ``MAX_LOGN`` 10 (``make
 test-top-wipe_after_jobs``). The constant c and the builds with FP_PIPES 1 or
-``MAX_LOGN`` 9 have not been measured. A descriptor held in its head
-buffer by the wipe counts those cycles as waiting cycles (see `Cycle count`_).
-A ``VERIFY`` and a ``ZEROIZE`` of another key do not wait for it.
+``MAX_LOGN`` 9 have not been measured. A ``LOAD_KEY``, ``SIGN`` or
+``SIGN_DET`` held in its head buffer by the wipe counts those cycles as
+waiting cycles (see `Cycle count`_). A ``VERIFY`` does not wait for the wipe,
+and a ``ZEROIZE`` is not held back by it (see `Dispatch`_).
 
 Cycle count
 -----------
@@ -1300,9 +1341,14 @@ the ring pointers of all queues and of the completion ring return to zero,
 pending aborts, the fault record and the sticky flags are cleared,
 ``CONST_VALID`` is cleared, and every key region becomes empty. Contents of the
 constant store are not reset but are unusable until firmware sets
-``CONST_VALID``. After reset the engine wipes every key region, the work memory
-and the NTT memory, and sets ``STATUS.WIPE_DONE`` when the wipe has finished.
-No job is dispatched before that.
+``CONST_VALID``. After reset the engine wipes every key region and sets
+``STATUS.WIPE_DONE`` when the wipe has finished. No job is dispatched before
+that. Reset does not wipe the stores in the table of `Stopping a job`_. Of
+those, only the registers with a reset value and the registers held at zero
+while their context has no job are zero after reset. The others, among them
+the work memory, both partitions of the NTT memory, the ffSampling stack, the
+leaf registers and the tape buffer, keep their contents until a later job of
+their context overwrites or wipes them.
 
 While ``rst_n`` is low no port accepts or starts a transfer.
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,
@@ -1314,7 +1360,12 @@ has left reset and completes normally, and a read returns the reset value.
 ``rst_n`` must be asserted together with the reset of the AXI interconnect port
 that the master connects to, because the engine cannot finish a burst that was
 cut by an engine reset. Before a planned reset firmware clears ``CTRL.DISPATCH``
-and waits for ``STATUS.IDLE``.
+and waits for ``STATUS.IDLE``. Because ``STATUS.IDLE`` does not cover the wipe
+of context F after a job that completed without an abort or a slave error, a
+reset soon after it can cut that wipe. To have the wipe finished first,
+firmware zeroizes the key of the last F job once that job's entry has been
+written, and waits for the entry of the ``ZEROIZE`` before it clears
+``CTRL.DISPATCH``.
 
 Ordering between requests
 -------------------------

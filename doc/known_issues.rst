@@ -136,6 +136,33 @@ Features and behaviour
        seen. rf_fpu now asserts that a NaN result follows only a NaN,
        infinite or very large operand or an invalid operation, and rf_keyx that
        a NaN leaf is always rejected.
+   * - ``STATUS.IDLE`` is set while the F wipe runs
+     - rf_seq builds ``IDLE`` from the state of its contexts, and context F
+       counts as idle once it has handed over the entry of a job that ended
+       normally, while rf_fctx still wipes for about 1,042 cycles at
+       ``MAX_LOGN`` 10. A planned reset that follows ``IDLE`` can therefore
+       cut the wipe, and because reset does not wipe the memories (next line),
+       words of the last key can stay in the work memory, the F partition of
+       the NTT memory, the ffSampling stack, the leaf registers and the tape
+       buffer. A ZEROIZE after the reset does not wait for them, so the rule
+       that no store holds a word of a zeroized key is not met then.
+       doc/interface.rst gives a ZEROIZE of the last key before the reset as
+       the workaround. Adding the busy state of rf_fctx to ``IDLE`` is an RTL
+       change that has not been made.
+   * - Reset wipes only the key regions
+     - After reset rf_seq wipes every key region, but the work memory, the
+       NTT memory, the ffSampling stack, the leaf registers and the tape
+       buffer have no reset and are not cleared. A reset during an F job or
+       the wipe after it leaves that job's words there until a later F job
+       overwrites or wipes them. Running the F and V context wipes before
+       ``WIPE_DONE`` is set is an RTL change that has not been made.
+   * - A SIGN can take TRNG words after a bus timeout
+     - rf_fctx closes ``trng_ready`` from the cycle after the fault is
+       recorded, which is up to 8 cycles after the timeout count expires. A
+       SIGN that is taking its words when the count expires can take one
+       word in each of those cycles. The words are discarded with the dropped
+       SIGN. Closing the handshake at the expiry needs the timeout detection
+       of rf_dma to reach rf_fctx, an RTL change that has not been made.
 
 Verification gaps
 -----------------
