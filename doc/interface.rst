@@ -796,10 +796,10 @@ include one that the last F job named also waits for the F-context wipe after
 that job (see `Wipe after a job`_), whatever the state of the region and the
 status of that job, so when it completes ``OK`` no store of the engine holds
 a word derived from that key. The regions an F job names are those a ``LOAD_KEY``
-overwrites (see `Dispatch`_) and both regions of the key that a ``SIGN`` or
+overwrites (see `Dispatch`_) and the regions of the key that a ``SIGN`` or
 ``SIGN_DET`` uses. A ``LOAD_KEY`` whose key fails its checks therefore holds
-back a ``ZEROIZE`` of its regions until its wipe has finished, although the
-regions are already empty. An F job that completes ``INVALID`` without a
+back a ``ZEROIZE`` of its regions until its wipe has finished, even once the
+regions are empty. An F job that completes ``INVALID`` without a
 memory access names no region and has no wipe. The key checks and the
 contents of a region are given in doc/architecture.rst and
 doc/falcon_math.rst.
@@ -950,7 +950,7 @@ words, no TRNG handshake of that ``SIGN`` occurs from t0 + 1 on (t0 as in
 and the next ``SIGN`` takes the next words of the stream.
 
 After a bus fault no TRNG handshake occurs from the cycle after the fault is
-recorded (the first cycle with ``STATUS.FAULT`` set, in which ``irq`` rises
+recorded (the first cycle with ``STATUS.FAULT`` set, in which ``irq`` is high
 when ``IRQ_ENABLE.FAULT`` is set) until reset. A ``SIGN`` dropped by the fault
 can still take words up to and including that cycle, which lies up to 8 cycles
 after the timeout count expires (see `Bus timeout`_), and those words are
