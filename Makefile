@@ -19,6 +19,8 @@ MUTANT_UNITS :=
 
 include $(ROOT)/dv/common.mk
 include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk $(ROOT)/dv/top/*.mk $(ROOT)/syn/*.mk))
+include $(ROOT)/dv/mutants/mutants.mk
+include $(ROOT)/dv/coverage.mk
 
 all: lint test elab
 
@@ -54,9 +56,6 @@ elab:
 	done
 
 formal: $(FORMAL_TARGETS)
-
-mutants:
-	$(PYTHON) $(ROOT)/scripts/mutants.py run --jobs 4
 
 docs:
 	@set -e; for f in $(ROOT)/doc/*.rst; do \

@@ -14,19 +14,23 @@ Targets and measurements
 
    * - Item
      - Reason
-   * - Timing at 333 MHz is not met
-     - ``make synth`` of the default full-size build gave a worst setup slack
-       of -2,000.9 ps (TNS -238,196 ps) at the slow corner. All 244 failing
-       endpoints are in rf_keyx, on the path from the pass-state register
-       through the LDL stack write select (18 logic levels). The first
-       synthesis, before the memory and area changes, gave -2,902.7 ps on the
-       same path. Every other unit has positive slack (rf_ntt memory +147 ps is
-       the tightest). The figures are taken before placement, with
-       high-fanout nets unbuffered and the paths from the reset synchronizer
-       and the asynchronous reset checks left out. The synthesized RTL
-       predates the last changes to rf_keyx, rf_sign, rf_seq and rf_fctx
-       (prompt abort, bus-fault wipe and pass chaining), which have not been
-       synthesized. ``make pnr`` is not written, so no layout has been run.
+   * - Timing at 333 MHz is not shown to be met
+     - The last completed ``make synth`` of the default full-size build ran on
+       the RTL before rf_keyx took the abort from a register and wrote its
+       tree stack from a registered push. It gave a worst setup slack of
+       -753.8 ps (TNS -62,960 ps) at the slow corner. All 120 failing
+       endpoints were tree stack registers of rf_keyx (bits 11 and 12 of
+       every frame), on paths from the F-context state register of rf_seq
+       through rf_fctx in 25 to 28 logic levels. Every other unit had
+       positive slack. The tightest were the NTT memory macro inputs
+       (+343 ps), the rf_fft item register (+607 ps) and the rf_ntt lane
+       quotient (+763 ps). The registered abort and stack push take these
+       paths apart, but the current RTL has not completed a synthesis. The
+       figures are taken before placement with high-fanout nets unbuffered.
+       Paths from the reset synchronizer are left out, because the reset net
+       is unbuffered before placement. The layout will time them as recovery
+       and removal checks. ``make pnr`` is not written, so no layout has been
+       run.
    * - SIGN mean over 1,000 messages is not measured
      - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
        messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well
@@ -39,9 +43,31 @@ Targets and measurements
      - ``make perf`` gives 445,792 cycles from descriptor fetch to completion
        write (four keys). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
-   * - Coverage is not measured
-     - No coverage target exists, so the 90 % line and branch goal and the
-       cover points of doc/test_plan.rst are unchecked.
+   * - Coverage is measured on the unit testbenches only
+     - The figures of doc/test_plan.rst come from 22 runs of ``make coverage``,
+       every unit testbench of ``make test`` except five of the six
+       crafted-center builds. The instrumented top-level builds had not
+       finished, so the top-level tests, the corner builds and the functional
+       cover points have no figures yet, and no functional point has a hit
+       count. Every unit reached 90 % of lines and of branches in those runs.
+   * - Uncovered points not yet judged
+     - Of the points not hit in those runs, the unreachable ones are listed in
+       doc/test_plan.rst and four register reads have a test. The others have
+       neither a test nor a reason yet: the fault attribution of a V-context
+       or completion-write fault (``rf_hostq.sv`` 567 and 574), the waits on a
+       ready signal in ``rf_hostq.sv`` 320 and ``rf_hostq_cpl.sv`` 135 and 142,
+       a key read that fails, a leaf check that fails and the related
+       ``rf_keyx`` and ``rf_keyx_tree`` arms, a tree walk that reaches its
+       limit, a verify-after-sign failure, the norm checks of ``rf_sign_norm``,
+       the F job cut before it starts in ``rf_seq.sv`` (399 to 402 and 633 to
+       637), the slave error during a VERIFY drain, and single arms in
+       ``rf_fft_mem``, ``rf_fft_ports``, ``rf_keccak_round``,
+       ``rf_keccak_sponge``, ``rf_sign_front``, ``rf_sign_pack``,
+       ``rf_sign_verify``, ``rf_fctx``, ``rf_tree`` and ``rf_tree_leaf``.
+   * - Function bodies are not measured
+     - Verilator 5.052 counts no point inside a function body, so
+       ``make coverage`` leaves them out of the figures and counts them apart.
+       The logic that uses each function's result is measured.
 
 Features and behaviour
 ----------------------
@@ -77,6 +103,18 @@ Features and behaviour
        the divider, which requires a held request. Without that rule the bound
        would be about 35 cycles. The abort bounds of doc/interface.rst include
        it.
+   * - Strict and weighted dispatch order between busy queues
+     - A queue keeps its job in flight until the write response of its
+       completion entry, while the context is free once the entry enters the
+       completion FIFO. When several queues have a backlog, the context is
+       therefore freed before the queue that ran last can compete again, and
+       another waiting queue takes it. Under strict priority queue 0 then
+       alternates with queue 1, and under weighted round robin a turn never
+       lasts more than one dispatch while another queue waits. Both orders
+       are allowed by doc/interface.rst, which leaves the order between
+       queues free, but the top-level tests ``strict_dispatch`` and
+       ``weighted_dispatch`` expect the order of a queue that competes again
+       at once and fail. They are not in dv/top/known_failures.txt.
    * - Descriptor fetch and completion writes are serial
      - rf_hostq fetches one descriptor at a time across the queues and writes
        one completion entry at a time, waiting for its write response.
@@ -94,6 +132,33 @@ Features and behaviour
        seen. rf_fpu now asserts that a NaN result follows only a NaN,
        infinite or very large operand or an invalid operation, and rf_keyx that
        a NaN leaf is always rejected.
+   * - ``STATUS.IDLE`` is set while the F wipe runs
+     - rf_seq builds ``IDLE`` from the state of its contexts, and context F
+       counts as idle once it has handed over the entry of a job that ended
+       normally, while rf_fctx still wipes for about 1,042 cycles at
+       ``MAX_LOGN`` 10. A planned reset that follows ``IDLE`` can therefore
+       cut the wipe, and because reset does not wipe the memories (next line),
+       words of the last key can stay in the work memory, the F partition of
+       the NTT memory, the ffSampling stack, the leaf registers and the tape
+       buffer. A ZEROIZE after the reset does not wait for them, so the rule
+       that no store holds a word of a zeroized key is not met then.
+       doc/interface.rst gives a ZEROIZE of the last key before the reset as
+       the workaround. Adding the busy state of rf_fctx to ``IDLE`` is an RTL
+       change that has not been made.
+   * - Reset wipes only the key regions
+     - After reset rf_seq wipes every key region, but the work memory, the
+       NTT memory, the ffSampling stack, the leaf registers and the tape
+       buffer have no reset and are not cleared. A reset during an F job or
+       the wipe after it leaves that job's words there until a later F job
+       overwrites or wipes them. Running the F and V context wipes before
+       ``WIPE_DONE`` is set is an RTL change that has not been made.
+   * - A SIGN can take TRNG words after a bus timeout
+     - rf_fctx closes ``trng_ready`` from the cycle after the fault is
+       recorded, which is up to 8 cycles after the timeout count expires. A
+       SIGN that is taking its words when the count expires can take one
+       word in each of those cycles. The words are discarded with the dropped
+       SIGN. Closing the handshake at the expiry needs the timeout detection
+       of rf_dma to reach rf_fctx, an RTL change that has not been made.
 
 Verification gaps
 -----------------
@@ -133,6 +198,21 @@ Verification gaps
        before the abort reached it or not, and the ports do not show which.
        The random and abort tests accept ``ABORTED`` or the normal status for
        it, and require ``ABORTED`` once a response came later.
+   * - Random seeds fail
+     - Seeds 1, 2, 4, 5, 8, 9, 11, 14 and 15 of the random test fail
+       (``dv/top/known_failures.txt``). In seeds 2, 14 and 15 the engine took
+       13 TRNG words more than the finished SIGN jobs and the words that
+       stopped SIGN jobs took before t0 + 1 account for, which points at a
+       SIGN taking its words after its abort or at a SIGN that should take
+       none. The testbench now prints the words it hands to each SIGN, but
+       that version was not run. The completion-bound failures were seen
+       before the testbench judged an aborted job that could not have been
+       dispatched by the head-buffer rule, and may be testbench errors.
+   * - Limit of t0 + 16 on any burst of a stopped job
+     - The random and abort tests fail a stopped job that presents any burst
+       address after t0 + 16, a limit that doc/interface.rst does not state
+       (it allows two bursts per direction after t0 + 4). Seeds 4 and 14
+       fail on it. The limit is kept until the lead decides on it.
    * - Crafted centers use the work-memory layout
      - ``make test-centers`` places the crafted target by a hierarchical
        write into the flop model of the work memory, so it depends on the
@@ -142,17 +222,37 @@ Verification gaps
      - An abort that meets a slave error, an abort of a logn 10 LOAD_KEY and
        the pre-wipe of a LOAD_KEY into a region being zeroized are not run at
        the top level.
-   * - One unexplained top-level failure
-     - An early form of ``lite_read_write_together`` failed once on an
-       earlier design: with a logn 2 LOAD_KEY, a SIGN_DET and a ZEROIZE of the
-       same region in flight beside simultaneous AXI4-Lite reads and writes,
-       the LOAD_KEY completed ABORTED and the SIGN_DET INVALID, although every
-       register response was right. Both outcomes may be ones the ordering
-       rules allow for a ZEROIZE that cuts the LOAD_KEY off. The same jobs and
-       accesses, kept as round 0 of the current test, and eight other seeds
-       did not repeat it.
+   * - Unexplained ABORTED and INVALID in ``lite_read_write_together``
+     - An early form of this test failed once on an earlier design. With a
+       logn 2 LOAD_KEY and a SIGN_DET in queue 0 and a ZEROIZE in queue 1
+       beside simultaneous AXI4-Lite reads and writes, the LOAD_KEY completed
+       ABORTED and the SIGN_DET INVALID, although every register response was
+       right. The ZEROIZE names slot 1 half 0 and the LOAD_KEY slot 0 half 0,
+       so the ZEROIZE cannot cut the LOAD_KEY off, and no rule of
+       doc/interface.rst allows either outcome there. ``make sweep-lite-rw``
+       runs the case with case and simulator seeds 1 to 100 (seed 1 is the
+       default case, and the other seeds move rounds 1 to 3 to random
+       delays). On the current design every seed passed, so the cause is
+       not found.
    * - Small SIGN jobs slow beside a large VERIFY
      - A logn 2 or 3 SIGN takes about 12,600 cycles while a logn 10 VERIFY
        runs, against 2,000 to 5,000 alone, and a logn 10 LOAD_KEY about
        52,000 cycles more (``verify_during_f_jobs``). No requirement bounds
        either.
+   * - Bounded proofs short of every state
+     - k-induction and abc pdr did not close F1, F2, F4 (the AXI4 master)
+       and F5, which stay bounded model checks from reset
+       (doc/test_plan.rst). ``formal-hostq`` at 28 cycles reaches neither a
+       ring index past 63 nor a full completion FIFO with ring writes.
+       ``formal-seq`` at 32 cycles holds a LOAD_KEY, a SIGN and a ZEROIZE
+       of one region but not every order of several jobs per context.
+       ``formal-dma`` at 24 cycles reaches neither a command split into more
+       than 8 bursts nor a bus timeout. ``formal-sampz`` at 100 cycles checks
+       the trials started in the first 22 cycles, so a trial is never
+       checked beside more than one earlier trial, while a full lane holds
+       six and its last returns at cycle 144.
+   * - Stack at logn 4 and the logn + 1 cover
+     - The stack of the walker never exceeds logn - 2 frames, because leaves
+       sit at logn 2, so no cover can reach logn + 1 frames. The covers reach
+       the deepest stack instead. At logn 4 the stack is checked by a bounded
+       proof of 40 cycles, which is not shown to reach every stack state.

@@ -251,8 +251,10 @@ Unit tests
        bytes, ``SLVERR`` and ``DECERR`` ranges on reads and writes, and 8 write
        bursts in flight. A hang on each of AR, R, AW, W and B raises the fault
        within 100 to 112 cycles of a 100-cycle timeout with its channel,
-       address and client, and nothing is issued afterwards. A command in the
-       first cycle after reset. Run once with a slave that holds WREADY until
+       address and client, and nothing is issued afterwards. Write cancels
+       with sparse client data and behind a stalled WREADY, where every beat
+       first presented a cycle or more after the cancel must be zero. A
+       command in the first cycle after reset. Run once with a slave that holds WREADY until
        the address is accepted and once with one that holds AWREADY until
        WVALID.
      - passes
@@ -265,9 +267,17 @@ Unit tests
        the completion cycle and outside the window, aborts swept across their
        own completion write, and a ZEROIZE with a pending abort. A descriptor
        fetch error, weighted dispatch with weights 3, 1, 2 and 1 against an
-       arbitration model, a full completion ring, a completion write error,
-       reset in mid-traffic and a hung descriptor read. Run with both slaves
-       of ``test-dma``.
+       arbitration model (with contexts slow to take a job, so a queue can
+       compete again after its completion write), a full completion ring
+       holding one entry per queue, a completion write error, reset in
+       mid-traffic and a hung descriptor read. No dispatch before the previous
+       completion write of the queue is answered. A write and a read of one
+       register at 300 offsets, where the read must return the old value up
+       to the later write handshake and the new one after it. LOAD_KEYs held
+       by a ZEROIZE of a region they overwrite while other F jobs go ahead,
+       the completion writer turnaround of at most 6 cycles, and head-buffer
+       aborts entering the FIFO no earlier than ta. Run with both slaves of
+       ``test-dma``.
      - passes
    * - ``rf_seq``
      - ``seq_unit``
@@ -275,7 +285,9 @@ Unit tests
        MAX_LOGN 9 and two slots. The wipe after reset, INVALID descriptors
        that make no access, LOAD_KEY and SIGN through the key regions, a
        MAX_LOGN key across both regions, ZEROIZE and abort during LOAD_KEY and
-       SIGN, a failed key check, VERIFY operands and statuses, a VERIFY abort
+       SIGN, a LOAD_KEY offered in the cycle a ZEROIZE of its region is taken
+       (refused, and held until the ZEROIZE's entry leaves the context), a
+       failed key check, VERIFY operands and statuses, a VERIFY abort
        in mid-message (no DMA command after the abort, completion within 100
        cycles, all four quarters of the partition cleared), a constant write
        that empties every region, reset in mid-traffic, and a bus fault during
@@ -688,11 +700,11 @@ where the table names ``make test-full``.
        head, then released with weights 4, 3, 2 and 1. While every queue
        waits, the queue holding the turn must take exactly its weight in
        consecutive dispatches.
-     - passes
+     - fails, see doc/known_issues.rst
    * - ``strict_dispatch``
      - Ten VERIFY jobs in each queue, released together under strict
        priority, must complete queue by queue from queue 0.
-     - passes
+     - fails, see doc/known_issues.rst
    * - ``reset_first_cycle``
      - Three resets with SIGN, VERIFY and LOAD_KEY in flight. A write in the
        first cycle after the first, a write and a read together after the
@@ -745,7 +757,41 @@ every logn from 2 to 10 is in the mix. A key of logn 10 takes both regions of
 its slot, which the region bookkeeping of the test does not follow, so
 logn 10 appears in VERIFY jobs only.
 
-RANDOM_RESULTS_PLACEHOLDER
+The seeds were run once on the default build (two at a time, by
+``run_tests.py`` with the arguments of ``make test-top-random-full``) with a
+testbench that did not yet tell an aborted job completed in its head buffer
+from one stopped in flight, and that applied the in-flight completion bound to
+both. Seeds 12, 13 and 18 to 23 were not run in the time available.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 18 50
+
+   * - Seeds
+     - Larger key
+     - Write order
+     - Result
+   * - 3, 6, 7, 10, 16, 17
+     - none, 6, 7, 4, 4, 5
+     - ``w_first`` on 6, 10 and 16
+     - passes
+   * - 1, 5, 8, 9, 11
+     - 4, 5, 8, 9, 5
+     - ``w_first`` on 8
+     - fail on the completion bound of an aborted job (4,176 to 7,554
+       cycles against about 2,250), which the head-buffer rule may explain
+   * - 2, 14, 15
+     - 4, 8, 9
+     - ``w_first`` on 2 and 14
+     - fail with 13 TRNG words more than the SIGN jobs account for, 14 also
+       on the testbench limit of t0 + 16, 15 also on a completion bound
+   * - 4
+     - 4
+     - ``w_first``
+     - fails on the testbench limit of t0 + 16 for a burst of an aborted
+       VERIFY
+
+Every failing seed is listed in ``dv/top/known_failures.txt``.
 
 Aborts
 ~~~~~~
@@ -788,12 +834,217 @@ the F context's job handshake, because a job posted as the entry before it is
 written waits in its head buffer for the wipe after that job. For a VERIFY
 they start at the last R beat of the descriptor fetch.
 
-Cover points
-------------
+Coverage
+--------
 
-Line and branch coverage must reach 90 % and every point below must be hit. No
-coverage target exists yet, so nothing has been measured. The table names the
-tests that reach each point by construction.
+``make coverage`` runs ``make test`` again with every testbench built for
+Verilator line, branch and user coverage (``--coverage-line`` and
+``--coverage-user``) in ``build/coverage``. Toggle coverage is not collected.
+Each simulation writes its own coverage file and names it in a run list before
+it starts. ``scripts/coverage_report.py`` then merges every file with
+``verilator_coverage`` into ``build/coverage/report/merged.dat``, writes the
+annotated sources into ``build/coverage/report/annotated``, the uncovered
+points into ``uncovered.txt`` and the summary into ``summary.txt``. The
+summary gives each unit (one folder of ``rtl/``) and each file in it. The
+target fails when a test fails, when a coverage file of the run list is
+missing or cannot be read, when a unit reports no points, or when no
+functional point is found. A unit below the target is marked in the summary
+and does not fail the target. Like ``make test``, it needs the Python packages
+of ``dv/requirements.txt`` (the environment that ``.ci/run`` sets up).
+
+Verilator block points are counted as lines, and its ``if``/``else`` and
+``?:`` points as branches. A point counts as hit when any instance hit it in
+any run. Line and branch coverage must reach 90 % in every unit. Two kinds of
+point are left out of the figures and counted in columns of their own:
+
+* points inside an `` `ifndef SYNTHESIS`` block, which holds the assertions
+  and the other simulation-only checks of a module;
+* points inside a function body. Verilator 5.052 never counts them: a
+  three-arm function called on every clock edge reads zero on every arm. The
+  logic that uses a function's result is counted.
+
+The figures below come from 22 runs of ``make coverage``: every unit
+testbench of ``make test`` except the crafted-center builds other than
+``l1p1``. The top-level tests, the corner builds and the functional
+points are not in them (doc/known_issues.rst). The ``rtl/hostq`` figure predates
+the register read-backs of ``test-hostq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 20 20 10 10
+
+   * - Folder
+     - Units
+     - Lines
+     - Branches
+     - Simulation-only
+     - In functions
+   * - ``rtl/hostq``
+     - rf_hostq
+     - 90.4 % (66 of 73)
+     - 96.6 % (143 of 148)
+     - 0
+     - 6
+   * - ``rtl/dma``
+     - rf_dma
+     - 100.0 % (49 of 49)
+     - 98.6 % (71 of 72)
+     - 0
+     - 0
+   * - ``rtl/keccak``
+     - rf_keccak
+     - 97.1 % (68 of 70)
+     - 94.4 % (68 of 72)
+     - 0
+     - 14
+   * - ``rtl/fpu``
+     - rf_fpu
+     - 98.9 % (93 of 94)
+     - 100.0 % (96 of 96)
+     - 25
+     - 9
+   * - ``rtl/fft``
+     - rf_fft
+     - 100.0 % (130 of 130)
+     - 98.3 % (173 of 176)
+     - 17
+     - 17
+   * - ``rtl/keyx``
+     - rf_keyx, rf_key_regions
+     - 98.8 % (81 of 82)
+     - 95.1 % (156 of 164)
+     - 5
+     - 0
+   * - ``rtl/tree``
+     - rf_tree
+     - 96.6 % (86 of 89)
+     - 97.8 % (88 of 90)
+     - 0
+     - 21
+   * - ``rtl/sampz``
+     - rf_sampz
+     - 100.0 % (82 of 82)
+     - 100.0 % (96 of 96)
+     - 0
+     - 9
+   * - ``rtl/sign``
+     - rf_sign
+     - 100.0 % (109 of 109)
+     - 96.5 % (222 of 230)
+     - 5
+     - 0
+   * - ``rtl/ntt``
+     - rf_ntt
+     - 97.2 % (106 of 109)
+     - 100.0 % (122 of 122)
+     - 5
+     - 32
+   * - ``rtl/seq``
+     - rf_seq
+     - 92.9 % (92 of 99)
+     - 94.3 % (200 of 212)
+     - 0
+     - 17
+   * - ``rtl/const``
+     - rf_const
+     - 97.4 % (38 of 39)
+     - 97.7 % (84 of 86)
+     - 0
+     - 29
+   * - ``rtl/common``
+     - shared pieces
+     - 100.0 % (21 of 21)
+     - 100.0 % (38 of 38)
+     - 0
+     - 3
+   * - ``rtl/top``
+     - rf_falcon, rf_fctx
+     - 100.0 % (14 of 14)
+     - 98.6 % (73 of 74)
+     - 9
+     - 0
+
+Unreachable points
+~~~~~~~~~~~~~~~~~~
+
+The points below were not hit in those runs and cannot be reached by any
+stimulus, for the reason given. ``build/coverage/report/uncovered.txt`` lists
+every point that was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Points
+     - Reason
+   * - ``default`` arms: ``rf_const.sv`` 223, ``rf_fpu_divsqrt.sv`` 194,
+       ``rf_hostq.sv`` 331, ``rf_keccak_sponge.sv`` 384, ``rf_ntt_core.sv``
+       293, 408 and 510, ``rf_seq.sv`` 424 and 529, ``rf_seq_vctx.sv`` 151,
+       ``rf_seq_verify.sv`` 283, ``rf_tree.sv`` 364, ``rf_tree_leaf.sv`` 365
+       and 407
+     - Each ``case`` names every value its state or step register can take
+       after reset, so the ``default`` arm never runs.
+   * - ``rf_dma_timer.sv`` 16 (``else`` of the saturation test)
+     - The stall counter saturates only after 2^32 - 1 stalled cycles.
+   * - ``rf_hostq_cpl.sv`` 138 (``then`` arm of the cycle saturation)
+     - The cycle count saturates only for a job of 2^32 or more cycles.
+   * - ``rf_seq_vctx.sv`` 128 (``aborted`` check of a VERIFY)
+     - Unreachable in the engine, because ``rf_hostq`` completes an aborted
+       descriptor before dispatch itself and always hands jobs over with
+       ``aborted`` low. ``seq_unit`` does not send an aborted VERIFY.
+
+
+Functional cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The functional points are covergroups in ``dv/top/rf_cover_points.sv``, which
+is bound into ``rf_falcon`` in the coverage builds of the top-level testbench
+only. The hit counts are read from the merged coverage data. A completion takes
+its opcode from the dispatch of its job, or from the head buffer for an entry
+that hostq writes itself. An abort is placed in the step that the job is in
+when the abort reaches it. The logn of a ``ZEROIZE`` is that of the key it
+wipes. Hits at logn 9 and 10 come only from ``make test-full``, which
+``make coverage`` does not run.
+
+The functional points have no hit counts yet, because the top-level tests
+have not been run with coverage. The bins are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins
+   * - ``cg_completion``
+     - Every opcode against every status it can return (26 bins, with an
+       unknown opcode and a failed descriptor fetch as opcodes of their own),
+       and a SIGN and a SIGN_DET that complete with one or more norm restarts.
+   * - ``cg_degree``
+     - LOAD_KEY, SIGN, SIGN_DET, VERIFY and ZEROIZE crossed with logn 2 to 10.
+   * - ``cg_sampler``
+     - Pairs that end in one, two and three or more rounds, a pair at the
+       round limit, and a pair end that discards a speculative trial still in
+       a lane.
+   * - ``cg_abort``
+     - An abort in the head buffer, during the descriptor fetch, the key read,
+       the key expansion, the message hash, ffSampling, the signature write and
+       the message read of a VERIFY.
+   * - ``cg_slave_error``, ``cg_timeout``
+     - A slave error on each DMA client (descriptor fetch, F read, V read,
+       completion write, signature write) and a bus timeout on each channel.
+   * - ``cg_message``
+     - Message offsets 0 to 15 and lengths 0, 1, 15, 16, 17 and over 256 bytes,
+       each for a signing job and for a VERIFY.
+   * - ``cg_dispatch``, ``cg_ring``, ``cg_completion_ring``
+     - A dispatch from each queue under strict and under weighted priority, a
+       wrap of each descriptor ring and of the completion ring, and an entry
+       waiting on a full completion ring.
+
+Scenarios
+~~~~~~~~~
+
+These scenarios were planned before the functional points and are reached by
+construction in the tests named. They are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -839,81 +1090,398 @@ The proofs run SymbiYosys through ``make formal``, which is part of
 ``make ci``. Each harness in ``formal/<block>/`` states its properties as
 immediate assertions and constrains the inputs with assumptions, and the same
 properties are bound as concurrent assertions into the top-level testbench.
-Every task except F6 is a bounded model check. The depths of F1 and F3 are still
-below the planned ones (40 cycles for F1, 160 at logn 2 and 400 at logn 3 for
-F3). ``make formal-cover`` runs the longer reachability tasks outside
-``make ci``.
+Where a proof needs an invariant to close, the invariant is an assertion of the
+harness, so the bounded tasks check it too. Every property has cover statements
+that show it is not vacuous, and a cover task fails on any cover it does not
+reach. The header of each ``.sby`` file names the engine and depth of every
+task.
+
+A proof is unbounded where abc pdr or k-induction closes it. Otherwise it is a
+bounded model check from reset, and its depth is compared with the states the
+property talks about. A depth that is not shown to reach all of them is listed
+in doc/known_issues.rst.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 14 42 24 14
+   :widths: 6 14 40 26 14
 
    * - ID
      - Block
      - Property
-     - Target and depth
+     - Target, method and depth
      - Status
    * - F1
      - ``rf_hostq``
      - Completion entries leave in descriptor order per queue, no job or
        completion names an index that has already been written, and a queue
        has at most one job in flight. The proof limits host writes to ``CTRL``,
-       ``ABORT`` and queues 0 and 1.
-     - ``formal-hostq``, 28 cycles
+       ``ABORT`` and queues 0 and 1, and its covers open all four queues.
+     - ``formal-hostq``, bounded, 28 cycles
      - passes
    * - F2
      - ``rf_seq``, ``rf_key_regions``
      - Only the F job that owns a region reaches its port, never while the
        region is wiped. A ZEROIZE never shares a region with the F job, and a
-       ZEROIZE of an F region takes it over in the next cycle.
-     - ``formal-seq``, 32 cycles at logn 2 and 3
+       ZEROIZE of an F region takes it over in the next cycle. The region
+       wipe of a constant-window write comes only while no context holds a
+       job, because the window accepts writes only then.
+     - ``formal-seq``, bounded, 32 cycles at logn 2 and 3
      - passes
    * - F3
      - ``rf_tree``
-     - The stack stays within logn + 1 frames, and a walk completes within its
-       bound when the passes and the leaf engine answer in time.
-     - ``formal-tree``, 40 cycles at logn 2 (bound 24), 100 at logn 3 (bound
-       80), and the stack alone at logn 4 to 40 cycles
+     - The stack stays within logn + 1 frames (and within logn - 2, since
+       leaves sit at logn 2), and a walk completes within its bound when the
+       passes and the leaf engine answer in time.
+     - ``formal-tree``, unbounded at logn 2 (abc pdr, bound 24) and logn 3
+       (k-induction at 72, bound 80), the stack alone at logn 4 bounded to 40
+       cycles
      - passes
    * - F4
-     - ``rf_dma``
+     - ``rf_dma``, ``rf_hostq_lite``
      - AXI4 master rules: address and data held stable until ready, bursts of
        16-byte INCR beats, at most 16 beats, no 4 KB crossing, at most 8
-       bursts outstanding, ``m_axi_rready`` and ``m_axi_bready`` high. The
-       AXI4-Lite slave of ``rf_hostq`` is not included.
-     - ``formal-dma``, 24 cycles
+       bursts outstanding, ``m_axi_rready`` and ``m_axi_bready`` high.
+       AXI4-Lite slave rules: responses held stable until taken, a response
+       only for an accepted request, at most two requests owed per channel,
+       ``OKAY`` or ``SLVERR`` only, no ready or valid in reset.
+     - ``formal-dma``, bounded, 24 cycles (cancel rules 13).
+       ``formal-lite``, unbounded (abc pdr)
      - passes
    * - F5
      - ``rf_sampz``
      - Each trial returns its result exactly the fixed latency after its
        start, with its own call. The lane datapath is cut.
-     - ``formal-sampz``, 100 cycles
+     - ``formal-sampz``, bounded, 100 cycles
      - passes
    * - F6
      - ``rf_fifo``, ``rf_skid``
      - Count, ready and valid match the entries held, and entries leave in
-       order with their data. Unbounded proofs, the FIFO at depths 3 and 4.
-     - ``formal-fifo``
+       order with their data. The FIFO at depths 3 and 4.
+     - ``formal-fifo``, unbounded (abc pdr)
      - passes
+
+The covers of each target are listed below with the cycle in which the cover
+task reached them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - ID
+     - Cover
+     - Task and cycle
+   * - F1
+     - A completion written on each of queues 0 to 3
+     - ``queues``, cycle 19
+   * - F1
+     - A second completion of one queue, and one of queue 1 after one of
+       queue 0
+     - ``queues``, cycles 26 and 27
+   * - F1
+     - An abort that names the job held by each of the three contexts
+     - ``queues``, cycle 15
+   * - F1
+     - The completion FIFO pointer wraps while the ring refuses every write
+     - ``wrap``, cycle 35
+   * - F2
+     - A region of each half expanded by a LOAD_KEY under F ownership
+     - ``cover``, cycle 12
+   * - F2
+     - A region of each half read by a SIGN while in use
+     - ``cover``, cycle 20
+   * - F2
+     - A region of each half zeroized by a ZEROIZE
+     - ``cover``, cycle 9
+   * - F2
+     - A ZEROIZE takes a region from the F job, also while the job is stopped
+     - ``cover``, cycles 10 and 15
+   * - F2
+     - A host abort stops a running F job
+     - ``cover``, cycle 15
+   * - F3
+     - A whole walk at logn 2 and at logn 3
+     - ``cover2``, cycle 7, ``cover3``, cycle 21
+   * - F3
+     - A leaf under the deepest stack of logn 4 (one saved frame), and two
+       passes open
+     - ``cover4``, cycles 9 and 8
+   * - F4
+     - A 16-beat read ending at a page boundary, a one-beat write in the last
+       block of a page, 8 reads outstanding, a write response
+     - ``dma`` ``cover``, cycles 5, 5, 13 and 9
+   * - F4
+     - A cancelled read and write still completing on the bus, and a new
+       read after a cancel has drained
+     - ``dma`` ``cover``, cycles 6, 6 and 5
+   * - F4
+     - AXI4-Lite responses held under back-pressure, window reads and writes
+       held until taken, a write and a read response together, two writes and
+       two reads owed
+     - ``lite`` ``cover``, cycles 5 and 6
+   * - F5
+     - A trial accepted, a trial rejected, and a result with five trials in
+       flight
+     - ``sampz`` ``cover``, cycle 80
+   * - F6
+     - A full FIFO popped after a wrap, a full skid buffer popped
+     - ``fifo`` and ``skid`` ``cover``, cycles 7 and 4
+
+Induction was tried on every property at logn 2 and 3. These did not close:
+
+* F1. k-induction without invariants fails at depth 6 on the completion
+  order. The invariants it needs span the head buffers, the three contexts,
+  the completion FIFO and the writer, and they have not been written.
+* F2. k-induction at depth 8 failed four times, first without invariants.
+  Each failure showed a missing relation between the region table, the F and
+  ZEROIZE masks and the F state, and each relation found was added as an
+  assertion. The last counterexample pairs an F state with masks it never
+  holds.
+* F4. abc pdr proved 12 of the 15 assertions of the master task within four
+  minutes and was stopped undecided on the rest. Induction was not tried.
+* F5. k-induction at depth 84 failed twice, the second time with invariants
+  on the trial count, the trial spacing and the phase. Operations of trials
+  that never started can sit in the adder and multiplier pipelines of the
+  induction state and collide with a real trial. The invariant that ties
+  every pipeline stage to the start history has not been written. The three
+  invariants are not kept, because they did not close the proof and they
+  lengthen the bounded run.
+
+Depths of the bounded proofs:
+
+* F1 at 28 cycles. The first completion of a queue is written at cycle 19
+  and a second one of the same queue at cycle 26, so the depth holds two jobs
+  of a queue and their completion writes. It does not reach a ring index past
+  63 or a full completion FIFO with ring writes, so it is not enough.
+* F2 at 32 cycles. Every claim cover is reached by cycle 20, so the depth
+  holds a LOAD_KEY from dispatch to completion and a ZEROIZE that takes its
+  region, but not every order of several jobs per context, so it is not shown
+  to be enough.
+* F4 at 24 cycles, the cancel rules at 13. Eight reads are outstanding at
+  cycle 13. A command split into more than 8 bursts and a bus timeout
+  are not reached, so the depth is not enough.
+* F5 at 100 cycles. A result comes 78 cycles after its start, so only trials
+  started in the first 22 cycles are checked. A full lane holds six trials,
+  and the last of six started one trial interval apart returns at cycle 144,
+  so the depth is not enough.
+* F3 at logn 4, the stack alone, at 40 cycles. The deepest stack is reached
+  at cycle 9, but the depth is not shown to reach every stack state.
+
+Wall time of each target on the eight-core machine shared with other runs,
+with ``sby -j 2``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Wall time
+   * - ``formal-fifo`` and ``formal-lite``
+     - 2 min 6 s together
+   * - ``formal-hostq``
+     - 12 min 55 s (``prove`` 549 s, ``queues`` 233 s, ``wrap`` 508 s)
+   * - ``formal-seq``
+     - 7 min 11 s
+   * - ``formal-tree``
+     - 6 min 7 s (``logn3`` 287 s, ``stack4`` 112 s, ``cover3`` 93 s)
+   * - ``formal-dma``
+     - about 9 min (``prove`` 544 s, ``cancel`` 227 s, ``cover`` 39 s)
+   * - ``formal-sampz``
+     - 4 min 7 s (``prove`` 236 s, ``cover`` 177 s)
 
 Mutants
 -------
 
-``make mutants`` applies one-line faults from ``dv/mutants/mutants.tsv`` to
-copies of the tree and runs each against the test named for it, as part of
-``make ci``. ``scripts/mutants.py`` draws the lines per unit, half in control
-logic, and picks each fault from a fixed list of operators. The table holds the
-old text, the new text and the catching test of every row. A row leaves it only
-if the mutant does not build or its line is gone, and later draws only add
-rows. A surviving mutant gets a new test or is shown equivalent, and at most
-two are waived, each with a reason.
+A mutant is a one-line fault applied to a copy of the tree, never to the tree
+itself, so the rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs.
+``scripts/mutants.py draw`` picks lines with ``shuf`` from a seeded stream and
+picks each fault from a fixed list of operators. A unit draw takes lines of one
+unit, split between control logic and datapath. A region draw takes lines of
+one path between units, given by file and line range in the script. The table
+holds the old text, the new text and the catching test of every row, and its
+``scope`` column says which target runs the row. A row leaves the table only if
+the mutant does not build or its line is gone, and later draws only add rows.
+When the tree changes, ``scripts/mutants.py relocate`` moves each row to its
+line's new place.
 
-The table holds 30 rows (M01 to M32 without M10 and M20) over the units ``rf_fpu``,
-``rf_keccak``, ``rf_ntt``, ``rf_const``, ``rf_fft``, ``rf_hostq``,
-``rf_dma``, ``rf_sampz``, ``rf_tree``, ``rf_seq``, ``rf_keyx`` and
-``rf_sign``, 15 in control logic and 15 in datapath. M10 left the table when the
-per-pipe twiddle copies it mutated were replaced by one shared table, and M32
-was drawn in its place. Rows whose lines moved into new files when units were
-split follow them (``scripts/mutants.py relocate``). M31 in ``rf_sampz`` and
-M32 in ``rf_const`` survive and are waived as equivalent, each with the
-argument given in its row. No equivalence checker was run on either.
+A row is killed when a check of a simulation that ran fails, which includes an
+assertion and the testbench's cycle watchdog. A build error, a generator error,
+a crash before the simulation or a wall-clock time-out is no kill and fails
+the run. A surviving mutant gets a new or a stronger test, or is shown
+equivalent and waived with its argument in its row. At most two rows may be
+waived.
+
+``make mutants`` runs the rows of scope ``unit`` against unit tests, as part of
+``make ci``. ``make mutants-full`` runs the rows of scope ``top`` outside CI,
+each on its own top-level build compiled at ``-O1``. These rows sit on paths
+that only the top-level testbench reaches. A new top row runs
+``test-top-mutant``, which runs top-level tests in a fixed order, cheapest
+first, and stops at the first failure. Once the row is killed, its test is the
+top-level test that failed.
+
+The table holds 72 rows. The 60 unit rows are five per unit, and the 12 top
+rows are on the paths below. M10 and M20 left the table before this layout,
+M10 when the per-pipe twiddle copies it mutated were replaced by one shared
+table, and M32 was drawn in its place. Rows whose lines moved into new files
+when units were split follow them. Where a line now occurs more than once in
+its file, ``relocate`` takes the copy nearest the old place, as for M30 and
+M68 after the wipe of the F context was added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Region
+     - Rows
+     - Lines
+   * - ``seq_share``
+     - M63, M64
+     - unit sharing and region ownership in ``rf_seq``
+   * - ``fctx_arb``
+     - M65, M66
+     - pass and port arbitration in ``rf_fctx``
+   * - ``abort_wipe``
+     - M67, M68
+     - the abort and wipe path in ``rf_fctx_job`` and the wipe sequencers of
+       ``rf_key_regions``
+   * - ``dma_mux``
+     - M69, M70
+     - the client multiplexers of ``rf_dma_rd`` and ``rf_dma_wr``
+   * - ``det_seed``
+     - M71, M72
+     - the seed derivation of SIGN_DET in ``rf_sign_front``
+   * - ``cycle_count``
+     - M73
+     - the cycle counter of ``rf_hostq``
+   * - ``cpl_writer``
+     - M74
+     - the completion writer ``rf_hostq_cpl``
+
+Results
+~~~~~~~
+
+The unit rows M33 to M62 were run with ``scripts/mutants.py run`` on builds
+compiled at ``-O1``, two rows at a time, while the machine ran at a load of 20
+to 29 on eight cores. These runs predate the merge that added the wipe of the F
+context, which moved 13 rows and removed none. Of M01 to M32, the rows on the
+three testbenches changed here (M04 to M08, M25 and M26) were run again and
+killed. The others were not run again, and their counts below are those
+recorded before the draw of M33 to M74.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 28
+
+   * - Unit
+     - ``make mutants`` rows
+     - killed
+     - ``make mutants-full`` rows
+     - killed
+     - Not killed
+   * - ``rf_fpu``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_keccak``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_ntt``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_const``
+     - 5
+     - 4
+     - 0
+     - 0
+     - M32, waived
+   * - ``rf_fft``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_hostq``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M73, M74 not run
+   * - ``rf_dma``
+     - 5
+     - 5
+     - 2
+     - 1
+     - M69 not run
+   * - ``rf_sampz``
+     - 5
+     - 4
+     - 0
+     - 0
+     - M31, waived
+   * - ``rf_tree``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_seq``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M63, M64 not run
+   * - ``rf_keyx``
+     - 5
+     - 5
+     - 1
+     - 0
+     - M67 not run
+   * - ``rf_sign``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M71, M72 not run
+   * - ``rf_fctx``, ``rf_fctx_job``
+     - 0
+     - 0
+     - 3
+     - 0
+     - M65, M66, M68 not run
+
+Three rows survived their first run and now die on stronger tests. M35 stops
+the round-robin of the shared Keccak round, which leaves the hashes intact but
+lets sponge 0 hold the round for a whole permutation. ``test-keccak`` now fails
+when a sponge waits more than two cycles for the round. M54 sets the second
+read of the NTT core at reset, which reads the memory once while the core is
+idle, and ``test-ntt`` now fails on any read while the core is idle. M44 sets
+the coefficient gear of the VERIFY flow at reset. A job start clears it before
+it can be used, and ``seq_unit`` now checks the control state of the VERIFY
+flow as every reset ends. M51 and M52 first failed because the vector generator
+could not import ``softfloatpy``, which ``scripts/mutants.py`` now reports as
+not run instead of killed.
+
+M42 and M43 first ran into the wall-clock limit of 900 seconds, because
+``seq_unit`` ended a hung run only after 20 ms of simulated time, about
+2,000 million cycles. Its watchdog now stops the run after 2,000,000 cycles,
+against about 35,000 for the whole test, and both rows now end on it.
+
+``make mutants-full`` was run once, by ``scripts/mutants.py run`` with the
+same arguments and one row at a time, and stopped before its end. Its first
+row, M70, took 38 minutes, almost all of it the top-level build, and failed
+``degree_2`` on the assertion ``a_ar_issued_new`` of ``rf_dma_rd``. Its test
+is now ``test-top-degree_2``. M65 was still building when the run was stopped,
+and the other ten rows were not run, so 11 of the 12 top rows have no result.
+
+The wall time of the whole ``make mutants`` was not measured. In the run
+above a row on ``test-fctx`` took 4.5 to 6.5 minutes of wall time and any
+other unit row 1.5 to 5.5 minutes. The rows M35, M42 to M44, M51, M52 and M54
+used 25 to 90 seconds of processor time each, by the ``times`` line that
+``scripts/mutants.py run`` prints.

@@ -23,7 +23,7 @@ TOP_FULL_MATRIX_TESTS_10 := degree_10
 
 # the proof properties run here too, bound into the units as concurrent assertions
 TOP_SVA := $(foreach u,common dma hostq seq tree sampz,$(filter-out %/rf_formal_fifo.sv %/rf_formal_skid.sv \
-  %/rf_formal_dma.sv %/rf_formal_hostq.sv %/rf_formal_seq.sv %/rf_formal_tree.sv %/rf_formal_sampz.sv,\
+  %/rf_formal_dma.sv %/rf_formal_hostq.sv %/rf_formal_lite.sv %/rf_formal_seq.sv %/rf_formal_tree.sv %/rf_formal_sampz.sv,\
   $(wildcard $(ROOT)/formal/$(u)/*.sv)))
 TOP_TB := -f $(ROOT)/rtl/rf_falcon.f $(ROOT)/dv/common_tb/rf_tb_axi_mem.sv $(ROOT)/dv/common_tb/rf_tb_axil_master.sv \
   $(TOP_SVA) $(ROOT)/dv/top/rf_wipe_probe.sv +incdir+$(ROOT)/dv/top $(ROOT)/dv/top/tb_rf_falcon.sv
@@ -39,7 +39,7 @@ top_cases = $(PYTHON) $(ROOT)/dv/top/gen_cases.py --out $(call top_dir,$(1))/cas
   --build $(subst -,$(comma),$(1))
 top_run = $(PYTHON) $(ROOT)/dv/top/run_tests.py --binary $(call top_dir,$(1))/obj/Vtb_rf_falcon \
   --build-log $(call top_dir,$(1))/build.log --cases $(call top_dir,$(1))/cases --build $(1) --jobs $(TOP_JOBS) \
-  $(addprefix --test-args ,$(wildcard $(ROOT)/dv/top/test_args.txt))
+  $(addprefix --test-args ,$(wildcard $(ROOT)/dv/top/test_args.txt)) $(if $(COVERAGE),--coverage $(COV_RUNS))
 top_compare = $(PYTHON) $(ROOT)/dv/top/run_tests.py --compare $(foreach t,$(1),--group $(t) \
   $(foreach v,$(2),$(call top_dir,$(v))/$(t).sig))
 comma := ,

@@ -88,8 +88,8 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, the wipe after normal F jobs, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
-| `make formal` | the SymbiYosys proofs at logn 2 and 3, each bounded proof at the depth its `.sby` file states |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test; the rows are deliberate test bugs |
+| `make formal` | the SymbiYosys proofs at logn 2 and 3 and their cover tasks; the walker, AXI4-Lite, FIFO and skid proofs are unbounded, the others bounded at the depth each `.sby` file states |
+| `make mutants` | applies each unit row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its unit test; the rows are deliberate test bugs |
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
 `dv/requirements.txt` in a private environment) and then runs `make -j6 ci`,
@@ -106,6 +106,9 @@ hours:
 | `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
+| `make mutants-full` | applies each row of `dv/mutants/mutants.tsv` on a path between units to a copy of the tree and runs the top-level test named in its row; the rows are deliberate test bugs | a top-level build per row |
+| `make coverage` | `make test` again with Verilator line, branch and user coverage in `build/coverage`, then the merged per-unit summary, the annotated sources and the hit counts of the top-level cover points (doc/test_plan.rst); fails on a failing test, a missing coverage file or a unit without points | every testbench and the four top-level builds are built again with coverage instrumentation |
+| `make sweep-lite-rw` | `lite_read_write_together` over `LITE_SWEEP_SEEDS` case and simulator seeds (100 by default), split over `LITE_SWEEP_JOBS` processes | about ten seconds per seed after the top-level build |
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 
 ## Measured results
@@ -125,12 +128,44 @@ the target that printed it.
 | F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs` | none |
 | Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
-| Synthesis, default build at full size | 905,168 cells, 242,605 um2, 89 macros, worst setup slack -2,000.9 ps (TNS -238,196 ps) at the slow corner, all failing paths in rf_keyx | `make synth` | no negative slack at 3.0 ns |
+| Synthesis, default build at full size | 930,530 cells, 245,387 um2, 89 macros, worst setup slack -753.8 ps (TNS -62,960 ps) at the slow corner before placement, all failing paths in rf_keyx, reset synchronizer paths left out | `make synth` | no negative slack at 3.0 ns |
 
 `make perf` was run with 100 messages per degree, not 1,000, and on the design
 before its final abort and dispatch changes and before the wipe after every F
 job. The wipe does not change the `cycles` of a job, because a descriptor
 held by it counts the time as waiting. It lowers SIGN throughput of one queue
 by about 1,010 cycles per job, about 1 % at logn 9 and 0.5 % at logn 10 from
-the means above. These two percentages are computed, not measured. The synthesis figures also predate
-those changes. Timing at 333 MHz is not met. See doc/known_issues.rst.
+the means above. These two percentages are computed, not measured. The
+synthesis figures also predate those changes and the registered abort and tree
+stack push of rf_keyx, made for the failing paths, and the current RTL has not
+completed a synthesis. Timing at 333 MHz is therefore not shown to be met. See
+doc/known_issues.rst.
+
+### Coverage
+
+Line and branch coverage per `rtl/` folder, counted in Verilator's coverage points (a line point is one block of statements), from the unit testbenches of `make
+coverage` (22 of its runs: every unit testbench of `make test` except five of
+the six crafted-center builds). The top-level tests, the corner
+builds and the functional cover points have not yet been run with coverage,
+because the instrumented top-level build had not finished when these figures
+were taken. The `rtl/hostq` figure predates the register read-backs in
+`test-hostq`, which reach four more of its lines. Simulation-only blocks and function bodies are left out, as
+doc/test_plan.rst describes. The target is 90 % of lines and of branches in
+every unit.
+
+| Folder | Units | Line points | Branch points |
+|---|---|---|---|
+| `rtl/hostq` | rf_hostq | 90.4 % (66 of 73) | 96.6 % (143 of 148) |
+| `rtl/dma` | rf_dma | 100.0 % (49 of 49) | 98.6 % (71 of 72) |
+| `rtl/keccak` | rf_keccak | 97.1 % (68 of 70) | 94.4 % (68 of 72) |
+| `rtl/fpu` | rf_fpu | 98.9 % (93 of 94) | 100.0 % (96 of 96) |
+| `rtl/fft` | rf_fft | 100.0 % (130 of 130) | 98.3 % (173 of 176) |
+| `rtl/keyx` | rf_keyx, rf_key_regions | 98.8 % (81 of 82) | 95.1 % (156 of 164) |
+| `rtl/tree` | rf_tree | 96.6 % (86 of 89) | 97.8 % (88 of 90) |
+| `rtl/sampz` | rf_sampz | 100.0 % (82 of 82) | 100.0 % (96 of 96) |
+| `rtl/sign` | rf_sign | 100.0 % (109 of 109) | 96.5 % (222 of 230) |
+| `rtl/ntt` | rf_ntt | 97.2 % (106 of 109) | 100.0 % (122 of 122) |
+| `rtl/seq` | rf_seq | 92.9 % (92 of 99) | 94.3 % (200 of 212) |
+| `rtl/const` | rf_const | 97.4 % (38 of 39) | 97.7 % (84 of 86) |
+| `rtl/common` | shared pieces | 100.0 % (21 of 21) | 100.0 % (38 of 38) |
+| `rtl/top` | rf_falcon, rf_fctx | 100.0 % (14 of 14) | 98.6 % (73 of 74) |
