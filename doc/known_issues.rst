@@ -94,14 +94,6 @@ Features and behaviour
        lane registers of the NTT core are shared with context V and drain to
        zero only once the core is idle, so a VERIFY that runs while context
        F wipes may leave its own words there.
-   * - ``abort_latency`` is listed as failing until it is rerun
-     - After the wipe after every F job was added, the SIGN and LOAD_KEY
-       aborted at 200 per mille arrived while context F still wiped after the
-       reference job and were aborted in their head buffer, and the probe read
-       the FP pipe and lane registers nonzero during that wipe. The datapath
-       registers are now held at zero during every wipe, and the test times
-       the aborts of F jobs from their dispatch. The test has not been run
-       since, so it stays in ``dv/top/known_failures.txt``.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
        V partition of the NTT memory is cleared. It holds the public key, the

@@ -506,9 +506,8 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        entry. Two SIGN and two SIGN_DET jobs back to back in one queue are
        compared with the model. ``wipe_after_jobs_logn9`` does the same at
        logn 9 in ``make test-full``.
-     - passed before the NTT and sponge registers joined the probe and
-       the datapath clear was extended to the wipe, not rerun since.
-       ``wipe_after_jobs_logn9`` has not been run.
+     - passes. ``wipe_after_jobs_logn9`` has not been run on the current
+       design.
 
 The top-level tests below are planned.
 
