@@ -506,8 +506,9 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        entry. Two SIGN and two SIGN_DET jobs back to back in one queue are
        compared with the model. ``wipe_after_jobs_logn9`` does the same at
        logn 9 in ``make test-full``.
-     - passes. ``wipe_after_jobs_logn9`` has not been run on the current
-       design.
+     - passed with the datapath clear held during the wipe, before the NTT
+       and sponge clears and their probe flags were added, and not rerun
+       since. ``wipe_after_jobs_logn9`` has not been run on either design.
 
 The top-level tests below are planned.
 

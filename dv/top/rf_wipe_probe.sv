@@ -127,9 +127,8 @@ module rf_wipe_probe #(
       automatic logic zero;
       zero = u_ntt.u_core.read_q == '0 && u_ntt.u_core.held == '0 && u_ntt.u_core.acc[0] == '0 &&
         u_ntt.u_core.norm[0] == '0 && u_ntt.u_core.chain[0] == '0 && u_ntt.u_core.power[0] == '0;
-      for (int l = 0; l < 2; l++) begin
-        if (!`RF_PROBE_LANE(u_ntt.u_core.g_lane[l].u_lane)) zero = 1'b0;
-      end
+      if (!`RF_PROBE_LANE(u_ntt.u_core.g_lane[0].u_lane)) zero = 1'b0;
+      if (!`RF_PROBE_LANE(u_ntt.u_core.g_lane[1].u_lane)) zero = 1'b0;
       ntt_core_zero <= zero;
     end
   end
