@@ -1,19 +1,52 @@
 export PLATFORM     = asap7
-export DESIGN_NAME  = rf_falcon_build
-export DESIGN_NICKNAME = rf_falcon
 
 export SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export RTL_ROOT := $(abspath $(SYN_DIR)/..)
 
+RAM_WRAPPERS = $(RTL_ROOT)/rtl/common/rf_ram_sp_asap7.sv $(RTL_ROOT)/rtl/common/rf_ram_1r1w_asap7.sv
+
+# BLOCK names one laid-out unit, left unset it is the whole engine
+BLOCK ?=
+export BLOCK
+BLOCK_LISTS = rf_fp_mul:fpu rf_ntt:ntt rf_keyx:keyx
+BLOCK_LIST = $(patsubst $(BLOCK):%,%,$(filter $(BLOCK):%,$(BLOCK_LISTS)))
+
+ifeq ($(BLOCK),)
+
 # default build at full size
-export VERILOG_FILES = $(shell $(RTL_ROOT)/scripts/flist.sh $(RTL_ROOT)/rtl/rf_falcon.f $(RTL_ROOT)) $(RTL_ROOT)/rtl/common/rf_ram_sp_asap7.sv $(RTL_ROOT)/rtl/common/rf_ram_1r1w_asap7.sv
-export VERILOG_DEFINES = -D RF_ASAP7_MACROS
+export DESIGN_NAME  = rf_falcon_build
+export DESIGN_NICKNAME = rf_falcon
+export VERILOG_FILES = $(shell $(RTL_ROOT)/scripts/flist.sh $(RTL_ROOT)/rtl/rf_falcon.f $(RTL_ROOT)) $(RAM_WRAPPERS)
 export VERILOG_TOP_PARAMS = LANES 2 PIPES 2 SLOTS 2 MAX_LOGN 10
+export SYNTH_HIERARCHICAL = 1
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+
+else
+
+ifeq ($(BLOCK_LIST),)
+$(error BLOCK $(BLOCK) is not one of the laid-out units: $(foreach b,$(BLOCK_LISTS),$(firstword $(subst :, ,$(b)))))
+endif
+
+# one unit at its default configuration, which is the default build
+export DESIGN_NAME  = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
+export VERILOG_FILES = $(shell $(RTL_ROOT)/scripts/flist.sh $(RTL_ROOT)/rtl/$(BLOCK_LIST).f $(RTL_ROOT)) $(RAM_WRAPPERS)
+export SYNTH_HIERARCHICAL = 0
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+
+# the unit's clock is missed by far in early placement, so the incremental
+# repair is skipped, it leaves the router with DRT-9419
+export SKIP_INCREMENTAL_REPAIR = 1
+
+endif
+
+export VERILOG_DEFINES = -D RF_ASAP7_MACROS
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 # every inferred array over 4,096 bits fails synthesis, the wrappers put them in macros
@@ -30,7 +63,5 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
