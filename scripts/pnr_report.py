@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+
+SECTIONS = ["summary", "timing", "end"]
+SUMMARY_KEYS = ["design", "period", "cells", "macros", "area", "core_area", "wire_length"]
+TIMING_KEYS = ["setup_wc", "setup_tns_wc", "hold_bc", "hold_tns_bc", "recovery_wc", "removal_bc"]
+
+
+class ReportError(Exception):
+    pass
+
+
+def parse(path):
+    sections = {}
+    current = None
+    with open(path) as report:
+        for number, line in enumerate(report, 1):
+            fields = line.split()
+            if len(fields) != 2:
+                raise ReportError(f"{path}:{number}: cannot parse {line.strip()!r}")
+            if fields[0] == "section":
+                current = fields[1]
+                if current not in SECTIONS or current in sections:
+                    raise ReportError(f"{path}:{number}: unexpected section {current}")
+                sections[current] = {}
+                continue
+            if current is None or current == "end":
+                raise ReportError(f"{path}:{number}: line outside a section")
+            if fields[0] in sections[current]:
+                raise ReportError(f"{path}:{number}: {fields[0]} given twice")
+            sections[current][fields[0]] = fields[1]
+    missing = [name for name in SECTIONS if name not in sections]
+    if missing:
+        raise ReportError(f"{path}: missing sections {', '.join(missing)}")
+    return sections
+
+
+def number(path, values, key, allow_none=False):
+    if key not in values:
+        raise ReportError(f"{path}: missing {key}")
+    if allow_none and values[key] == "none":
+        return None
+    try:
+        return float(values[key])
+    except ValueError:
+        raise ReportError(f"{path}: {key} is {values[key]!r}, not a number") from None
+
+
+# the router writes one block per violation, each opening with its rule
+def drc_count(path):
+    count = 0
+    with open(path) as report:
+        for number, line in enumerate(report, 1):
+            text = line.strip()
+            if not text:
+                continue
+            if text.startswith("violation type:"):
+                count += 1
+            elif not re.match(r"^(srcs:|comment:|bbox =|layer|  )", line) and not line.startswith(" "):
+                raise ReportError(f"{path}:{number}: cannot parse {text!r}")
+    return count
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("report")
+    parser.add_argument("drc")
+    args = parser.parse_args()
+
+    try:
+        sections = parse(args.report)
+        summary = sections["summary"]
+        timing = sections["timing"]
+        for key in SUMMARY_KEYS:
+            if key not in summary:
+                raise ReportError(f"{args.report}: missing {key}")
+        extra = [key for key in list(summary) + list(timing) if key not in SUMMARY_KEYS + TIMING_KEYS]
+        if extra:
+            raise ReportError(f"{args.report}: unknown {', '.join(extra)}")
+        period = number(args.report, summary, "period")
+        cells = int(number(args.report, summary, "cells"))
+        macros = int(number(args.report, summary, "macros"))
+        area = number(args.report, summary, "area")
+        core_area = number(args.report, summary, "core_area")
+        wire_length = number(args.report, summary, "wire_length")
+        setup = number(args.report, timing, "setup_wc")
+        setup_tns = number(args.report, timing, "setup_tns_wc")
+        hold = number(args.report, timing, "hold_bc")
+        hold_tns = number(args.report, timing, "hold_tns_bc")
+        recovery = number(args.report, timing, "recovery_wc", allow_none=True)
+        removal = number(args.report, timing, "removal_bc", allow_none=True)
+        if (recovery is None) != (removal is None):
+            raise ReportError(f"{args.report}: recovery and removal must both be given or both be none")
+        if core_area <= 0:
+            raise ReportError(f"{args.report}: empty core")
+        drc = drc_count(args.drc)
+    except (OSError, ReportError) as error:
+        print(f"pnr report: {error}", file=sys.stderr)
+        return 1
+
+    print(f"design {summary['design']}, clock {period:.0f} ps")
+    print(f"cells {cells} (macros {macros}), utilization {100 * area / core_area:.1f}% of {core_area:.1f} um2")
+    print(f"setup WC: worst slack {setup:.1f} ps, WNS {min(setup, 0):.1f} ps, TNS {setup_tns:.1f} ps")
+    print(f"hold BC: worst slack {hold:.1f} ps, WNS {min(hold, 0):.1f} ps, TNS {hold_tns:.1f} ps")
+    if recovery is None:
+        print("recovery and removal: no reset input")
+    else:
+        print(f"recovery WC: worst slack {recovery:.1f} ps, removal BC: worst slack {removal:.1f} ps")
+    print(f"router DRC violations {drc}")
+    print(f"wire length {wire_length:.1f} um")
+
+    met = setup >= 0 and hold >= 0 and drc == 0 and (recovery is None or (recovery >= 0 and removal >= 0))
+    print("pnr: " + ("met" if met else "NOT MET"))
+    return 0 if met else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

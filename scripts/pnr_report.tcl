@@ -1,0 +1,96 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 5_route.odb 5_route.sdc
+
+set out [open $::env(PNR_REPORT) w]
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+
+# parasitics of the routed wires, the same extraction for both corners
+set_propagated_clock [all_clocks]
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+set spef [file rootname $::env(PNR_NETLIST)].spef
+write_spef $spef
+read_spef $spef
+
+# the reset tree exists now, so the reset pins are timed as recovery and removal
+sta::set_recovery_removal_checks_enabled 1
+
+# cells without fill, tap and decap, and the area they take in the core
+set physical [find_physical_only_masters]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [lsearch -exact $physical [$master getName]] >= 0 } {
+    continue
+  }
+  incr cells
+  incr macros [$master isBlock]
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
+# routed length of every signal and clock net
+set wire_length 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set wire [$net getWire]
+  if { $wire ne "NULL" } {
+    incr wire_length [$wire getLength]
+  }
+}
+
+puts $out "section summary"
+puts $out "design [$block getName]"
+puts $out [format "period %.1f" [get_property [get_clocks clk] period]]
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "area %.1f" $area]
+puts $out [format "core_area %.1f" $core_area]
+puts $out [format "wire_length %.1f" [expr {double($wire_length) / $dbu}]]
+
+# data checks in the clock group, reset pins in the asynchronous group
+proc group_slack { group delay corner } {
+  set worst ""
+  set total 0.0
+  foreach path_end [find_timing_paths -path_group $group -path_delay $delay -corner $corner \
+      -group_path_count 100000 -endpoint_path_count 1 -slack_max 1e30] {
+    set slack [get_property $path_end slack]
+    if { $worst eq "" || $slack < $worst } {
+      set worst $slack
+    }
+    if { $slack < 0 } {
+      set total [expr {$total + $slack}]
+    }
+  }
+  if { $worst eq "" } {
+    error "no $delay paths in group $group at $corner"
+  }
+  return [list $worst $total]
+}
+
+puts $out "section timing"
+lassign [group_slack clk max WC] setup_worst setup_tns
+lassign [group_slack clk min BC] hold_worst hold_tns
+puts $out [format "setup_wc %.1f" $setup_worst]
+puts $out [format "setup_tns_wc %.1f" $setup_tns]
+puts $out [format "hold_bc %.1f" $hold_worst]
+puts $out [format "hold_tns_bc %.1f" $hold_tns]
+if { [llength [get_ports -quiet rst_n]] } {
+  lassign [group_slack asynchronous max WC] recovery_worst recovery_tns
+  lassign [group_slack asynchronous min BC] removal_worst removal_tns
+  puts $out [format "recovery_wc %.1f" $recovery_worst]
+  puts $out [format "removal_bc %.1f" $removal_worst]
+} else {
+  puts $out "recovery_wc none"
+  puts $out "removal_bc none"
+}
+puts $out "section end"
+close $out
+
+write_verilog -remove_cells $physical $::env(PNR_NETLIST)
