@@ -93,10 +93,21 @@ def write_replay(path, top, inputs, outputs):
         connections += [f"    .{name}(in_bits[{high}:{low}])" for name, high, low in in_slices]
         connections += [f"    .{name}(out_bits[{high}:{low}])" for name, high, low in out_slices]
         out.write(",\n".join(connections) + "\n);\n\n")
-        out.write("function automatic string port_of(int index);\n")
-        for name, high, low in out_slices:
-            out.write(f"  if (index >= {low} && index <= {high}) return $sformatf(\"{name}[%0d]\", index - {low});\n")
-        out.write("  return \"?\";\nendfunction\n")
+        out.write(f"localparam int PORTS = {len(out_slices)};\n\n")
+        out.write("function automatic string port_name(int port);\n")
+        out.write("  case (port)\n")
+        for number, (name, _, _) in enumerate(out_slices):
+            out.write(f"    {number}: return \"{name}\";\n")
+        out.write("    default: return \"?\";\n  endcase\nendfunction\n\n")
+        out.write("function automatic int port_number(int index);\n")
+        for number, (_, high, low) in enumerate(out_slices):
+            out.write(f"  if (index >= {low} && index <= {high}) return {number};\n")
+        out.write("  return -1;\nendfunction\n\n")
+        out.write("function automatic int port_low(int port);\n")
+        out.write("  case (port)\n")
+        for number, (_, _, low) in enumerate(out_slices):
+            out.write(f"    {number}: return {low};\n")
+        out.write("    default: return 0;\n  endcase\nendfunction\n")
 
 
 def main():
