@@ -4,7 +4,7 @@ import re
 import sys
 
 SECTIONS = ["summary", "timing", "end"]
-SUMMARY_KEYS = ["design", "period", "cells", "macros", "area", "core_area", "wire_length"]
+SUMMARY_KEYS = ["design", "period", "retimed", "cells", "macros", "area", "core_area", "wire_length"]
 TIMING_KEYS = ["setup_wc", "setup_tns_wc", "hold_bc", "hold_tns_bc", "recovery_wc", "removal_bc"]
 
 
@@ -58,7 +58,7 @@ def drc_count(path):
                 continue
             if text.startswith("violation type:"):
                 count += 1
-            elif not re.match(r"^(srcs:|comment:|bbox =|layer|  )", line) and not line.startswith(" "):
+            elif count == 0 or not re.match(r"^(srcs|comment|bbox|layer|type)\b", text):
                 raise ReportError(f"{path}:{number}: cannot parse {text!r}")
     return count
 
@@ -93,6 +93,8 @@ def main():
         removal = number(args.report, timing, "removal_bc", allow_none=True)
         if (recovery is None) != (removal is None):
             raise ReportError(f"{args.report}: recovery and removal must both be given or both be none")
+        if summary["retimed"] not in ("0", "1"):
+            raise ReportError(f"{args.report}: retimed is {summary['retimed']!r}")
         if core_area <= 0:
             raise ReportError(f"{args.report}: empty core")
         drc = drc_count(args.drc)
@@ -101,6 +103,8 @@ def main():
         return 1
 
     print(f"design {summary['design']}, clock {period:.0f} ps")
+    if summary["retimed"] == "1":
+        print("timed against the current constraint.sdc, not the port delays the layout was made with")
     print(f"cells {cells} (macros {macros}), utilization {100 * area / core_area:.1f}% of {core_area:.1f} um2")
     print(f"setup WC: worst slack {setup:.1f} ps, WNS {min(setup, 0):.1f} ps, TNS {setup_tns:.1f} ps")
     print(f"hold BC: worst slack {hold:.1f} ps, WNS {min(hold, 0):.1f} ps, TNS {hold_tns:.1f} ps")

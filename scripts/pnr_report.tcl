@@ -1,6 +1,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 
+# a layout made under earlier port delays can be timed again against the current constraints
+set retimed 0
+if { [env_var_exists_and_non_empty PNR_RETIME_SDC] } {
+  read_sdc $::env(PNR_RETIME_SDC)
+  set retimed 1
+}
+
 set out [open $::env(PNR_REPORT) w]
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -48,6 +55,7 @@ foreach net [$block getNets] {
 puts $out "section summary"
 puts $out "design [$block getName]"
 puts $out [format "period %.1f" [get_property [get_clocks clk] period]]
+puts $out "retimed $retimed"
 puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out [format "area %.1f" $area]
