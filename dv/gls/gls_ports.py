@@ -11,27 +11,32 @@ class PortError(Exception):
 
 
 def read_ports(netlist, top):
-    ports = []
-    inside = False
     with open(netlist) as text:
-        for line in text:
-            if not inside:
-                if re.match(rf"^\s*module\s+\\?{re.escape(top)}\b", line):
-                    inside = True
-                continue
-            if re.match(r"^\s*endmodule", line):
-                break
-            match = DECL.match(line)
-            if not match:
-                continue
-            direction, msb, lsb, names = match.groups()
-            width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
-            if msb is not None and int(msb) < int(lsb):
-                raise PortError(f"{netlist}: ascending range on {names}")
-            for name in names.split(","):
-                ports.append((direction, name.strip(), width))
-    if not inside:
+        source = text.read()
+    header = re.search(rf"^\s*module\s+\\?{re.escape(top)}\s*\(([^;]*)\)\s*;", source, re.MULTILINE)
+    if not header:
         raise PortError(f"{netlist}: no module {top}")
+    names = [name.strip() for name in header.group(1).split(",")]
+    body = source[header.end():]
+    body = body[: body.find("endmodule")]
+    # only the declarations of the header's names count, not those of functions inside
+    found = {}
+    for line in body.splitlines():
+        match = DECL.match(line)
+        if not match:
+            continue
+        direction, msb, lsb, declared = match.groups()
+        if msb is not None and int(msb) < int(lsb):
+            raise PortError(f"{netlist}: ascending range on {declared}")
+        width = int(msb) - int(lsb) + 1 if msb is not None else 1
+        for name in declared.split(","):
+            name = name.strip()
+            if name in names and name not in found:
+                found[name] = (direction, name, width)
+    missing = [name for name in names if name not in found]
+    if missing:
+        raise PortError(f"{netlist}: no declaration of {', '.join(missing)}")
+    ports = [found[name] for name in names]
     if any(direction == "inout" for direction, _, _ in ports):
         raise PortError(f"{netlist}: inout ports are not replayed")
     if ("input", "clk", 1) not in ports:
