@@ -26,7 +26,19 @@ Targets and measurements
        and the asynchronous reset checks left out. The synthesized RTL
        predates the last changes to rf_keyx, rf_sign, rf_seq and rf_fctx
        (prompt abort, bus-fault wipe and pass chaining), which have not been
-       synthesized. ``make pnr`` is not written, so no layout has been run.
+       synthesized. The whole engine is not laid out (see below).
+   * - The whole engine is not laid out
+     - At about 930,000 cells the engine is beyond this machine, where about
+       30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.
+       ``make pnr`` lays out rf_fp_mul, rf_ntt and rf_keyx alone. Paths
+       between units are timed only by ``make synth``, before placement.
+   * - Unit layouts use the engine's port budget
+     - Every port of rf_fp_mul, rf_ntt and rf_keyx has a 900 ps maximum and a
+       100 ps minimum delay in ``syn/constraint.sdc``, the budget of the
+       engine's own ports. The arrival times at each unit's boundary in the
+       whole-engine synthesis (``make pnr-boundary``) are not yet in the
+       constraints, because that synthesis of the current RTL has not
+       finished.
    * - SIGN mean over 1,000 messages is not measured
      - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
        messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well

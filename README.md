@@ -66,10 +66,11 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/rf_falcon.f` is the whole engine) |
 | `dv/model/` | Python transaction-level reference model (`rfmodel`) and its self-test |
 | `dv/unit/`, `dv/top/` | unit testbenches and the top-level testbench |
+| `dv/gls/` | gate-level replay: the port recorder bound into a unit test, the replay testbench and its port-list generator |
 | `dv/common_tb/` | AXI4 memory model and AXI4-Lite driver |
 | `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | configuration and constraints of the OpenROAD flow on ASAP7 |
+| `syn/` | configuration, constraints and make fragments of the OpenROAD flow on ASAP7 |
 | `doc/` | specification, architecture, arithmetic order, design review, test plan, known issues |
 | `sw/include/` | register header |
 
@@ -102,6 +103,9 @@ hours:
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
+| `make pnr BLOCK=name` | the flow from synthesis through detailed routing of one unit (`rf_fp_mul`, `rf_ntt` or `rf_keyx`) with the same `syn/config.mk` and `syn/constraint.sdc`, then `make pnr-report`: cells, utilization, setup slack and TNS at WC, hold slack at BC, recovery at WC and removal at BC, router DRC count and wire length, from the routed wires; fails on a missing report or section, an unparsed line, any negative slack or any DRC violation | one to two hours per unit |
+| `make pnr-boundary BOUNDARY_NETLIST=file` | arrival and required times at the boundary of every instance of the three units in a whole-engine synthesis netlist, printed as `constraint.sdc` lines | loads the whole-engine netlist |
+| `make gls BLOCK=name` | records the unit's inputs and outputs at every rising edge while its unit test runs on the RTL (`rf_fp_mul` in the FPU test, `rf_ntt` in the NTT test, `rf_keyx` in the F-context test), then replays the first `GLS_CYCLES` cycles (10,000) on the routed netlist in Icarus from X, with the platform's cell models and the macro models of `dv/unit/ram/models`; every output must match once reset is released (for `rf_fp_mul`, which has no reset, from the sixth cycle) | the cell models run a few dozen cycles a second |
 
 ## Measured results
 
@@ -119,6 +123,14 @@ the target that printed it.
 | SIGN, SIGN_DET, LOAD_KEY inside the F context | SIGN 104,293 and 206,451, SIGN_DET 103,595 and 206,288 at logn 9 and 10, LOAD_KEY 443,677 at logn 10; before pass chaining 110,617, 218,495, 109,920, 218,334 and 515,181 | `make perf-fctx` | none at this boundary |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
 | Synthesis, default build at full size | 905,168 cells, 242,605 um2, 89 macros, worst setup slack -2,000.9 ps (TNS -238,196 ps) at the slow corner, all failing paths in rf_keyx | `make synth` | no negative slack at 3.0 ns |
+
+The whole engine is synthesized and timed (`make synth`) but not laid out. At
+about 930,000 cells it is beyond this machine, where about 30,000 cells route
+in an hour and 60,000 cells take 18 GB of its 24 GB. The layout covers three
+units that fit and whose paths set the clock: rf_fp_mul, the densest pipeline
+of the FP pipes and sampler lanes, rf_ntt with both context ports and its
+register-file macros, and rf_keyx, the slowest unit at synthesis. Each is laid
+out alone at its default configuration by `make pnr`.
 
 `make perf` was run with 100 messages per degree, not 1,000, and on the design
 before its final abort and dispatch changes. The synthesis figures also predate
