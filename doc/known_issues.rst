@@ -14,19 +14,22 @@ Targets and measurements
 
    * - Item
      - Reason
-   * - Timing at 333 MHz is not met
-     - ``make synth`` of the default full-size build gave a worst setup slack
-       of -2,000.9 ps (TNS -238,196 ps) at the slow corner. All 244 failing
-       endpoints are in rf_keyx, on the path from the pass-state register
-       through the LDL stack write select (18 logic levels). The first
-       synthesis, before the memory and area changes, gave -2,902.7 ps on the
-       same path. Every other unit has positive slack (rf_ntt memory +147 ps is
-       the tightest). The figures are taken before placement, with
-       high-fanout nets unbuffered and the paths from the reset synchronizer
-       and the asynchronous reset checks left out. The synthesized RTL
-       predates the last changes to rf_keyx, rf_sign, rf_seq and rf_fctx
-       (prompt abort, bus-fault wipe and pass chaining), which have not been
-       synthesized. The whole engine is not laid out (see below).
+   * - Timing at 333 MHz is not shown to be met
+     - The last completed ``make synth`` of the default full-size build ran on
+       the RTL before rf_keyx took the abort from a register and wrote its
+       tree stack from a registered push. It gave a worst setup slack of
+       -753.8 ps (TNS -62,960 ps) at the slow corner. All 120 failing
+       endpoints were tree stack registers of rf_keyx (bits 11 and 12 of
+       every frame), on paths from the F-context state register of rf_seq
+       through rf_fctx in 25 to 28 logic levels. Every other unit had
+       positive slack. The tightest were the NTT memory macro inputs
+       (+343 ps), the rf_fft item register (+607 ps) and the rf_ntt lane
+       quotient (+763 ps). The registered abort and stack push take these
+       paths apart, but the current RTL has not completed a synthesis. The
+       figures are taken before placement with high-fanout nets unbuffered.
+       Paths from the reset synchronizer are left out, because the reset net
+       is unbuffered before placement. The layout will time them as recovery
+       and removal checks. The whole engine is not laid out (see below).
    * - The whole engine is not laid out
      - At about 930,000 cells the engine is beyond this machine, where about
        30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.
@@ -51,9 +54,31 @@ Targets and measurements
      - ``make perf`` gives 445,792 cycles from descriptor fetch to completion
        write (four keys). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
-   * - Coverage is not measured
-     - No coverage target exists, so the 90 % line and branch goal and the
-       cover points of doc/test_plan.rst are unchecked.
+   * - Coverage is measured on the unit testbenches only
+     - The figures of doc/test_plan.rst come from 22 runs of ``make coverage``,
+       every unit testbench of ``make test`` except five of the six
+       crafted-center builds. The instrumented top-level builds had not
+       finished, so the top-level tests, the corner builds and the functional
+       cover points have no figures yet, and no functional point has a hit
+       count. Every unit reached 90 % of lines and of branches in those runs.
+   * - Uncovered points not yet judged
+     - Of the points not hit in those runs, the unreachable ones are listed in
+       doc/test_plan.rst and four register reads have a test. The others have
+       neither a test nor a reason yet: the fault attribution of a V-context
+       or completion-write fault (``rf_hostq.sv`` 567 and 574), the waits on a
+       ready signal in ``rf_hostq.sv`` 320 and ``rf_hostq_cpl.sv`` 135 and 142,
+       a key read that fails, a leaf check that fails and the related
+       ``rf_keyx`` and ``rf_keyx_tree`` arms, a tree walk that reaches its
+       limit, a verify-after-sign failure, the norm checks of ``rf_sign_norm``,
+       the F job cut before it starts in ``rf_seq.sv`` (399 to 402 and 633 to
+       637), the slave error during a VERIFY drain, and single arms in
+       ``rf_fft_mem``, ``rf_fft_ports``, ``rf_keccak_round``,
+       ``rf_keccak_sponge``, ``rf_sign_front``, ``rf_sign_pack``,
+       ``rf_sign_verify``, ``rf_fctx``, ``rf_tree`` and ``rf_tree_leaf``.
+   * - Function bodies are not measured
+     - Verilator 5.052 counts no point inside a function body, so
+       ``make coverage`` leaves them out of the figures and counts them apart.
+       The logic that uses each function's result is measured.
 
 Features and behaviour
 ----------------------
@@ -64,21 +89,47 @@ Features and behaviour
 
    * - Item
      - Reason
-   * - Only part of the NTT partition is cleared after a normal job
-     - After a SIGN, LOAD_KEY or VERIFY that completes normally, only the
-       first quarter of the context's NTT partition is cleared. Quarters 1 to
-       3 can keep key-dependent values until the next job overwrites them or
-       an abort, fault or reset wipes them. doc/interface.rst requires the
-       full wipe only after an abort, a slave error or a bus fault.
-   * - Squared-norm accumulator survives a bus fault
-     - The norm accumulator of rf_sign keeps the squared norm of the last
-       attempt after a bus fault, because it is cleared only while idle. It
-       holds no key material.
+   * - Shared datapath registers outside the F-context wipe
+     - The wipe after an F job clears the stores listed in doc/interface.rst
+       and the wipe probe reads each of them. Registers shared with context
+       V or with the bus were not audited or probed: the butterfly and
+       modular multiplier pipelines of rf_ntt, the read buffer of rf_dma
+       (key image and message beats) and the round pipeline of rf_keccak.
+       They can keep words of the last F job until other traffic overwrites
+       them.
+   * - ``abort_latency`` fails after the wipe was added
+     - The SIGN and the LOAD_KEY aborted at 200 per mille now arrive while
+       context F still wipes after the reference job, so they are aborted in
+       the head buffer and complete at once. At their entries the probe reads
+       ``fp_pipes_zero`` and ``sampler_lanes_zero`` low, because the FP pipe
+       and lane registers are held at zero only outside the wipe state and
+       take values from zero operands during it. The LOAD_KEY never reached
+       its region, so the old key stays valid and the next SIGN_DET completes
+       OK where the case expects INVALID. Holding the datapath clear during
+       the wipe as well and letting the case accept a head-buffer abort are
+       the likely fixes. Neither has been made or run. Listed in
+       ``dv/top/known_failures.txt``.
+   * - Only part of the V partition is cleared after a normal VERIFY
+     - After a VERIFY that completes normally, only the first quarter of the
+       V partition of the NTT memory is cleared. It holds the public key, the
+       signature and the hashed message, none of them secret.
    * - The rf_fft flush takes 66 cycles to go idle
      - A divider request that was waiting at the flush must still be taken by
        the divider, which requires a held request. Without that rule the bound
        would be about 35 cycles. The abort bounds of doc/interface.rst include
        it.
+   * - Strict and weighted dispatch order between busy queues
+     - A queue keeps its job in flight until the write response of its
+       completion entry, while the context is free once the entry enters the
+       completion FIFO. When several queues have a backlog, the context is
+       therefore freed before the queue that ran last can compete again, and
+       another waiting queue takes it. Under strict priority queue 0 then
+       alternates with queue 1, and under weighted round robin a turn never
+       lasts more than one dispatch while another queue waits. Both orders
+       are allowed by doc/interface.rst, which leaves the order between
+       queues free, but the top-level tests ``strict_dispatch`` and
+       ``weighted_dispatch`` expect the order of a queue that competes again
+       at once and fail. They are not in dv/top/known_failures.txt.
    * - Descriptor fetch and completion writes are serial
      - rf_hostq fetches one descriptor at a time across the queues and writes
        one completion entry at a time, waiting for its write response.
@@ -106,22 +157,50 @@ Verification gaps
 
    * - Item
      - Reason
-   * - Interface rules left open
-     - doc/interface.rst does not yet say whether a LOAD_KEY dispatched while
-       a ZEROIZE still wipes its region waits, runs or ends ABORTED, how many
-       TRNG words a SIGN aborted in flight takes (an INVALID SIGN takes none),
-       how the completion bounds of an abort grow with entries already in the
-       completion FIFO, whether a descriptor aborted in the head buffer
-       occupies its context for the cycle count, and from which beat the zero
-       data of a write burst cut by an abort starts. It also does not say
-       when a finished job stops counting as in flight for dispatch, or
-       whether a read that meets a write of the same register sees the old or
-       the new value (the design returns the old one). The random, abort and
-       corner tests accept every outcome these rules could allow.
-   * - Write data before address at the top level
-     - The memory model's mode that holds AWREADY until WVALID runs in the
-       rf_dma unit test only. The top-level bus monitor reports a W beat before
-       its AW as an error, so the mode is not used there.
+   * - Some ZEROIZE races are judged from windows
+     - The ports do not show when a job is dispatched. The random test
+       places the dispatch of a ZEROIZE and of the F job on the same region
+       each in a window seen at the ports, and requires the one stated
+       outcome only where the windows do not overlap. Where they overlap it
+       accepts the outcome of either order and counts the case. It takes a
+       ZEROIZE dispatched at once to be dispatched by t0 + 8, a figure that
+       doc/interface.rst does not state (``ZEROIZE_DISPATCH_LATEST`` in
+       ``dv/top/random_tests.svh``). The TRNG words of a SIGN that a
+       ZEROIZE stops, or of a SIGN without a burst that may have been
+       completed in its head buffer while another SIGN ran, are not counted,
+       and the next SIGN that completes OK finds its place in the stream
+       from its salt.
+   * - Head-buffer wait known to 6 cycles
+     - A descriptor aborted in its head buffer waits from the cycle it is
+       complete there to ta. That cycle lies up to 6 cycles after the last R
+       beat of its fetch and is not seen at the ports, so the check of its
+       ``cycles`` field allows those 6 cycles.
+   * - Completion bounds grow by entries written after the start
+     - The stop bounds grow by the entries in the completion FIFO when the
+       stopped job's entry is formed. The ports do not show that cycle, so
+       the tests add every entry written ahead of the job's own whose write
+       response came no earlier than 6 cycles before the start of the
+       bound. This can only lengthen the bound.
+   * - An abort that lands after the last response
+     - A job whose last response came by t0 + 2 may have formed its entry
+       before the abort reached it or not, and the ports do not show which.
+       The random and abort tests accept ``ABORTED`` or the normal status for
+       it, and require ``ABORTED`` once a response came later.
+   * - Random seeds fail
+     - Seeds 1, 2, 4, 5, 8, 9, 11, 14 and 15 of the random test fail
+       (``dv/top/known_failures.txt``). In seeds 2, 14 and 15 the engine took
+       13 TRNG words more than the finished SIGN jobs and the words that
+       stopped SIGN jobs took before t0 + 1 account for, which points at a
+       SIGN taking its words after its abort or at a SIGN that should take
+       none. The testbench now prints the words it hands to each SIGN, but
+       that version was not run. The completion-bound failures were seen
+       before the testbench judged an aborted job that could not have been
+       dispatched by the head-buffer rule, and may be testbench errors.
+   * - Limit of t0 + 16 on any burst of a stopped job
+     - The random and abort tests fail a stopped job that presents any burst
+       address after t0 + 16, a limit that doc/interface.rst does not state
+       (it allows two bursts per direction after t0 + 4). Seeds 4 and 14
+       fail on it. The limit is kept until the lead decides on it.
    * - Crafted centers use the work-memory layout
      - ``make test-centers`` places the crafted target by a hierarchical
        write into the flop model of the work memory, so it depends on the
@@ -131,15 +210,18 @@ Verification gaps
      - An abort that meets a slave error, an abort of a logn 10 LOAD_KEY and
        the pre-wipe of a LOAD_KEY into a region being zeroized are not run at
        the top level.
-   * - One unexplained top-level failure
-     - An early form of ``lite_read_write_together`` failed once on an
-       earlier design: with a logn 2 LOAD_KEY, a SIGN_DET and a ZEROIZE of the
-       same region in flight beside simultaneous AXI4-Lite reads and writes,
-       the LOAD_KEY completed ABORTED and the SIGN_DET INVALID, although every
-       register response was right. Both outcomes may be ones the ordering
-       rules allow for a ZEROIZE that cuts the LOAD_KEY off. The same jobs and
-       accesses, kept as round 0 of the current test, and eight other seeds
-       did not repeat it.
+   * - Unexplained ABORTED and INVALID in ``lite_read_write_together``
+     - An early form of this test failed once on an earlier design. With a
+       logn 2 LOAD_KEY and a SIGN_DET in queue 0 and a ZEROIZE in queue 1
+       beside simultaneous AXI4-Lite reads and writes, the LOAD_KEY completed
+       ABORTED and the SIGN_DET INVALID, although every register response was
+       right. The ZEROIZE names slot 1 half 0 and the LOAD_KEY slot 0 half 0,
+       so the ZEROIZE cannot cut the LOAD_KEY off, and no rule of
+       doc/interface.rst allows either outcome there. ``make sweep-lite-rw``
+       runs the case with case and simulator seeds 1 to 100 (seed 1 is the
+       default case, and the other seeds move rounds 1 to 3 to random
+       delays). On the current design every seed passed, so the cause is
+       not found.
    * - Small SIGN jobs slow beside a large VERIFY
      - A logn 2 or 3 SIGN takes about 12,600 cycles while a logn 10 VERIFY
        runs, against 2,000 to 5,000 alone, and a logn 10 LOAD_KEY about

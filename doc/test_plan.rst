@@ -53,6 +53,8 @@ A bus monitor fails the test on any of the following:
 * A burst other than 16-byte INCR of at most 16 beats from an aligned address,
   a protocol error counted by the memory model (including a 4 KB crossing), or
   more than 8 bursts in flight in either direction.
+* A write beat without all strobes set. A beat accepted before its address
+  belongs to the address then presented on AW, or to the next one accepted.
 * A new address, or ``m_axi_rready`` or ``m_axi_bready`` low, after a bus
   fault. An output high during reset, or ``trng_ready`` high with no SIGN
   posted.
@@ -111,12 +113,31 @@ probe reads the flop model of the RAM wrappers and does not build with
    * - ``sampler_registers_zero``
      - Both centers of the pair in rf_sampz, with their floor and float
        values, the leaf value and both accepted offsets are zero.
+   * - ``fp_pipes_zero``
+     - Every stage register of the adders, multipliers and delay lines of
+       each FP pipe, and the registers of the divider and converter in
+       rf_fpu, are zero.
+   * - ``fft_registers_zero``
+     - The row buffers of the feed and operand FIFOs, the region write FIFO,
+       the held divider request, the write-back, delayed and half rows and
+       the leaf response register of rf_fft are zero.
+   * - ``norm_zero``
+     - The squared-norm accumulator of rf_sign, its square and magnitude
+       stages and its flags are zero.
+   * - ``sampler_lanes_zero``
+     - The adder and multiplier registers of every sampler lane and the
+       Horner result registers are zero.
+   * - ``flow_registers_zero``
+     - The public-key row and the key-image gearbox of rf_keyx, its leaf
+       registers, and the saved sponge state of rf_sign are zero.
    * - ``all_zero``
      - Every flag above is high.
 
 After an aborted F job, or one cut off by a ``ZEROIZE``, every flag but
 ``ntt_v_zero`` and ``sponge1_zero`` must be high once the completion entry has
-been written, unless a VERIFY is running. After an aborted ``VERIFY``,
+been written, unless a VERIFY is running. After any other F job the same
+flags must be high once context F has finished its wipe, and at the
+completion entry of a ``ZEROIZE`` of the job's key issued during that wipe. After an aborted ``VERIFY``,
 ``ntt_v_zero`` and ``sponge1_zero`` must be high. After a bus fault,
 ``all_zero`` must be high within the bound of the Bus timeout section of
 doc/interface.rst.
@@ -224,8 +245,10 @@ Unit tests
        bytes, ``SLVERR`` and ``DECERR`` ranges on reads and writes, and 8 write
        bursts in flight. A hang on each of AR, R, AW, W and B raises the fault
        within 100 to 112 cycles of a 100-cycle timeout with its channel,
-       address and client, and nothing is issued afterwards. A command in the
-       first cycle after reset. Run once with a slave that holds WREADY until
+       address and client, and nothing is issued afterwards. Write cancels
+       with sparse client data and behind a stalled WREADY, where every beat
+       first presented a cycle or more after the cancel must be zero. A
+       command in the first cycle after reset. Run once with a slave that holds WREADY until
        the address is accepted and once with one that holds AWREADY until
        WVALID.
      - passes
@@ -238,9 +261,17 @@ Unit tests
        the completion cycle and outside the window, aborts swept across their
        own completion write, and a ZEROIZE with a pending abort. A descriptor
        fetch error, weighted dispatch with weights 3, 1, 2 and 1 against an
-       arbitration model, a full completion ring, a completion write error,
-       reset in mid-traffic and a hung descriptor read. Run with both slaves
-       of ``test-dma``.
+       arbitration model (with contexts slow to take a job, so a queue can
+       compete again after its completion write), a full completion ring
+       holding one entry per queue, a completion write error, reset in
+       mid-traffic and a hung descriptor read. No dispatch before the previous
+       completion write of the queue is answered. A write and a read of one
+       register at 300 offsets, where the read must return the old value up
+       to the later write handshake and the new one after it. LOAD_KEYs held
+       by a ZEROIZE of a region they overwrite while other F jobs go ahead,
+       the completion writer turnaround of at most 6 cycles, and head-buffer
+       aborts entering the FIFO no earlier than ta. Run with both slaves of
+       ``test-dma``.
      - passes
    * - ``rf_seq``
      - ``seq_unit``
@@ -248,7 +279,9 @@ Unit tests
        MAX_LOGN 9 and two slots. The wipe after reset, INVALID descriptors
        that make no access, LOAD_KEY and SIGN through the key regions, a
        MAX_LOGN key across both regions, ZEROIZE and abort during LOAD_KEY and
-       SIGN, a failed key check, VERIFY operands and statuses, a VERIFY abort
+       SIGN, a LOAD_KEY offered in the cycle a ZEROIZE of its region is taken
+       (refused, and held until the ZEROIZE's entry leaves the context), a
+       failed key check, VERIFY operands and statuses, a VERIFY abort
        in mid-message (no DMA command after the abort, completion within 100
        cycles, all four quarters of the partition cleared), a constant write
        that empties every region, reset in mid-traffic, and a bus fault during
@@ -429,7 +462,10 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
    * - ``abort_cases``
      - DR-7 and DR-11. Aborts in the head buffer, in flight and before the
        fetch complete ABORTED, or normally for a job whose entry was
-       formed before the abort reached it. A ZEROIZE aborted twice in the head buffer and once in
+       formed before the abort reached it, which requires its last response
+       by t0 + 2. The descriptor aborted in the head buffer waits until ta in
+       its ``cycles`` field, and its entry write starts 4 to 7 cycles after
+       ta. A ZEROIZE aborted twice in the head buffer and once in
        flight completes OK and wipes its key. Aborts of an empty queue and of
        a completed index are dropped, flagged and raise ``irq``, and write no
        completion.
@@ -456,6 +492,14 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        the window after ``DMA_TIMEOUT`` with its channel, queue, index and
        address, ``STATUS.FAULT`` stays set, and no descriptor is fetched and
        no completion written afterwards.
+     - passes
+   * - ``wipe_after_jobs``
+     - A LOAD_KEY, a SIGN_DET and a SIGN at logn 2 and 3, each followed by
+       the wipe probe once context F is free, and each again with a ZEROIZE
+       of its key posted as its entry is written, checked at the ZEROIZE's
+       entry. Two SIGN and two SIGN_DET jobs back to back in one queue are
+       compared with the model. ``wipe_after_jobs_logn9`` does the same at
+       logn 9 in ``make test-full``.
      - passes
 
 The top-level tests below are planned.
@@ -632,10 +676,12 @@ where the table names ``make test-full``.
        while a LOAD_KEY, a SIGN_DET and a ZEROIZE run, in four rounds that
        start 0 to 3,000 cycles into the LOAD_KEY: different registers,
        unmapped offsets (both ``SLVERR``), the constant window with dispatch
-       on (both ``SLVERR``), and one register written and read at once, where
-       the read may return the old or the new value. No access may clear
-       ``CONST_VALID`` or ``WIPE_DONE``, and every job must complete as the
-       model says.
+       on (both ``SLVERR``), and one register written and read at once. The
+       read must return the old value when its AR handshake is no later than
+       the later of the write's AW and W handshakes and the new value
+       otherwise, and ``s_axil_bvalid`` must rise two cycles after that
+       later handshake. No access may clear ``CONST_VALID`` or
+       ``WIPE_DONE``, and every job must complete as the model says.
      - passes
    * - ``load_key_queued_sign``
      - Four rounds of a SIGN or SIGN_DET and a LOAD_KEY of the same region
@@ -648,11 +694,11 @@ where the table names ``make test-full``.
        head, then released with weights 4, 3, 2 and 1. While every queue
        waits, the queue holding the turn must take exactly its weight in
        consecutive dispatches.
-     - passes
+     - fails, see doc/known_issues.rst
    * - ``strict_dispatch``
      - Ten VERIFY jobs in each queue, released together under strict
        priority, must complete queue by queue from queue 0.
-     - passes
+     - fails, see doc/known_issues.rst
    * - ``reset_first_cycle``
      - Three resets with SIGN, VERIFY and LOAD_KEY in flight. A write in the
        first cycle after the first, a write and a read together after the
@@ -661,12 +707,331 @@ where the table names ``make test-full``.
        takes that word first and signs as the model does.
      - passes
 
-Cover points
-------------
+Random traffic
+~~~~~~~~~~~~~~
 
-Line and branch coverage must reach 90 % and every point below must be hit. No
-coverage target exists yet, so nothing has been measured. The table names the
-tests that reach each point by construction.
+``random_s<seed>`` posts LOAD_KEY, SIGN, SIGN_DET, VERIFY, ZEROIZE and invalid
+descriptors at random over the four queues, with random gaps, groups, aborts,
+bus back-pressure, queue weights and modes, TRNG stalls, paused queues,
+held dispatch and dropped aborts (``dv/top/cases_random.py`` and
+``dv/top/random_tests.svh``). Keys of logn 2 and 3 sit in four regions, each
+region with two versions. The generator gives the model's outcome of every
+version a region may hold, and for a SIGN of every rotation of the repeated
+13-word TRNG block. The testbench follows which version each region holds and
+hands out TRNG words in completion order, 13 to every SIGN that was not
+stopped and to a stopped one the words taken before t0 + 1. It then requires
+the one outcome the rules give:
+
+* A SIGN at its rotation of the stream, and 13 words taken before its entry.
+  After the traffic every word taken is accounted for.
+* ``ABORTED`` for an abort that reached the job after a later response, and
+  the normal outcome for one that reached it after the entry was written.
+* For a ZEROIZE of the region of an F job, ``INVALID`` for a SIGN or SIGN_DET
+  and a hold for a LOAD_KEY when the ZEROIZE was dispatched first, which also
+  puts the ZEROIZE's entry first, and ``ABORTED`` when it cut off a job that
+  was still receiving responses.
+* For a descriptor aborted before it arrived, the waiting cycles of its
+  ``cycles`` field and the start of its entry write, both from ta.
+* No burst of a job before the write response of the entry ahead of it in its
+  queue, and at most the stated completion bound after an abort, grown by the
+  entries written ahead of it.
+
+Cases the ports cannot decide are listed in doc/known_issues.rst. Each run
+prints how many were decided and how many were left open. Seeds 2 and the even
+seeds from 4 run with the memory model holding ``m_axi_awready`` until
+``m_axi_wvalid`` of the burst (``+axi_write_order=w_first`` in
+``dv/top/test_args.txt``), and the run fails unless write data came ahead of
+its address at least once.
+
+``make test`` runs seeds 1 to 3 (200 jobs each, one key of logn 4 in seeds 1
+and 2). ``make test-full`` adds seeds 4 to 23 (``make test-top-random-full``,
+120 jobs each). In these one key takes a logn from 4 to 9 by seed, and about a
+third of the VERIFY jobs use a public key of a logn drawn from 2 to 10, so
+every logn from 2 to 10 is in the mix. A key of logn 10 takes both regions of
+its slot, which the region bookkeeping of the test does not follow, so
+logn 10 appears in VERIFY jobs only.
+
+The seeds were run once on the default build (two at a time, by
+``run_tests.py`` with the arguments of ``make test-top-random-full``) with a
+testbench that did not yet tell an aborted job completed in its head buffer
+from one stopped in flight, and that applied the in-flight completion bound to
+both. Seeds 12, 13 and 18 to 23 were not run in the time available.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 18 50
+
+   * - Seeds
+     - Larger key
+     - Write order
+     - Result
+   * - 3, 6, 7, 10, 16, 17
+     - none, 6, 7, 4, 4, 5
+     - ``w_first`` on 6, 10 and 16
+     - passes
+   * - 1, 5, 8, 9, 11
+     - 4, 5, 8, 9, 5
+     - ``w_first`` on 8
+     - fail on the completion bound of an aborted job (4,176 to 7,554
+       cycles against about 2,250), which the head-buffer rule may explain
+   * - 2, 14, 15
+     - 4, 8, 9
+     - ``w_first`` on 2 and 14
+     - fail with 13 TRNG words more than the SIGN jobs account for, 14 also
+       on the testbench limit of t0 + 16, 15 also on a completion bound
+   * - 4
+     - 4
+     - ``w_first``
+     - fails on the testbench limit of t0 + 16 for a burst of an aborted
+       VERIFY
+
+Every failing seed is listed in ``dv/top/known_failures.txt``.
+
+Aborts
+~~~~~~
+
+``abort_latency``, ``abort_signature_write``, ``abort_mid_sampling`` and
+``zeroize_mid_sampling`` (``dv/top/abort_tests.svh``) stop one job at a time
+with an abort or a ZEROIZE of its region, at points spread over the job or
+while one beat of its signature write is held. t0 is the first cycle of the
+write response to ``ABORT``, or for a ZEROIZE the last R beat of its fetch.
+A stopped job must meet each of these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Check
+     - After an abort
+     - After a ZEROIZE
+   * - Bursts presented later, at most 2 per direction
+     - after t0 + 4
+     - after t0 + 12
+   * - No burst presented (testbench limit)
+     - after t0 + 16
+     - after t0 + 24
+   * - Write beats first presented carry zero data
+     - from t0 + 2
+     - from t0 + 9
+   * - No TRNG word taken by a stopped SIGN
+     - from t0 + 1
+     - from t0 + 8
+
+The entry must be written within the completion bound of doc/interface.rst,
+grown by the entries written ahead of it, and the wipe probe must show the
+context's stores zero when it is written.
+
+Coverage
+--------
+
+``make coverage`` runs ``make test`` again with every testbench built for
+Verilator line, branch and user coverage (``--coverage-line`` and
+``--coverage-user``) in ``build/coverage``. Toggle coverage is not collected.
+Each simulation writes its own coverage file and names it in a run list before
+it starts. ``scripts/coverage_report.py`` then merges every file with
+``verilator_coverage`` into ``build/coverage/report/merged.dat``, writes the
+annotated sources into ``build/coverage/report/annotated``, the uncovered
+points into ``uncovered.txt`` and the summary into ``summary.txt``. The
+summary gives each unit (one folder of ``rtl/``) and each file in it. The
+target fails when a test fails, when a coverage file of the run list is
+missing or cannot be read, when a unit reports no points, or when no
+functional point is found. A unit below the target is marked in the summary
+and does not fail the target. Like ``make test``, it needs the Python packages
+of ``dv/requirements.txt`` (the environment that ``.ci/run`` sets up).
+
+Verilator block points are counted as lines, and its ``if``/``else`` and
+``?:`` points as branches. A point counts as hit when any instance hit it in
+any run. Line and branch coverage must reach 90 % in every unit. Two kinds of
+point are left out of the figures and counted in columns of their own:
+
+* points inside an `` `ifndef SYNTHESIS`` block, which holds the assertions
+  and the other simulation-only checks of a module;
+* points inside a function body. Verilator 5.052 never counts them: a
+  three-arm function called on every clock edge reads zero on every arm. The
+  logic that uses a function's result is counted.
+
+The figures below come from 22 runs of ``make coverage``: every unit
+testbench of ``make test`` except the crafted-center builds other than
+``l1p1``. The top-level tests, the corner builds and the functional
+points are not in them (doc/known_issues.rst). The ``rtl/hostq`` figure predates
+the register read-backs of ``test-hostq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 20 20 10 10
+
+   * - Folder
+     - Units
+     - Lines
+     - Branches
+     - Simulation-only
+     - In functions
+   * - ``rtl/hostq``
+     - rf_hostq
+     - 90.4 % (66 of 73)
+     - 96.6 % (143 of 148)
+     - 0
+     - 6
+   * - ``rtl/dma``
+     - rf_dma
+     - 100.0 % (49 of 49)
+     - 98.6 % (71 of 72)
+     - 0
+     - 0
+   * - ``rtl/keccak``
+     - rf_keccak
+     - 97.1 % (68 of 70)
+     - 94.4 % (68 of 72)
+     - 0
+     - 14
+   * - ``rtl/fpu``
+     - rf_fpu
+     - 98.9 % (93 of 94)
+     - 100.0 % (96 of 96)
+     - 25
+     - 9
+   * - ``rtl/fft``
+     - rf_fft
+     - 100.0 % (130 of 130)
+     - 98.3 % (173 of 176)
+     - 17
+     - 17
+   * - ``rtl/keyx``
+     - rf_keyx, rf_key_regions
+     - 98.8 % (81 of 82)
+     - 95.1 % (156 of 164)
+     - 5
+     - 0
+   * - ``rtl/tree``
+     - rf_tree
+     - 96.6 % (86 of 89)
+     - 97.8 % (88 of 90)
+     - 0
+     - 21
+   * - ``rtl/sampz``
+     - rf_sampz
+     - 100.0 % (82 of 82)
+     - 100.0 % (96 of 96)
+     - 0
+     - 9
+   * - ``rtl/sign``
+     - rf_sign
+     - 100.0 % (109 of 109)
+     - 96.5 % (222 of 230)
+     - 5
+     - 0
+   * - ``rtl/ntt``
+     - rf_ntt
+     - 97.2 % (106 of 109)
+     - 100.0 % (122 of 122)
+     - 5
+     - 32
+   * - ``rtl/seq``
+     - rf_seq
+     - 92.9 % (92 of 99)
+     - 94.3 % (200 of 212)
+     - 0
+     - 17
+   * - ``rtl/const``
+     - rf_const
+     - 97.4 % (38 of 39)
+     - 97.7 % (84 of 86)
+     - 0
+     - 29
+   * - ``rtl/common``
+     - shared pieces
+     - 100.0 % (21 of 21)
+     - 100.0 % (38 of 38)
+     - 0
+     - 3
+   * - ``rtl/top``
+     - rf_falcon, rf_fctx
+     - 100.0 % (14 of 14)
+     - 98.6 % (73 of 74)
+     - 9
+     - 0
+
+Unreachable points
+~~~~~~~~~~~~~~~~~~
+
+The points below were not hit in those runs and cannot be reached by any
+stimulus, for the reason given. ``build/coverage/report/uncovered.txt`` lists
+every point that was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Points
+     - Reason
+   * - ``default`` arms: ``rf_const.sv`` 223, ``rf_fpu_divsqrt.sv`` 194,
+       ``rf_hostq.sv`` 331, ``rf_keccak_sponge.sv`` 384, ``rf_ntt_core.sv``
+       293, 408 and 510, ``rf_seq.sv`` 424 and 529, ``rf_seq_vctx.sv`` 151,
+       ``rf_seq_verify.sv`` 283, ``rf_tree.sv`` 364, ``rf_tree_leaf.sv`` 365
+       and 407
+     - Each ``case`` names every value its state or step register can take
+       after reset, so the ``default`` arm never runs.
+   * - ``rf_dma_timer.sv`` 16 (``else`` of the saturation test)
+     - The stall counter saturates only after 2^32 - 1 stalled cycles.
+   * - ``rf_hostq_cpl.sv`` 138 (``then`` arm of the cycle saturation)
+     - The cycle count saturates only for a job of 2^32 or more cycles.
+   * - ``rf_seq_vctx.sv`` 128 (``aborted`` check of a VERIFY)
+     - Unreachable in the engine, because ``rf_hostq`` completes an aborted
+       descriptor before dispatch itself and always hands jobs over with
+       ``aborted`` low. ``seq_unit`` does not send an aborted VERIFY.
+
+
+Functional cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The functional points are covergroups in ``dv/top/rf_cover_points.sv``, which
+is bound into ``rf_falcon`` in the coverage builds of the top-level testbench
+only. The hit counts are read from the merged coverage data. A completion takes
+its opcode from the dispatch of its job, or from the head buffer for an entry
+that hostq writes itself. An abort is placed in the step that the job is in
+when the abort reaches it. The logn of a ``ZEROIZE`` is that of the key it
+wipes. Hits at logn 9 and 10 come only from ``make test-full``, which
+``make coverage`` does not run.
+
+The functional points have no hit counts yet, because the top-level tests
+have not been run with coverage. The bins are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins
+   * - ``cg_completion``
+     - Every opcode against every status it can return (26 bins, with an
+       unknown opcode and a failed descriptor fetch as opcodes of their own),
+       and a SIGN and a SIGN_DET that complete with one or more norm restarts.
+   * - ``cg_degree``
+     - LOAD_KEY, SIGN, SIGN_DET, VERIFY and ZEROIZE crossed with logn 2 to 10.
+   * - ``cg_sampler``
+     - Pairs that end in one, two and three or more rounds, a pair at the
+       round limit, and a pair end that discards a speculative trial still in
+       a lane.
+   * - ``cg_abort``
+     - An abort in the head buffer, during the descriptor fetch, the key read,
+       the key expansion, the message hash, ffSampling, the signature write and
+       the message read of a VERIFY.
+   * - ``cg_slave_error``, ``cg_timeout``
+     - A slave error on each DMA client (descriptor fetch, F read, V read,
+       completion write, signature write) and a bus timeout on each channel.
+   * - ``cg_message``
+     - Message offsets 0 to 15 and lengths 0, 1, 15, 16, 17 and over 256 bytes,
+       each for a signing job and for a VERIFY.
+   * - ``cg_dispatch``, ``cg_ring``, ``cg_completion_ring``
+     - A dispatch from each queue under strict and under weighted priority, a
+       wrap of each descriptor ring and of the completion ring, and an entry
+       waiting on a full completion ring.
+
+Scenarios
+~~~~~~~~~
+
+These scenarios were planned before the functional points and are reached by
+construction in the tests named. They are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -772,21 +1137,197 @@ F3). ``make formal-cover`` runs the longer reachability tasks outside
 Mutants
 -------
 
-``make mutants`` applies one-line faults from ``dv/mutants/mutants.tsv`` to
-copies of the tree and runs each against the test named for it, as part of
-``make ci``. ``scripts/mutants.py`` draws the lines per unit, half in control
-logic, and picks each fault from a fixed list of operators. The table holds the
-old text, the new text and the catching test of every row. A row leaves it only
-if the mutant does not build or its line is gone, and later draws only add
-rows. A surviving mutant gets a new test or is shown equivalent, and at most
-two are waived, each with a reason.
+A mutant is a one-line fault applied to a copy of the tree, never to the tree
+itself, so the rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs.
+``scripts/mutants.py draw`` picks lines with ``shuf`` from a seeded stream and
+picks each fault from a fixed list of operators. A unit draw takes lines of one
+unit, split between control logic and datapath. A region draw takes lines of
+one path between units, given by file and line range in the script. The table
+holds the old text, the new text and the catching test of every row, and its
+``scope`` column says which target runs the row. A row leaves the table only if
+the mutant does not build or its line is gone, and later draws only add rows.
+When the tree changes, ``scripts/mutants.py relocate`` moves each row to its
+line's new place.
 
-The table holds 30 rows (M01 to M32 without M10 and M20) over the units ``rf_fpu``,
-``rf_keccak``, ``rf_ntt``, ``rf_const``, ``rf_fft``, ``rf_hostq``,
-``rf_dma``, ``rf_sampz``, ``rf_tree``, ``rf_seq``, ``rf_keyx`` and
-``rf_sign``, 15 in control logic and 15 in datapath. M10 left the table when the
-per-pipe twiddle copies it mutated were replaced by one shared table, and M32
-was drawn in its place. Rows whose lines moved into new files when units were
-split follow them (``scripts/mutants.py relocate``). M31 in ``rf_sampz`` and
-M32 in ``rf_const`` survive and are waived as equivalent, each with the
-argument given in its row. No equivalence checker was run on either.
+A row is killed when a check of a simulation that ran fails, which includes an
+assertion and the testbench's cycle watchdog. A build error, a generator error,
+a crash before the simulation or a wall-clock time-out is no kill and fails
+the run. A surviving mutant gets a new or a stronger test, or is shown
+equivalent and waived with its argument in its row. At most two rows may be
+waived.
+
+``make mutants`` runs the rows of scope ``unit`` against unit tests, as part of
+``make ci``. ``make mutants-full`` runs the rows of scope ``top`` outside CI,
+each on its own top-level build compiled at ``-O1``. These rows sit on paths
+that only the top-level testbench reaches. A new top row runs
+``test-top-mutant``, which runs top-level tests in a fixed order, cheapest
+first, and stops at the first failure. Once the row is killed, its test is the
+top-level test that failed.
+
+The table holds 72 rows. The 60 unit rows are five per unit, and the 12 top
+rows are on the paths below. M10 and M20 left the table before this layout,
+M10 when the per-pipe twiddle copies it mutated were replaced by one shared
+table, and M32 was drawn in its place. Rows whose lines moved into new files
+when units were split follow them. Where a line now occurs more than once in
+its file, ``relocate`` takes the copy nearest the old place, as for M30 and
+M68 after the wipe of the F context was added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Region
+     - Rows
+     - Lines
+   * - ``seq_share``
+     - M63, M64
+     - unit sharing and region ownership in ``rf_seq``
+   * - ``fctx_arb``
+     - M65, M66
+     - pass and port arbitration in ``rf_fctx``
+   * - ``abort_wipe``
+     - M67, M68
+     - the abort and wipe path in ``rf_fctx_job`` and the wipe sequencers of
+       ``rf_key_regions``
+   * - ``dma_mux``
+     - M69, M70
+     - the client multiplexers of ``rf_dma_rd`` and ``rf_dma_wr``
+   * - ``det_seed``
+     - M71, M72
+     - the seed derivation of SIGN_DET in ``rf_sign_front``
+   * - ``cycle_count``
+     - M73
+     - the cycle counter of ``rf_hostq``
+   * - ``cpl_writer``
+     - M74
+     - the completion writer ``rf_hostq_cpl``
+
+Results
+~~~~~~~
+
+The unit rows M33 to M62 were run with ``scripts/mutants.py run`` on builds
+compiled at ``-O1``, two rows at a time, while the machine ran at a load of 20
+to 29 on eight cores. These runs predate the merge that added the wipe of the F
+context, which moved 13 rows and removed none. Of M01 to M32, the rows on the
+three testbenches changed here (M04 to M08, M25 and M26) were run again and
+killed. The others were not run again, and their counts below are those
+recorded before the draw of M33 to M74.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 28
+
+   * - Unit
+     - ``make mutants`` rows
+     - killed
+     - ``make mutants-full`` rows
+     - killed
+     - Not killed
+   * - ``rf_fpu``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_keccak``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_ntt``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_const``
+     - 5
+     - 4
+     - 0
+     - 0
+     - M32, waived
+   * - ``rf_fft``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_hostq``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M73, M74 not run
+   * - ``rf_dma``
+     - 5
+     - 5
+     - 2
+     - 1
+     - M69 not run
+   * - ``rf_sampz``
+     - 5
+     - 4
+     - 0
+     - 0
+     - M31, waived
+   * - ``rf_tree``
+     - 5
+     - 5
+     - 0
+     - 0
+     -
+   * - ``rf_seq``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M63, M64 not run
+   * - ``rf_keyx``
+     - 5
+     - 5
+     - 1
+     - 0
+     - M67 not run
+   * - ``rf_sign``
+     - 5
+     - 5
+     - 2
+     - 0
+     - M71, M72 not run
+   * - ``rf_fctx``, ``rf_fctx_job``
+     - 0
+     - 0
+     - 3
+     - 0
+     - M65, M66, M68 not run
+
+Three rows survived their first run and now die on stronger tests. M35 stops
+the round-robin of the shared Keccak round, which leaves the hashes intact but
+lets sponge 0 hold the round for a whole permutation. ``test-keccak`` now fails
+when a sponge waits more than two cycles for the round. M54 sets the second
+read of the NTT core at reset, which reads the memory once while the core is
+idle, and ``test-ntt`` now fails on any read while the core is idle. M44 sets
+the coefficient gear of the VERIFY flow at reset. A job start clears it before
+it can be used, and ``seq_unit`` now checks the control state of the VERIFY
+flow as every reset ends. M51 and M52 first failed because the vector generator
+could not import ``softfloatpy``, which ``scripts/mutants.py`` now reports as
+not run instead of killed.
+
+M42 and M43 first ran into the wall-clock limit of 900 seconds, because
+``seq_unit`` ended a hung run only after 20 ms of simulated time, about
+2,000 million cycles. Its watchdog now stops the run after 2,000,000 cycles,
+against about 35,000 for the whole test, and both rows now end on it.
+
+``make mutants-full`` was run once, by ``scripts/mutants.py run`` with the
+same arguments and one row at a time, and stopped before its end. Its first
+row, M70, took 38 minutes, almost all of it the top-level build, and failed
+``degree_2`` on the assertion ``a_ar_issued_new`` of ``rf_dma_rd``. Its test
+is now ``test-top-degree_2``. M65 was still building when the run was stopped,
+and the other ten rows were not run, so 11 of the 12 top rows have no result.
+
+The wall time of the whole ``make mutants`` was not measured. In the run
+above a row on ``test-fctx`` took 4.5 to 6.5 minutes of wall time and any
+other unit row 1.5 to 5.5 minutes. The rows M35, M42 to M44, M51, M52 and M54
+used 25 to 90 seconds of processor time each, by the ``times`` line that
+``scripts/mutants.py run`` prints.

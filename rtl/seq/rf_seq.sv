@@ -49,6 +49,8 @@ module rf_seq #(
     output logic [REGIONS-1:0] region_wipe_start,
     input logic [REGIONS-1:0] region_wipe_done,
     output logic [REGION_W-1:0] f_region,
+    output logic [REGIONS-1:0] region_max_key,
+    output logic [REGIONS-1:0] zeroize_hold,
 
     // constants of the VERIFY logn
     output logic [3:0] logn_v,
@@ -194,13 +196,15 @@ module rf_seq #(
   logic z_wait_f;
   logic dispatch_open;
   logic [CONTEXTS-1:0] take;
+  logic load_meets_zeroize;
 
   assign dispatch_open = wipe_done;
   // a context takes its next job only once the host has taken its last done, so
   // the queue of that job competes for the context again in the same cycle
   logic [CONTEXTS-1:0] done_from;
 
-  assign job_ready[CTX_F] = dispatch_open && f_state == F_IDLE && !(done_valid && done_from[CTX_F]);
+  assign job_ready[CTX_F] = dispatch_open && f_state == F_IDLE && !f_busy &&
+    !(done_valid && done_from[CTX_F]) && !load_meets_zeroize;
   assign job_ready[CTX_V] = dispatch_open && v_idle && !(done_valid && done_from[CTX_V]);
   assign job_ready[CTX_Z] = dispatch_open && z_state == Z_IDLE && !(done_valid && done_from[CTX_Z]);
   assign take = job_valid & job_ready;
@@ -263,6 +267,31 @@ module rf_seq #(
         region_bit(z_named);
   end
 
+  // a LOAD_KEY offered with a ZEROIZE of one of its regions waits, so it never starts beside it
+  region_index_t offer_f_named;
+  region_index_t offer_z_named;
+  region_mask_t offer_load_mask;
+  region_mask_t offer_zeroize_mask;
+
+  always_comb begin
+    offer_f_named = named_region(job[CTX_F].desc);
+    offer_z_named = named_region(job[CTX_Z].desc);
+    offer_load_mask = region_bit(offer_f_named);
+    if (job[CTX_F].desc.logn == 8'(MAX_LOGN) || max_key[offer_f_named]) begin
+      offer_load_mask = offer_load_mask | region_bit(partner_region(offer_f_named));
+    end
+    offer_zeroize_mask = max_key[offer_z_named] ?
+        (region_bit(offer_z_named) | region_bit(partner_region(offer_z_named))) :
+        region_bit(offer_z_named);
+    if (static_invalid(job[CTX_Z].desc, RF_CTX_Z) ||
+        (max_key[offer_z_named] && job[CTX_Z].desc.half[0])) begin
+      offer_zeroize_mask = '0;
+    end
+    if (job[CTX_F].desc.opcode != RF_OP_LOAD_KEY || !take[CTX_Z]) offer_load_mask = '0;
+  end
+
+  assign load_meets_zeroize = (offer_load_mask & offer_zeroize_mask) != '0;
+
   // background wipes after reset and constant writes
   region_mask_t f_claim_mask;
   region_mask_t z_claim_mask;
@@ -274,6 +303,12 @@ module rf_seq #(
   assign bg_start = pending & region_free & ~f_own & ~z_mask & ~f_claim_mask & ~z_claim_mask;
   assign f_cut_now = f_cut || (z_claim_mask & f_own) != '0;
 
+  // a ZEROIZE of the last F key completes only once the F context has wiped after that job
+  region_mask_t f_used;
+  logic z_wait_wipe;
+
+  assign z_wait_wipe = f_busy && f_state != F_RUN && (z_key_mask & f_used) != '0;
+
   // done sources and the single done port
   logic [CONTEXTS-1:0] done_request;
   logic [CONTEXTS-1:0] done_grant;
@@ -282,7 +317,7 @@ module rf_seq #(
 
   assign done_request[CTX_F] = f_state == F_DONE;
   assign done_request[CTX_V] = v_done_request;
-  assign done_request[CTX_Z] = z_state == Z_DONE && !z_wait_f;
+  assign done_request[CTX_Z] = z_state == Z_DONE && !z_wait_f && !z_wait_wipe;
   assign done_load = !done_valid || done_ready;
 
   always_comb begin
@@ -326,6 +361,18 @@ module rf_seq #(
 
   logic [CONTEXTS-1:0] done_pop;
   assign done_pop = done_load ? done_grant : '0;
+
+  // regions a ZEROIZE holds against LOAD_KEY dispatch until its entry leaves the context
+  region_mask_t z_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) z_hold_q <= '0;
+    else if (done_pop[CTX_Z]) z_hold_q <= '0;
+    else if (z_claim) z_hold_q <= z_key_mask;
+  end
+
+  assign zeroize_hold = z_hold_q | (z_claim ? z_key_mask : '0);
+  assign region_max_key = max_key;
 
   // F context
   logic f_wipes_left;
@@ -542,6 +589,7 @@ module rf_seq #(
       pending <= '1;
       f_own <= '0;
       f_key <= '0;
+      f_used <= '0;
       z_mask <= '0;
       region_wipe_start <= '0;
     end else begin
@@ -581,6 +629,7 @@ module rf_seq #(
 
       // F claims
       if (f_claim_mask != '0) begin
+        f_used <= f_claim_mask;
         if (f_load) begin
           f_own <= f_wipe_mask;
           f_key <= f_key_mask;

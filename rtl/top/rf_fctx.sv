@@ -140,6 +140,7 @@ module rf_fctx #(
   logic flow_abort;
   logic halting;
   logic unit_flush;
+  logic datapath_clear;
   logic wiping;
   logic wipe_pass_valid;
   logic wipe_ntt_valid;
@@ -192,6 +193,7 @@ module rf_fctx #(
       .halting(halting),
       .job_flush(job_flush),
       .unit_flush(unit_flush),
+      .datapath_clear(datapath_clear),
       .wiping(wiping),
       .wipe_pass_valid(wipe_pass_valid),
       .pass_ready(fft_cmd_ready),
@@ -288,6 +290,7 @@ module rf_fctx #(
   ) u_fpu (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(datapath_clear),
       .pass_valid(fpu_pass_valid),
       .pass_ready(fpu_pass_ready),
       .pass_req(fpu_pass_req),
@@ -485,6 +488,7 @@ module rf_fctx #(
   ) u_sampz (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(datapath_clear),
       .flush(job_flush || t_flush),
       .pair_valid(pair_valid),
       .pair_ready(pair_ready),
@@ -551,7 +555,7 @@ module rf_fctx #(
       .start(keyx_start),
       .job(job_q),
       .job_abort(flow_abort),
-      .kill(fault),
+      .kill(fault || datapath_clear),
       .busy(keyx_busy),
       .done_valid(keyx_done_valid),
       .done(keyx_done),
@@ -622,7 +626,7 @@ module rf_fctx #(
       .start(sign_start),
       .job(job_q),
       .job_abort(flow_abort),
-      .kill(fault),
+      .kill(fault || datapath_clear),
       .busy(sign_busy),
       .done_valid(sign_done_valid),
       .done(sign_done),
@@ -715,7 +719,7 @@ module rf_fctx #(
   assign rd_beat_ready = (keyx_busy ? keyx_rd_beat_ready : sign_rd_beat_ready) || !flows_on;
   assign wr_cmd_valid = sign_wr_cmd_valid && flows_on;
   assign wr_beat_valid = sign_wr_beat_valid && flows_on;
-  assign trng_ready = sign_trng_ready && flows_on;
+  assign trng_ready = sign_trng_ready && flows_on && !flow_abort;
   assign t_flush = sign_t_flush || unit_flush;
   assign t_cmd_valid = sign_t_cmd_valid && flows_on;
   assign t_absorb_valid = sign_t_absorb_valid && flows_on;
@@ -752,6 +756,8 @@ module rf_fctx #(
   a_wipe_owns_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
     wiping |-> !(fft_cmd_valid && !pass_pick[3]) && !t_cmd_valid && !s_cmd_valid);
+  a_no_trng_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_abort |-> !trng_ready);
   a_quiet_after_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
     halting |-> !done_valid && !rd_cmd_valid && !wr_cmd_valid && !trng_ready);
