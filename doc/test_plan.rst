@@ -1320,8 +1320,10 @@ that only the top-level testbench reaches. A new top row runs
 first, and stops at the first failure. Once the row is killed, its test is the
 top-level test that failed.
 
-The table holds 72 rows. The 60 unit rows are five per unit, and the 12 top
-rows are on the paths below. M10 and M20 left the table before this layout,
+The table holds 71 rows. The 59 unit rows are five per unit except rf_keyx,
+which has four since M28 left the table when the registered tree-stack push of
+rf_keyx rewrote its line, and the 12 top rows are on the paths below. M10 and
+M20 left the table before this layout,
 M10 when the per-pipe twiddle copies it mutated were replaced by one shared
 table, and M32 was drawn in its place. Rows whose lines moved into new files
 when units were split follow them. Where a line now occurs more than once in
