@@ -29,8 +29,19 @@ Targets and measurements
        figures are taken before placement with high-fanout nets unbuffered.
        Paths from the reset synchronizer are left out, because the reset net
        is unbuffered before placement. The layout will time them as recovery
-       and removal checks. ``make pnr`` is not written, so no layout has been
-       run.
+       and removal checks. The whole engine is not laid out (see below).
+   * - The whole engine is not laid out
+     - At about 930,000 cells the engine is beyond this machine, where about
+       30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.
+       ``make pnr`` lays out rf_fp_mul, rf_ntt and rf_keyx alone. Paths
+       between units are timed only by ``make synth``, before placement.
+   * - Unit layouts use the engine's port budget
+     - Every port of rf_fp_mul, rf_ntt and rf_keyx has a 900 ps maximum and a
+       100 ps minimum delay in ``syn/constraint.sdc``, the budget of the
+       engine's own ports. The arrival times at each unit's boundary in the
+       whole-engine synthesis (``make pnr-boundary``) are not yet in the
+       constraints, because that synthesis of the current RTL has not
+       finished.
    * - SIGN mean over 1,000 messages is not measured
      - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
        messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well
@@ -78,26 +89,22 @@ Features and behaviour
 
    * - Item
      - Reason
-   * - Shared datapath registers outside the F-context wipe
-     - The wipe after an F job clears the stores listed in doc/interface.rst
-       and the wipe probe reads each of them. Registers shared with context
-       V or with the bus were not audited or probed: the butterfly and
-       modular multiplier pipelines of rf_ntt, the read buffer of rf_dma
-       (key image and message beats) and the round pipeline of rf_keccak.
-       They can keep words of the last F job until other traffic overwrites
-       them.
-   * - ``abort_latency`` fails after the wipe was added
-     - The SIGN and the LOAD_KEY aborted at 200 per mille now arrive while
-       context F still wipes after the reference job, so they are aborted in
-       the head buffer and complete at once. At their entries the probe reads
-       ``fp_pipes_zero`` and ``sampler_lanes_zero`` low, because the FP pipe
-       and lane registers are held at zero only outside the wipe state and
-       take values from zero operands during it. The LOAD_KEY never reached
-       its region, so the old key stays valid and the next SIGN_DET completes
-       OK where the case expects INVALID. Holding the datapath clear during
-       the wipe as well and letting the case accept a head-buffer abort are
-       the likely fixes. Neither has been made or run. Listed in
-       ``dv/top/known_failures.txt``.
+   * - The rf_dma read buffer is not cleared after an F job
+     - The read buffer of rf_dma (its beat RAM, head and hold registers and
+       output beat) keeps the last key image or message beats an F job read
+       until later reads overwrite them. rf_dma also serves context V and the
+       descriptor fetch, and clearing it needs a change there that has not
+       been made. The wipe probe does not read it.
+   * - Registers left out of the wipe by design
+     - The registers of rf_ntt, rf_keccak, rf_fft and rf_tree were read for
+       words that can come from a key or seed. The NTT core twiddle register
+       holds public constants, the keccak round is combinational and sees
+       zero without a grant, and the registers with asynchronous reset in
+       rf_fft, rf_tree and rf_ntt hold counters, tags, addresses and
+       commands only. None of these is cleared or probed. The operand and
+       lane registers of the NTT core are shared with context V and drain to
+       zero only once the core is idle, so a VERIFY that runs while context
+       F wipes may leave its own words there.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
        V partition of the NTT memory is cleared. It holds the public key, the
@@ -136,6 +143,33 @@ Features and behaviour
        seen. rf_fpu now asserts that a NaN result follows only a NaN,
        infinite or very large operand or an invalid operation, and rf_keyx that
        a NaN leaf is always rejected.
+   * - ``STATUS.IDLE`` is set while the F wipe runs
+     - rf_seq builds ``IDLE`` from the state of its contexts, and context F
+       counts as idle once it has handed over the entry of a job that ended
+       normally, while rf_fctx still wipes for about 1,042 cycles at
+       ``MAX_LOGN`` 10. A planned reset that follows ``IDLE`` can therefore
+       cut the wipe, and because reset does not wipe the memories (next line),
+       words of the last key can stay in the work memory, the F partition of
+       the NTT memory, the ffSampling stack, the leaf registers and the tape
+       buffer. A ZEROIZE after the reset does not wait for them, so the rule
+       that no store holds a word of a zeroized key is not met then.
+       doc/interface.rst gives a ZEROIZE of the last key before the reset as
+       the workaround. Adding the busy state of rf_fctx to ``IDLE`` is an RTL
+       change that has not been made.
+   * - Reset wipes only the key regions
+     - After reset rf_seq wipes every key region, but the work memory, the
+       NTT memory, the ffSampling stack, the leaf registers and the tape
+       buffer have no reset and are not cleared. A reset during an F job or
+       the wipe after it leaves that job's words there until a later F job
+       overwrites or wipes them. Running the F and V context wipes before
+       ``WIPE_DONE`` is set is an RTL change that has not been made.
+   * - A SIGN can take TRNG words after a bus timeout
+     - rf_fctx closes ``trng_ready`` from the cycle after the fault is
+       recorded, which is up to 8 cycles after the timeout count expires. A
+       SIGN that is taking its words when the count expires can take one
+       word in each of those cycles. The words are discarded with the dropped
+       SIGN. Closing the handshake at the expiry needs the timeout detection
+       of rf_dma to reach rf_fctx, an RTL change that has not been made.
 
 Verification gaps
 -----------------

@@ -102,12 +102,18 @@ probe reads the flop model of the RAM wrappers and does not build with
    * - ``work_memory_zero``
      - Every row of every bank of the rf_fft work memory is zero.
    * - ``ntt_f_zero``
-     - All 4 x 2^MAX_LOGN coefficients of the F partition of the NTT memory
-       are zero.
+     - All 4 x 2^MAX_LOGN coefficients of the F partition of the NTT memory,
+       the read registers of its four banks, the load and norm registers of
+       the F port, the done record of context F, the F accumulator, norm,
+       chain and power registers of the NTT core, and the operand and lane
+       registers that the core shares with context V are zero. The shared
+       registers are zero only while the core is idle, so the flag is read
+       where no VERIFY runs.
    * - ``ntt_v_zero``
-     - The same for the V partition.
+     - All 4 x 2^MAX_LOGN coefficients of the V partition are zero.
    * - ``sponge0_zero``, ``sponge1_zero``, ``sponge2_zero``
-     - The 1,600-bit state and the byte queue of that sponge are zero.
+     - The 1,600-bit state, the byte queue, the output and coefficient FIFOs
+       and the hash-to-point reduction stages of that sponge are zero.
    * - ``tree_stack_zero``
      - Every frame of the ffSampling stack in rf_tree is zero.
    * - ``leaf_registers_zero``
@@ -506,7 +512,9 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        entry. Two SIGN and two SIGN_DET jobs back to back in one queue are
        compared with the model. ``wipe_after_jobs_logn9`` does the same at
        logn 9 in ``make test-full``.
-     - passes
+     - passed with the datapath clear held during the wipe, before the NTT
+       and sponge clears and their probe flags were added, and not rerun
+       since. ``wipe_after_jobs_logn9`` has not been run on either design.
 
 The top-level tests below are planned.
 
@@ -826,6 +834,13 @@ A stopped job must meet each of these:
 The entry must be written within the completion bound of doc/interface.rst,
 grown by the entries written ahead of it, and the wipe probe must show the
 context's stores zero when it is written.
+
+``abort_latency`` places its aborts at 200, 500 and 800 per mille of a
+reference job of the same kind. For a LOAD_KEY, SIGN or SIGN_DET both
+intervals start when context F takes the job, which the testbench reads at
+the F context's job handshake, because a job posted as the entry before it is
+written waits in its head buffer for the wipe after that job. For a VERIFY
+they start at the last R beat of the descriptor fetch.
 
 Coverage
 --------
@@ -1311,8 +1326,10 @@ that only the top-level testbench reaches. A new top row runs
 first, and stops at the first failure. Once the row is killed, its test is the
 top-level test that failed.
 
-The table holds 72 rows. The 60 unit rows are five per unit, and the 12 top
-rows are on the paths below. M10 and M20 left the table before this layout,
+The table holds 71 rows. The 59 unit rows are five per unit except rf_keyx,
+which has four since M28 left the table when the registered tree-stack push of
+rf_keyx rewrote its line, and the 12 top rows are on the paths below. M10 and
+M20 left the table before this layout,
 M10 when the per-pipe twiddle copies it mutated were replaced by one shared
 table, and M32 was drawn in its place. Rows whose lines moved into new files
 when units were split follow them. Where a line now occurs more than once in
