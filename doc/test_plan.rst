@@ -1421,14 +1421,14 @@ recorded before the draw of M33 to M74.
      - 5
      - 5
      - 2
-     - 0
-     - M73, M74 not run
+     - 2
+     -
    * - ``rf_dma``
      - 5
      - 5
      - 2
-     - 1
-     - M69 not run
+     - 2
+     -
    * - ``rf_sampz``
      - 5
      - 4
@@ -1445,26 +1445,26 @@ recorded before the draw of M33 to M74.
      - 5
      - 5
      - 2
-     - 0
-     - M63, M64 not run
+     - 2
+     -
    * - ``rf_keyx``
-     - 5
-     - 5
+     - 4
+     - 4
      - 1
-     - 0
-     - M67 not run
+     - 1
+     -
    * - ``rf_sign``
      - 5
      - 5
      - 2
-     - 0
-     - M71, M72 not run
+     - 2
+     -
    * - ``rf_fctx``, ``rf_fctx_job``
      - 0
      - 0
      - 3
-     - 0
-     - M65, M66, M68 not run
+     - @FCTX_KILLED@
+     - @FCTX_NOT@
 
 Three rows survived their first run and now die on stronger tests. M35 stops
 the round-robin of the shared Keccak round, which leaves the hashes intact but
@@ -1483,14 +1483,85 @@ M42 and M43 first ran into the wall-clock limit of 900 seconds, because
 2,000 million cycles. Its watchdog now stops the run after 2,000,000 cycles,
 against about 35,000 for the whole test, and both rows now end on it.
 
-``make mutants-full`` was run once, by ``scripts/mutants.py run`` with the
-same arguments and one row at a time, and stopped before its end. Its first
-row, M70, took 38 minutes, almost all of it the top-level build, and failed
-``degree_2`` on the assertion ``a_ar_issued_new`` of ``rf_dma_rd``. Its test
-is now ``test-top-degree_2``. M65 was still building when the run was stopped,
-and the other ten rows were not run, so 11 of the 12 top rows have no result.
+The top rows were run with ``scripts/mutants.py run`` and the arguments of
+``make mutants-full``, two rows at a time and the rows named in a chosen order,
+while the machine ran at a load of 13 to 27. A row took 11 to 16 minutes,
+almost all of it the top-level build. Every row but M65 ran on the design
+before the F datapath was held at zero during every wipe, and M65 on the
+design after it. That change does not touch their lines. M70 was not run
+again, and its result is the one of the earlier run. The test of each killed
+row is now the top-level test that failed.
 
-The wall time of the whole ``make mutants`` was not measured. In the run
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Row
+     - Result
+     - Failing test and check
+   * - M63
+     - killed
+     - ``degree_2``. No region is ever free, so the wipe polls after reset
+       time out and the LOAD_KEY hang ends on the testbench's job watchdog.
+   * - M64
+     - killed
+     - ``load_key_regions``, after ``degree_2``, ``invalid_descriptors`` and
+       ``abort_cases`` passed. Two SIGN_DET jobs end VERIFY_FAIL instead of
+       OK.
+   * - M65
+     - @M65_RESULT@
+     - @M65_CHECK@
+   * - M66
+     - killed
+     - ``degree_2``. The bus monitor sees writes outside every output buffer
+       during the first LOAD_KEY.
+   * - M67
+     - killed
+     - ``degree_2``. The key-region wipe never starts, so the wipe polls time
+       out and the LOAD_KEY hang ends on the job watchdog.
+   * - M68
+     - killed
+     - ``degree_2``. The reset check of the F-context wipe state.
+   * - M69
+     - killed
+     - ``degree_2``. The assertion ``a_cancel_held`` of ``rf_dma_wr``.
+   * - M70
+     - killed
+     - ``degree_2``. The assertion ``a_ar_issued_new`` of ``rf_dma_rd``
+       (earlier run).
+   * - M71
+     - killed
+     - ``degree_2``. SIGN_DET signatures differ from the model.
+   * - M72
+     - killed
+     - ``degree_2``. The check of the sponge 2 sent flag of
+       ``rf_sign_front``.
+   * - M73
+     - killed
+     - ``degree_2``. The ``cycles`` field of jobs that waited in the head
+       buffer exceeds the interval at the ports.
+   * - M74
+     - killed
+     - ``degree_2``. The ``cycles`` field of every completion differs from
+       the interval at the ports.
+
+M68 and M72 cannot change the ports. M68 sets ``wipe_ntt_done`` at reset, and
+the flag is cleared on the only way into the wipe before it is read. M72 sets
+``s_sent`` at the end of the TRNG salt of a SIGN, where the flag is never read
+before the next step of the hash clears it. Two checks of internal state were
+therefore added to every top-level test (Top-level testbench, above), and
+these rows were run only with them in place. In each of the two runs the
+other new check passed through the whole of ``degree_2``. Both checks also
+passed in ``invalid_descriptors`` and ``abort_cases`` of the M64 run, which
+mutates ``rf_seq`` only. The other top-level tests have not run with them.
+
+``scripts/mutants.py`` first judged M64, M66, M71, M73 and M74 not run,
+although each log holds the failing checks above. ``run_tests.py`` shows only
+the first four error lines of a failing test, and those held no
+``TEST FAILED`` line. The script now also counts the testbench's own
+``ERROR [cycle]`` lines, and judges the saved logs of these rows killed.
+
+The wall time of the whole ``make mutants`` was not measured. In the unit run
 above a row on ``test-fctx`` took 4.5 to 6.5 minutes of wall time and any
 other unit row 1.5 to 5.5 minutes. The rows M35, M42 to M44, M51, M52 and M54
 used 25 to 90 seconds of processor time each, by the ``times`` line that
