@@ -1463,8 +1463,8 @@ recorded before the draw of M33 to M74.
      - 0
      - 0
      - 3
-     - @FCTX_KILLED@
-     - @FCTX_NOT@
+     - 3
+     -
 
 Three rows survived their first run and now die on stronger tests. M35 stops
 the round-robin of the shared Keccak round, which leaves the hashes intact but
@@ -1486,11 +1486,10 @@ against about 35,000 for the whole test, and both rows now end on it.
 The top rows were run with ``scripts/mutants.py run`` and the arguments of
 ``make mutants-full``, two rows at a time and the rows named in a chosen order,
 while the machine ran at a load of 13 to 27. A row took 11 to 16 minutes,
-almost all of it the top-level build. Every row but M65 ran on the design
-before the F datapath was held at zero during every wipe, and M65 on the
-design after it. That change does not touch their lines. M70 was not run
-again, and its result is the one of the earlier run. The test of each killed
-row is now the top-level test that failed.
+almost all of it the top-level build. M65 and M70 ran on the design after
+the F datapath was held at zero during every wipe, and the other rows on the
+design before it. That change does not touch their lines. All 12 rows were
+killed, and the test of each is now the top-level test that failed.
 
 .. list-table::
    :header-rows: 1
@@ -1509,8 +1508,10 @@ row is now the top-level test that failed.
        ``abort_cases`` passed. Two SIGN_DET jobs end VERIFY_FAIL instead of
        OK.
    * - M65
-     - @M65_RESULT@
-     - @M65_CHECK@
+     - killed
+     - ``strict_dispatch``, after the nine tests before it in
+       ``test-top-mutant`` passed. The dispatch order under strict priority
+       differs from the expected one.
    * - M66
      - killed
      - ``degree_2``. The bus monitor sees writes outside every output buffer
@@ -1527,8 +1528,8 @@ row is now the top-level test that failed.
      - ``degree_2``. The assertion ``a_cancel_held`` of ``rf_dma_wr``.
    * - M70
      - killed
-     - ``degree_2``. The assertion ``a_ar_issued_new`` of ``rf_dma_rd``
-       (earlier run).
+     - ``degree_2``. The assertion ``a_ar_issued_new`` of ``rf_dma_rd``, as
+       in the earlier run.
    * - M71
      - killed
      - ``degree_2``. SIGN_DET signatures differ from the model.
@@ -1555,7 +1556,7 @@ other new check passed through the whole of ``degree_2``. Both checks also
 passed in ``invalid_descriptors`` and ``abort_cases`` of the M64 run, which
 mutates ``rf_seq`` only. The other top-level tests have not run with them.
 
-``scripts/mutants.py`` first judged M64, M66, M71, M73 and M74 not run,
+``scripts/mutants.py`` judged M64, M66, M71, M73 and M74 not run,
 although each log holds the failing checks above. ``run_tests.py`` shows only
 the first four error lines of a failing test, and those held no
 ``TEST FAILED`` line. The script now also counts the testbench's own
