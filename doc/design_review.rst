@@ -260,9 +260,11 @@ DR-13 it is planned there.
        context F as it is handed on, and ``rf_ntt`` passes zeros through its
        pipelines at the end of every F grant. Until then the ZEROIZE
        sentence must be limited to the stores of the F row.
-     - ``wipe_after_jobs`` (``make test-top``) probes only the stores of the
-       F row at the ZEROIZE's entry. A probe of the shared stores is not
-       written yet.
+     - ``wipe_after_jobs`` (``make test-top``) probes the stores of the F row
+       at the ZEROIZE's entry. The wipe probe also reads the F read buffer
+       and the R skid register of ``rf_dma`` (``dma_read_buffer_zero``), but
+       no test checks that flag yet. A probe of the ``rf_ntt`` pipelines is
+       not written yet.
    * - DR-15
      - A SIGN_DET ends without error, hands its entry on at cycle T, and
        starts its wipe (to about T + 1,042). An abort of its index with
@@ -325,8 +327,9 @@ DR-13 it is planned there.
        wipes before ``WIPE_DONE`` is set.
      - ``bus_fault_sign`` and ``bus_fault_verify`` (``make test-top``) check
        through the wipe probe that every probed store holds zero after the
-       fault bound. A reset during the post-job wipe and a probe of the stores
-       after reset are not written yet.
+       fault bound. No test checks that ``STATUS.IDLE`` is clear during the
+       post-job wipe, and a probe of the stores after reset is not written
+       yet.
    * - DR-18
      - A SIGN with key A ends and its wipe runs. A ZEROIZE of A in another
        queue is complete in its head buffer 10 cycles later. The dispatch

@@ -442,9 +442,8 @@ Register fields
      - RO
      - No job in any context, no key-region wipe running or pending, no
        descriptor fetch or completion write outstanding, completion FIFO
-       empty. The wipe of context F after a job that completed without an
-       abort or a slave error is not covered and can still run while
-       ``IDLE`` is set (see `Reset`_).
+       empty. ``IDLE`` is also clear while context F wipes after a job,
+       except after a bus fault.
    * -
      - 1
      - ``WIPE_DONE``
@@ -1364,12 +1363,8 @@ has left reset and completes normally, and a read returns the reset value.
 ``rst_n`` must be asserted together with the reset of the AXI interconnect port
 that the master connects to, because the engine cannot finish a burst that was
 cut by an engine reset. Before a planned reset firmware clears ``CTRL.DISPATCH``
-and waits for ``STATUS.IDLE``. Because ``STATUS.IDLE`` does not cover the wipe
-of context F after a job that completed without an abort or a slave error, a
-reset soon after it can cut that wipe. To have the wipe finished first,
-firmware zeroizes the key of the last F job once that job's entry has been
-written, and waits for the entry of the ``ZEROIZE`` before it clears
-``CTRL.DISPATCH``.
+and waits for ``STATUS.IDLE``, which is set only once the wipe of context F
+after its last job has finished.
 
 Ordering between requests
 -------------------------

@@ -89,12 +89,6 @@ Features and behaviour
 
    * - Item
      - Reason
-   * - The rf_dma read buffer is not cleared after an F job
-     - The read buffer of rf_dma (its beat RAM, head and hold registers and
-       output beat) keeps the last key image or message beats an F job read
-       until later reads overwrite them. rf_dma also serves context V and the
-       descriptor fetch, and clearing it needs a change there that has not
-       been made. The wipe probe does not read it.
    * - Registers left out of the wipe by design
      - The registers of rf_ntt, rf_keccak, rf_fft and rf_tree were read for
        words that can come from a key or seed. The NTT core twiddle register
@@ -143,19 +137,6 @@ Features and behaviour
        seen. rf_fpu now asserts that a NaN result follows only a NaN,
        infinite or very large operand or an invalid operation, and rf_keyx that
        a NaN leaf is always rejected.
-   * - ``STATUS.IDLE`` is set while the F wipe runs
-     - rf_seq builds ``IDLE`` from the state of its contexts, and context F
-       counts as idle once it has handed over the entry of a job that ended
-       normally, while rf_fctx still wipes for about 1,042 cycles at
-       ``MAX_LOGN`` 10. A planned reset that follows ``IDLE`` can therefore
-       cut the wipe, and because reset does not wipe the memories (next line),
-       words of the last key can stay in the work memory, the F partition of
-       the NTT memory, the ffSampling stack, the leaf registers and the tape
-       buffer. A ZEROIZE after the reset does not wait for them, so the rule
-       that no store holds a word of a zeroized key is not met then.
-       doc/interface.rst gives a ZEROIZE of the last key before the reset as
-       the workaround. Adding the busy state of rf_fctx to ``IDLE`` is an RTL
-       change that has not been made.
    * - Reset wipes only the key regions
      - After reset rf_seq wipes every key region, but the work memory, the
        NTT memory, the ffSampling stack, the leaf registers and the tape

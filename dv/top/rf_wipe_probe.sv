@@ -53,12 +53,13 @@ module rf_wipe_probe #(
   logic norm_zero = 1'b0;
   logic sampler_lanes_zero;
   logic flow_registers_zero = 1'b0;
+  logic dma_read_buffer_zero = 1'b0;
   logic all_zero;
 
   assign all_zero = work_memory_zero && ntt_f_zero && ntt_v_zero && sponge0_zero &&
     sponge1_zero && sponge2_zero && tree_stack_zero && leaf_registers_zero && tape_buffer_zero &&
     sampler_registers_zero && fp_pipes_zero && fft_registers_zero && norm_zero &&
-    sampler_lanes_zero && flow_registers_zero;
+    sampler_lanes_zero && flow_registers_zero && dma_read_buffer_zero;
 
   // work memory, four banks per FP pipe
   logic [3:0][P-1:0] work_bank_zero;
@@ -363,6 +364,22 @@ module rf_wipe_probe #(
         u_fctx.u_keyx.u_tree.leaf_g0 == '0 && u_fctx.u_keyx.u_tree.leaf_pair == '0 &&
         u_fctx.u_keyx.u_tree.leaf_l10 == '0 && u_fctx.u_keyx.u_tree.leaf_min == '0 &&
         u_fctx.u_sign.u_front.s_state_q == '0;
+    end
+  end
+
+  // F client read buffer of rf_dma and the R skid register in front of it
+  always @(posedge clk) begin
+    if (sample) begin
+      automatic logic zero;
+      zero = u_dma.u_rd.g_client[RF_DMA_F].u_buffer.head == '0 &&
+        u_dma.u_rd.g_client[RF_DMA_F].u_buffer.hold == '0 &&
+        u_dma.u_rd.g_client[RF_DMA_F].u_buffer.skid_main == '0 &&
+        u_dma.u_rd.g_client[RF_DMA_F].u_buffer.skid_spare == '0;
+      foreach (u_dma.u_rd.g_client[RF_DMA_F].u_buffer.u_store.g_flops.array[i]) begin
+        if (u_dma.u_rd.g_client[RF_DMA_F].u_buffer.u_store.g_flops.array[i] != '0) zero = 1'b0;
+      end
+      if (!u_dma.u_rd.u_r_skid.main_full && u_dma.u_rd.u_r_skid.main_data.data != '0) zero = 1'b0;
+      dma_read_buffer_zero <= zero;
     end
   end
 

@@ -42,6 +42,10 @@ module rf_dma #(
     output logic [RD-1:0] rd_idle,
     output logic [WR-1:0] wr_idle,
 
+    // read buffer clear per client, held while the client has no command
+    input  logic [RD-1:0] rd_clear = '0,
+    output logic [RD-1:0] rd_clean,
+
     // first valid cycle of each address per client, for cycle counts
     output logic [RD-1:0] rd_addr_issued,
     output logic [WR-1:0] wr_addr_issued,
@@ -129,7 +133,9 @@ module rf_dma #(
       .rd_beat_ready(rd_beat_ready),
       .rd_beat(rd_beat),
       .rd_cancel(rd_cancel),
+      .rd_clear(rd_clear),
       .rd_idle(rd_idle),
+      .rd_clean(rd_clean),
       .rd_addr_issued(rd_addr_issued),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),

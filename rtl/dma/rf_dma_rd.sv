@@ -21,7 +21,9 @@ module rf_dma_rd #(
     input logic [RD-1:0] rd_beat_ready,
     output rbeat_t rd_beat[RD],
     input logic [RD-1:0] rd_cancel,
+    input logic [RD-1:0] rd_clear,
     output logic [RD-1:0] rd_idle,
+    output logic [RD-1:0] rd_clean,
     output logic [RD-1:0] rd_addr_issued,
 
     // read address and data channels
@@ -144,6 +146,7 @@ module rf_dma_rd #(
         .clk(clk),
         .rst_n(rst_n),
         .flush(rd_cancel[c]),
+        .clear(rd_clear[c]),
         .cmd_valid(start),
         .cmd_ready(buffer_cmd_ready[c]),
         .cmd_offset(rd_cmd[c].addr[3:0]),
@@ -157,7 +160,8 @@ module rf_dma_rd #(
         .beat_valid(rd_beat_valid[c]),
         .beat_ready(rd_beat_ready[c]),
         .beat(rd_beat[c]),
-        .idle(buffer_idle[c])
+        .idle(buffer_idle[c]),
+        .clean(rd_clean[c])
     );
 
     // bursts on the bus, oldest first, for response timing and fault address
@@ -226,8 +230,14 @@ module rf_dma_rd #(
   assign m_axi_araddr = ar_out.addr;
   assign m_axi_arlen = ar_out.len;
 
-  // read data channel, never back-pressured
-  assign r_in = '{id: m_axi_rid, data: m_axi_rdata, resp: m_axi_rresp, last: m_axi_rlast};
+  // read data channel, never back-pressured. The data is zeroed between beats
+  // so the skid register does not keep the last beat of a client that is cleared.
+  assign r_in = '{
+          id: m_axi_rid,
+          data: m_axi_rvalid ? m_axi_rdata : '0,
+          resp: m_axi_rresp,
+          last: m_axi_rlast
+      };
   assign m_axi_rready = alive && r_in_ready;
   assign response_valid = r_out_valid;
 

@@ -6,6 +6,7 @@ module rf_dma_rd_buffer #(
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic clear,
     input logic cmd_valid,
     output logic cmd_ready,
     input logic [3:0] cmd_offset,
@@ -19,7 +20,8 @@ module rf_dma_rd_buffer #(
     output logic beat_valid,
     input logic beat_ready,
     output rbeat_t beat,
-    output logic idle
+    output logic idle,
+    output logic clean
 );
 
   localparam int unsigned DATA_W = rf_pkg::RF_AXI_DATA_W;
@@ -75,20 +77,48 @@ module rf_dma_rd_buffer #(
   logic head_valid;
   logic head_pop;
 
-  assign ram_wdata  = '{err: raw_err, data: raw_data};
-  assign ram_read   = (stored != '0) && (!head_valid || head_pop) && !flush;
+  // store clear
+  logic dirty;
+  logic sweep;
+  logic [PTR_W-1:0] sweep_ptr;
+  logic ram_write;
+  logic [PTR_W-1:0] ram_waddr;
+  logic [PTR_W-1:0] ram_raddr;
+  logic ram_read_any;
+
+  assign ram_wdata = sweep ? '0 : '{err: raw_err, data: raw_data};
+  assign ram_read = (stored != '0) && (!head_valid || head_pop) && !flush;
   assign free_beats = COUNT_W'(DEPTH) - reserved;
+
+  assign ram_write = raw_valid || sweep;
+  assign ram_waddr = sweep ? sweep_ptr : wr_ptr;
+  assign ram_read_any = ram_read || (sweep && sweep_ptr != '0);
+  assign ram_raddr = sweep ? '0 : rd_ptr;
+  assign clean = !dirty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty <= 1'b1;
+      sweep_ptr <= '0;
+    end else if (raw_valid) begin
+      dirty <= 1'b1;
+      sweep_ptr <= '0;
+    end else if (sweep) begin
+      sweep_ptr <= sweep_ptr + 1'b1;
+      if (sweep_ptr == PTR_W'(DEPTH - 1)) dirty <= 1'b0;
+    end
+  end
 
   rf_ram_1r1w #(
       .WIDTH($bits(raw_entry_t)),
       .DEPTH(DEPTH)
   ) u_store (
       .clk  (clk),
-      .write(raw_valid),
-      .waddr(wr_ptr),
+      .write(ram_write),
+      .waddr(ram_waddr),
       .wdata(ram_wdata),
-      .read (ram_read),
-      .raddr(rd_ptr),
+      .read (ram_read_any),
+      .raddr(ram_raddr),
       .rdata(head)
   );
 
@@ -203,26 +233,49 @@ module rf_dma_rd_buffer #(
   end
 
   always_ff @(posedge clk) begin
-    if (load || (emit_pair && fire)) hold <= head.data;
+    if (sweep) hold <= '0;
+    else if (load || (emit_pair && fire)) hold <= head.data;
   end
 
-  rf_skid #(
-      .data_t(rbeat_t)
-  ) u_out_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(out_valid),
-      .in_ready(out_ready),
-      .in_data(out_beat),
-      .out_valid(skid_valid),
-      .out_ready(skid_ready),
-      .out_data(beat)
-  );
+  // output skid buffer, its data registers zeroed by the sweep
+  rbeat_t skid_main;
+  rbeat_t skid_spare;
+  logic   skid_spare_valid;
+
+  assign out_ready = !skid_spare_valid;
+  assign beat = skid_main;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+      skid_spare_valid <= 1'b0;
+    end else if (skid_ready || !skid_valid) begin
+      skid_valid <= skid_spare_valid || out_valid;
+      skid_spare_valid <= 1'b0;
+    end else if (out_valid && !skid_spare_valid) begin
+      skid_spare_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep) begin
+      skid_main  <= '0;
+      skid_spare <= '0;
+    end else if (skid_ready || !skid_valid) begin
+      skid_main <= skid_spare_valid ? skid_spare : out_beat;
+    end else if (out_valid && !skid_spare_valid) begin
+      skid_spare <= out_beat;
+    end
+  end
 
   // a flush drains the output skid buffer instead of delivering it
   assign beat_valid = skid_valid && !flush;
   assign skid_ready = beat_ready || flush;
   assign idle = !busy && !cmd_head_valid && !skid_valid && (reserved == '0);
+
+  // the sweep rewrites every entry with zero and then reads entry 0 back, so the
+  // head register reads zero as well. A beat that arrives restarts it.
+  assign sweep = clear && dirty && idle && !raw_valid && !head_valid;
 
 `ifndef SYNTHESIS
   a_reserved_bound :
@@ -236,6 +289,13 @@ module rf_dma_rd_buffer #(
   a_reserve_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     reserve_valid |-> 32'(reserve_beats) <= 32'(free_beats));
+  a_sweep_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep |-> !beat_valid && !skid_spare_valid);
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skid_valid && !skid_ready |=> skid_valid && $stable(
+      beat
+  ));
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {emit_empty, emit_hold, emit_pair, load}

@@ -714,8 +714,8 @@ module rf_seq #(
       idle <= 1'b0;
     end else begin
       wipe_done <= pending == '0 && (region_wiping & ~f_own & ~z_mask) == '0 && !wipe_regions;
-      idle <= f_state == F_IDLE && v_idle && z_state == Z_IDLE && !done_valid &&
-        pending == '0 && region_wiping == '0;
+      idle <= f_state == F_IDLE && !(f_busy && !fault) && v_idle && z_state == Z_IDLE &&
+        !done_valid && pending == '0 && region_wiping == '0;
     end
   end
 

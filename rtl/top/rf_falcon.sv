@@ -196,6 +196,8 @@ module rf_falcon #(
   logic [1:0] fault_client;
   logic fault;
   logic [RD-1:0] rd_cancel;
+  logic [RD-1:0] rd_clear;
+  logic [RD-1:0] rd_clean;
   logic [WR-1:0] wr_cancel;
   logic [RD-1:0] rd_idle;
   logic [WR-1:0] wr_idle;
@@ -458,6 +460,7 @@ module rf_falcon #(
       .wr_resp_valid(wr_resp_valid[RF_DMA_F]),
       .wr_resp(wr_resp[RF_DMA_F]),
       .rd_cancel(rd_cancel[RF_DMA_F]),
+      .rd_clean(rd_clean[RF_DMA_F]),
       .wr_cancel(wr_cancel[RF_DMA_F]),
       .rd_idle(rd_idle[RF_DMA_F]),
       .wr_idle(wr_idle[RF_DMA_F]),
@@ -522,6 +525,12 @@ module rf_falcon #(
   // the host client is never cancelled
   assign rd_cancel[RF_DMA_HOST] = 1'b0;
   assign wr_cancel[RF_DMA_HOST] = 1'b0;
+
+  // the F read buffer is cleared while context F has no flow running, which
+  // covers its wipe and the time it holds the datapath at zero
+  assign rd_clear[RF_DMA_HOST] = 1'b0;
+  assign rd_clear[RF_DMA_F] = rd_cancel[RF_DMA_F];
+  assign rd_clear[RF_DMA_V] = 1'b0;
 
   rf_keccak #(
       .CFG(CFG)
@@ -636,6 +645,8 @@ module rf_falcon #(
       .wr_resp_valid(wr_resp_valid),
       .wr_resp(wr_resp),
       .rd_cancel(rd_cancel),
+      .rd_clear(rd_clear),
+      .rd_clean(rd_clean),
       .wr_cancel(wr_cancel),
       .rd_idle(rd_idle),
       .wr_idle(wr_idle),

@@ -59,6 +59,7 @@ module rf_fctx #(
     input logic wr_resp_valid,
     input dma_wresp_t wr_resp,
     output logic rd_cancel,
+    input logic rd_clean,
     output logic wr_cancel,
     input logic rd_idle,
     input logic wr_idle,
@@ -203,6 +204,7 @@ module rf_fctx #(
       .ntt_ready(ntt_cmd_ready),
       .ntt_done(ntt_done_valid),
       .tape_full(!sampz_tape_ready),
+      .rd_clean(rd_clean),
       .rd_idle(rd_idle),
       .wr_idle(wr_idle)
   );

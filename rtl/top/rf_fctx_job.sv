@@ -44,6 +44,7 @@ module rf_fctx_job #(
     input logic ntt_ready,
     input logic ntt_done,
     input logic tape_full,
+    input logic rd_clean,
 
     // DMA clients of the context, for the abort bound
     input logic rd_idle,
@@ -188,7 +189,7 @@ module rf_fctx_job #(
             if (wipe_part == 2'd3) wipe_ntt_done <= 1'b1;
           end
           if (tape_full) wipe_tape_full <= 1'b1;
-          if (wipe_pass_done && wipe_ntt_done && wipe_tape_full) begin
+          if (wipe_pass_done && wipe_ntt_done && wipe_tape_full && rd_clean) begin
             job_flush <= 1'b1;
             wipe_end <= 1'b1;
             if (halting) begin
@@ -238,11 +239,12 @@ module rf_fctx_job #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stop_cycles) <= STOP_LIMIT);
   a_aborted_never_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && !halting && !post_wipe && !fault |=>
-      done_valid && done.status != RF_ST_OK);
+    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && rd_clean && !halting &&
+      !post_wipe && !fault |=> done_valid && done.status != RF_ST_OK);
   a_one_done_per_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && post_wipe |=> !done_valid);
+    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && rd_clean && post_wipe |=>
+      !done_valid);
   a_halt_holds :
   assert property (@(posedge clk) disable iff (!rst_n) job_state == JOB_HALT |=> job_state == JOB_HALT);
 `endif
