@@ -611,15 +611,18 @@ backwards, or past ``HEAD + 63``, leaves the ring contents undefined.
 The engine keeps one fetched descriptor per queue in a head buffer. While the
 queue is enabled and an entry past the one in flight is posted, the next
 descriptor is fetched as a single 4-beat read. ``HEAD`` advances by one when the
-completion entry of the descriptor at ``HEAD`` has been written. Because a queue
-has at most one job in flight, its completions are written in ring order. Clearing
+completion entry of the descriptor at ``HEAD`` has been written. A queue has at
+most one job in flight and the completion FIFO keeps the order of its entries,
+so its completions are written in ring order. Clearing
 ``ENABLE`` stops further fetches of the queue. A descriptor already in the head
 buffer stays there and is dispatched normally.
 
-A job is in flight for its queue from its dispatch until the write response
-of its completion entry has returned and ``HEAD`` has advanced past it. The
-next descriptor of the queue is dispatched, or completed in the head buffer
-after an abort, no earlier than the cycle after that write response.
+A job is in flight for its queue from its dispatch up to the cycle in which
+its completion entry enters the completion FIFO. In that cycle it no longer
+counts, and from that cycle on the next head descriptor of the queue competes
+for a free context exactly like the head of any other waiting queue, so strict
+and weighted priority apply to it. Its entry need not have been written. The
+context of the finished job is free only from the next cycle (see below).
 
 Dispatch
 ~~~~~~~~
@@ -668,10 +671,9 @@ advances ``CPL_TAIL`` and the queue's ``HEAD`` when the write response returns
 ``CPL_HEAD`` and writes the new ``CPL_HEAD`` when it is done with them.
 
 Entries from all contexts pass through one FIFO in the order their jobs
-finish. While the ring is full the writer waits. A queue has at most one
-unwritten entry, so the FIFO (4 entries) holds every waiting entry and no
-queue dispatches again until its entry has been written. No entry is lost or
-dropped.
+finish. While the ring is full the writer waits, the FIFO (4 entries) fills,
+and a context whose entry cannot enter the FIFO stays occupied. No entry is
+lost or dropped.
 
 Descriptors
 -----------
@@ -1061,8 +1063,8 @@ The abort reaches it at ta, the latest of these cycles:
 * t0,
 * the first cycle in which the descriptor is complete in the head buffer, at
   most 6 cycles after the last R beat of its fetch,
-* the third cycle after the B handshake of the previous completion write of
-  its queue.
+* the cycle after the completion entry of the previous job of its queue has
+  entered the completion FIFO.
 
 Its ``ABORTED`` entry enters the completion FIFO within 3 cycles of ta, or
 later only while the FIFO is full. With the writer idle, ``m_axi_awvalid``
@@ -1198,7 +1200,7 @@ abort. A slave error on a descriptor fetch completes that descriptor with
 write sets ``STATUS.CPL_ERROR`` and ``IRQ_STATUS.CPL_ERROR`` and stops the
 completion writer. The failed entry does not count as written. ``CPL_TAIL``
 and the queue's ``HEAD`` stay where they were. Later completions wait in the
-FIFO, their queues dispatch nothing more, and only a reset restarts the ring.
+FIFO, the contexts stall once it is full, and only a reset restarts the ring.
 
 Bus timeout
 ~~~~~~~~~~~
@@ -1344,8 +1346,7 @@ resource. Where the order is free, a test must accept any order.
        Firmware orders such jobs by putting them in one queue or by waiting
        for the completion entry.
    * - Full completion ring
-     - The writer stalls, and every queue waits with its entry in the FIFO.
-       No entry is lost.
+     - The writer stalls, then the FIFO and the contexts. No entry is lost.
    * - Slave error on a job's transfer
      - The job completes ``DMA_ERROR`` after its outstanding responses.
    * - Bus timeout
