@@ -61,6 +61,21 @@ int random_late_reads[MAX_JOBS];
 int random_late_writes[MAX_JOBS];
 logic random_bvalid_q;
 
+// how a burst presented late after an abort got there: the cycle since which VALID had been high without a
+// break on its channel, and the cycles in that run with READY low
+logic random_arvalid_q;
+logic random_awvalid_q;
+longint random_ar_run_start;
+longint random_aw_run_start;
+int random_ar_run_stalls;
+int random_aw_run_stalls;
+string random_late_note[MAX_JOBS];
+
+function automatic string random_late_text(string channel, longint rise, longint t0, longint run_start, int stalls);
+  return $sformatf("%s presented at t0 + %0d, %sVALID high without a break from t0 + %0d with %0d cycles of READY low",
+                   channel, rise - t0, channel, run_start - t0, stalls);
+endfunction
+
 always @(posedge clk) begin
   if (!rst_n) begin
     for (int k = 0; k < ID_COUNT; k++) begin
@@ -70,6 +85,16 @@ always @(posedge clk) begin
   end else begin
     int range;
     int owner;
+    if (m_axi_arvalid && !random_arvalid_q) begin
+      random_ar_run_start = cycle;
+      random_ar_run_stalls = 0;
+    end
+    if (m_axi_arvalid && !m_axi_arready) random_ar_run_stalls++;
+    if (m_axi_awvalid && !random_awvalid_q) begin
+      random_aw_run_start = cycle;
+      random_aw_run_stalls = 0;
+    end
+    if (m_axi_awvalid && !m_axi_awready) random_aw_run_stalls++;
     if (m_axi_arvalid && m_axi_arready) begin
       owner = ring_queue_of(m_axi_araddr) >= 0 ? NO_OWNER :
         range_owner(m_axi_araddr, (int'(m_axi_arlen) + 1) * 16, 1'b0, range);
@@ -77,6 +102,10 @@ always @(posedge clk) begin
       if (owner >= 0) random_last_rise[owner] = longint'(ar_issue_cycle());
       if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(ar_issue_cycle()) > random_abort_t0[owner] + 4) begin
         random_late_reads[owner]++;
+      end
+      if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(ar_issue_cycle()) > random_abort_t0[owner] + 16) begin
+        random_late_note[owner] = random_late_text("AR", longint'(ar_issue_cycle()), random_abort_t0[owner],
+                                                   random_ar_run_start, random_ar_run_stalls);
       end
       if (owner >= 0 && random_first_rise[owner] == 0) random_first_rise[owner] = longint'(ar_issue_cycle());
     end
@@ -93,6 +122,10 @@ always @(posedge clk) begin
       if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(aw_issue_cycle()) > random_abort_t0[owner] + 4) begin
         random_late_writes[owner]++;
       end
+      if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(aw_issue_cycle()) > random_abort_t0[owner] + 16) begin
+        random_late_note[owner] = random_late_text("AW", longint'(aw_issue_cycle()), random_abort_t0[owner],
+                                                   random_aw_run_start, random_aw_run_stalls);
+      end
       if (owner >= 0 && random_first_rise[owner] == 0) random_first_rise[owner] = longint'(aw_issue_cycle());
     end
     if (m_axi_bvalid && m_axi_bready && random_write_owner[m_axi_bid].size() != 0) begin
@@ -105,6 +138,8 @@ always @(posedge clk) begin
     end
   end
   random_bvalid_q <= s_axil_bvalid;
+  random_arvalid_q <= rst_n && m_axi_arvalid;
+  random_awvalid_q <= rst_n && m_axi_awvalid;
 end
 
 // summary counts
@@ -163,13 +198,26 @@ function automatic int random_zeroize_near(int id, int slot);
   return -1;
 endfunction
 
-// first cycle in which the job's queue had no job in flight, once the entry ahead of it had its write response
+// the window in which the job's queue stopped having a job in flight, that is, in which the entry ahead of it
+// entered the completion FIFO: no earlier than the last response of the job ahead, and no later than the rise
+// of AWVALID for that entry; 0 for a queue that was idle, -1 while the job ahead has not completed
 function automatic longint random_queue_free(int id);
+  int prev;
+  longint low;
+  prev = random_queue_prev[id];
+  if (prev < 0 || j_dropped[prev]) return 0;
+  if (!j_done[prev]) return -1;
+  low = random_last_response[prev];
+  if (j_rlast_cycle[prev] > low) low = j_rlast_cycle[prev];
+  return low;
+endfunction
+
+function automatic longint random_queue_free_latest(int id);
   int prev;
   prev = random_queue_prev[id];
   if (prev < 0 || j_dropped[prev]) return 0;
   if (!j_done[prev]) return -1;
-  return longint'(cpl_b_cycle[j_cpl_slot[prev]]) + 1;
+  return longint'(cpl_aw_cycle[j_cpl_slot[prev]]);
 endfunction
 
 function automatic bit random_held_at(longint at);
@@ -190,7 +238,8 @@ function automatic int random_zeroize_order(int id, int z, int slot, longint fir
   if (z < 0) return ORDER_NONE;
   z_low = j_rlast_cycle[z];
   if (random_queue_free(z) > z_low) z_low = random_queue_free(z);
-  at_once = random_queue_free(z) >= 0 && random_queue_free(z) <= j_rlast_cycle[z] && !random_held_at(j_rlast_cycle[z]);
+  at_once = random_queue_free_latest(z) >= 0 && random_queue_free_latest(z) <= j_rlast_cycle[z] &&
+            !random_held_at(j_rlast_cycle[z]);
   for (int w = 0; w < job_count; w++) begin
     if (w != z && j_op[w] == 5 && j_fetched[w] && j_rlast_cycle[w] <= j_rlast_cycle[z] &&
         !(j_done[w] && j_aw_cycle[w] < j_rlast_cycle[z])) begin
@@ -474,8 +523,9 @@ function automatic void random_process(int slot);
                    id, op_name(j_op[id]), random_late_reads[id], random_late_writes[id]));
   end
   if (random_abort_t0[id] != 0 && random_last_rise[id] > random_abort_t0[id] + 16) begin
-    fail($sformatf("job %0d (%s): a burst address was presented %0d cycles after t0 of its abort", id,
-                   op_name(j_op[id]), random_last_rise[id] - random_abort_t0[id]));
+    fail($sformatf("job %0d (%s): a burst address was presented %0d cycles after t0 of its abort, last late one %s, %0d read and %0d write bursts after t0 + 4",
+                   id, op_name(j_op[id]), random_last_rise[id] - random_abort_t0[id], random_late_note[id],
+                   random_late_reads[id], random_late_writes[id]));
   end
   if (random_abort_strict[id] || (j_status_seen[id] == RANDOM_ABORTED && random_not_dispatched(id))) begin
     if (j_status_seen[id] == RANDOM_ABORTED) random_check_head_cycles(id, slot);
@@ -515,18 +565,21 @@ function automatic void random_check_stop(int id, int slot);
   end
 endfunction
 
-// the next descriptor of a queue starts no earlier than the cycle after the write response of the entry ahead
+// the next descriptor of a queue is dispatched no earlier than the cycle in which the entry ahead enters the
+// completion FIFO, and the entries of a queue are written in descriptor order
 function automatic void random_check_queue_order(int id);
+  int prev;
   longint free;
   free = random_queue_free(id);
+  prev = random_queue_prev[id];
   if (free <= 0) return;
-  if (random_first_rise[id] != 0 && random_first_rise[id] < free) begin
-    fail($sformatf("job %0d (%s) presented a burst at cycle %0d, before its queue was free at %0d", id,
-                   op_name(j_op[id]), random_first_rise[id], free));
+  if (random_first_rise[id] != 0 && random_first_rise[id] <= free) begin
+    fail($sformatf("job %0d (%s) presented a burst at cycle %0d, by the last response at %0d of job %0d ahead of it in its queue",
+                   id, op_name(j_op[id]), random_first_rise[id], free, prev));
   end
-  if (longint'(cpl_aw_cycle[j_cpl_slot[id]]) < free) begin
-    fail($sformatf("job %0d (%s) began its entry write at %0d, before its queue was free at %0d", id,
-                   op_name(j_op[id]), cpl_aw_cycle[j_cpl_slot[id]], free));
+  if (cpl_aw_cycle[j_cpl_slot[id]] <= cpl_aw_cycle[j_cpl_slot[prev]]) begin
+    fail($sformatf("job %0d (%s) began its entry write at %0d, not after that of job %0d ahead of it in its queue at %0d",
+                   id, op_name(j_op[id]), cpl_aw_cycle[j_cpl_slot[id]], prev, cpl_aw_cycle[j_cpl_slot[prev]]));
   end
 endfunction
 
@@ -549,11 +602,10 @@ function automatic bit random_not_dispatched(int id);
 endfunction
 
 function automatic void random_check_head_cycles(int id, int slot);
-  int prev;
   if (random_abort_t0[id] == 0) return;
-  prev = random_queue_prev[id];
   random_head_cycles_checked++;
-  check_head_abort(id, random_abort_t0[id], prev >= 0 && j_done[prev] ? longint'(cpl_b_cycle[j_cpl_slot[prev]]) : 0);
+  check_head_abort(id, random_abort_t0[id], random_queue_free(id) > 0 ? random_queue_free(id) : 0,
+                   random_queue_free_latest(id) > 0 ? random_queue_free_latest(id) : 0);
 endfunction
 
 // firmware completion handler

@@ -1108,33 +1108,39 @@ module tb_rf_falcon #(
   localparam longint CPL_TURNAROUND = 6;
 
   // a descriptor completed in its head buffer after an abort: ta is the latest of t0, the cycle it is complete
-  // there (up to 6 cycles after its last R beat, not seen at the ports) and the third cycle after the B
-  // handshake of its queue's previous entry; it waits from complete to ta, enters the
-  // FIFO within 3 cycles of ta, and an idle writer raises AWVALID 4 cycles later
+  // there (up to 6 cycles after its last R beat, not seen at the ports) and the cycle after its queue's previous
+  // entry entered the completion FIFO; it waits from complete to ta, enters the FIFO within 3 cycles
+  // of ta, and an idle writer raises AWVALID 4 cycles later
   localparam longint HEAD_COMPLETE_LATEST = 6;
-  localparam longint HEAD_QUEUE_AFTER_B = 3;
+  localparam longint HEAD_QUEUE_AFTER_FIFO = 1;
   localparam longint HEAD_FIFO_LATEST = 3;
   localparam longint WRITER_START = 4;
 
-  function automatic void check_head_abort(int id, longint t0, longint prev_b);
-    longint late;
+  // prev_low and prev_high bound the cycle in which the queue's previous entry entered the FIFO, which the
+  // ports do not show; 0 for a queue that was idle
+  function automatic void check_head_abort(int id, longint t0, longint prev_low, longint prev_high);
+    longint late_min;
+    longint late_max;
     longint wait_min;
     longint wait_max;
     longint ta_min;
     longint ta_max;
     longint interval;
     longint ahead;
-    late = t0;
-    if (prev_b != 0 && prev_b + HEAD_QUEUE_AFTER_B > late) late = prev_b + HEAD_QUEUE_AFTER_B;
-    wait_max = late > j_rlast_cycle[id] ? late - j_rlast_cycle[id] : 0;
-    wait_min = late > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ? late - j_rlast_cycle[id] - HEAD_COMPLETE_LATEST : 0;
+    late_min = t0;
+    late_max = t0;
+    if (prev_low != 0 && prev_low + HEAD_QUEUE_AFTER_FIFO > late_min) late_min = prev_low + HEAD_QUEUE_AFTER_FIFO;
+    if (prev_high != 0 && prev_high + HEAD_QUEUE_AFTER_FIFO > late_max) late_max = prev_high + HEAD_QUEUE_AFTER_FIFO;
+    wait_max = late_max > j_rlast_cycle[id] ? late_max - j_rlast_cycle[id] : 0;
+    wait_min = late_min > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ?
+      late_min - j_rlast_cycle[id] - HEAD_COMPLETE_LATEST : 0;
     interval = j_aw_cycle[id] - j_ar_cycle[id];
     if (j_cycles_seen[id] < interval - wait_max || j_cycles_seen[id] > interval - wait_min) begin
       fail($sformatf("job %0d (%s) completed in its head buffer with cycles %0d, expected %0d to %0d", id,
                      op_name(j_op[id]), j_cycles_seen[id], interval - wait_max, interval - wait_min));
     end
-    ta_min = late > j_rlast_cycle[id] ? late : j_rlast_cycle[id];
-    ta_max = late > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ? late : j_rlast_cycle[id] + HEAD_COMPLETE_LATEST;
+    ta_min = late_min > j_rlast_cycle[id] ? late_min : j_rlast_cycle[id];
+    ta_max = late_max > j_rlast_cycle[id] + HEAD_COMPLETE_LATEST ? late_max : j_rlast_cycle[id] + HEAD_COMPLETE_LATEST;
     ahead = cpl_ahead_time(j_cpl_slot[id], ta_min);
     if (j_aw_cycle[id] < ta_min + WRITER_START ||
         j_aw_cycle[id] > ta_max + HEAD_FIFO_LATEST + WRITER_START + ahead) begin

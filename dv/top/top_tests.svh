@@ -164,7 +164,7 @@ task automatic test_abort_cases();
   wait_done(id);
 
   // the queue was idle, so ta is t0 or the cycle the descriptor was complete in its head buffer
-  check_head_abort(id, head_t0, 0);
+  check_head_abort(id, head_t0, 0, 0);
   run_serial(int'(param("after_head")), int'(param("flight")));
 
   // in flight, after the job has started reading its message
