@@ -261,11 +261,11 @@ Unit tests
        the completion cycle and outside the window, aborts swept across their
        own completion write, and a ZEROIZE with a pending abort. A descriptor
        fetch error, weighted dispatch with weights 3, 1, 2 and 1 against an
-       arbitration model (with contexts slow to take a job, so a queue can
-       compete again after its completion write), a full completion ring
-       holding one entry per queue, a completion write error, reset in
-       mid-traffic and a hung descriptor read. No dispatch before the previous
-       completion write of the queue is answered. A write and a read of one
+       arbitration model, a full completion ring with the FIFO full and a
+       finished job held in its context, a completion write error, reset in
+       mid-traffic and a hung descriptor read. No dispatch before the entry of
+       the previous job of the queue enters the completion FIFO, and at least
+       one dispatch in that same cycle. A write and a read of one
        register at 300 offsets, where the read must return the old value up
        to the later write handshake and the new one after it. LOAD_KEYs held
        by a ZEROIZE of a region they overwrite while other F jobs go ahead,

@@ -372,8 +372,10 @@ module rf_formal_hostq #(
       for (int c = 0; c < CONTEXTS; c++) begin
         if (job_valid[c] && job_ready[c]) begin
           assert (outstanding(job[c].queue_id, job[c].index));
+          // the queue's previous job may hand its entry over in this cycle
           for (int other = 0; other < CONTEXTS; other++) begin
-            assert (!(held[other] && held_queue[other] == job[c].queue_id));
+            assert (!(held[other] && held_queue[other] == job[c].queue_id &&
+                      !(done_valid && done_ready && present_ctx == 2'(other))));
           end
         end
       end

@@ -90,7 +90,7 @@ module rf_formal_hostq_sva #(
     a_job_not_written: assert property (@(posedge clk) disable iff (!rst_n)
       job_valid[c] && job_ready[c] |-> outstanding(job[c].queue_id, job[c].index));
     a_one_per_queue: assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid[c] && job_ready[c] |-> !in_flight[job[c].queue_id]);
+      job_valid[c] && job_ready[c] |-> !in_flight[job[c].queue_id] || finished[job[c].queue_id]);
   end
 
 endmodule

@@ -138,6 +138,7 @@ module rf_hostq #(
   index_t fetch_index[QUEUES];
   logic [QUEUES-1:0] running;
   logic [QUEUES-1:0] in_flight;
+  logic [QUEUES-1:0] finishing;
   index_t job_index[QUEUES];
   logic [2:0] unwritten[QUEUES];
   logic [STAMP_W-1:0] now;
@@ -359,8 +360,10 @@ module rf_hostq #(
 
   assign gate = ctrl_dispatch && const_valid && wipe_done && !fault_seen;
 
+  // the queue may dispatch to another context in the cycle its entry enters the completion FIFO
   for (genvar q = 0; q < QUEUES; q++) begin : g_in_flight
-    assign in_flight[q] = running[q] || (unwritten[q] != '0);
+    assign finishing[q] = done_valid && done_ready && done.queue_id == QSEL_W'(q);
+    assign in_flight[q] = running[q] && !finishing[q];
   end
 
   // LOAD_KEY held while a ZEROIZE holds one of the regions it overwrites
@@ -411,7 +414,9 @@ module rf_hostq #(
     // a fetch error or a pending abort completes here, except that ZEROIZE ignores abort
     assign local_kind[q] = head_err[q] || (pending[q][head_index[q]] && desc.opcode != RF_OP_ZEROIZE);
     assign head_ready[q] = head_full[q] && !in_flight[q] && !fault_seen;
-    assign local_want[q] = head_ready[q] && local_kind[q];
+
+    // a local completion waits for the registered state, because done_ready depends on local_valid
+    assign local_want[q] = head_full[q] && !running[q] && !fault_seen && local_kind[q];
 
     for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
       assign candidate[c][q] = head_ready[q] && !local_kind[q] && gate && (context_of(
@@ -425,7 +430,7 @@ module rf_hostq #(
     end
 
     assign leaves[q]  = dispatched[q] || (local_fire && local_pick == QSEL_W'(q));
-    assign waiting[q] = head_full[q] && (in_flight[q] || !local_kind[q]);
+    assign waiting[q] = head_full[q] && (running[q] || !local_kind[q]);
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_dispatch
@@ -494,12 +499,10 @@ module rf_hostq #(
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     logic fetching;
     logic written_here;
-    logic done_here;
     logic queued_here;
 
     assign fetching = (fetch_state != FETCH_IDLE) && fetch_queue == QSEL_W'(q);
     assign written_here = cpl_written && cpl_written_entry.queue_id == QSEL_W'(q);
-    assign done_here = done_valid && done_ready && done.queue_id == QSEL_W'(q);
     assign queued_here = cpl_in_valid && cpl_in_ready && cpl_in.queue_id == QSEL_W'(q);
 
     always_ff @(posedge clk) begin
@@ -532,8 +535,8 @@ module rf_hostq #(
           head_full[q] <= 1'b0;
           job_index[q] <= head_index[q];
         end
+        if (finishing[q]) running[q] <= 1'b0;
         if (dispatched[q]) running[q] <= 1'b1;
-        if (done_here) running[q] <= 1'b0;
         unwritten[q] <= unwritten[q] + 3'(queued_here) - 3'(written_here);
         if (written_here) begin
           q_head[q] <= q_head[q] + 1'b1;
@@ -634,7 +637,9 @@ module rf_hostq #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !(done_valid && done_ready) || (running[done.queue_id] && done.index == job_index[done.queue_id]));
   a_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) (leaves & running) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (leaves & in_flight) == '0);
+  a_local_after_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) local_fire |-> !running[local_pick]);
   a_leave_full :
   assert property (@(posedge clk) disable iff (!rst_n) (leaves & ~head_full) == '0);
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_rules
@@ -644,6 +649,8 @@ module rf_hostq #(
     a_fetch_is_next :
     assert property (@(posedge clk) disable iff (!rst_n)
       fetch_index[q] == q_head[q] + index_t'(unwritten[q]) + index_t'(running[q]) + index_t'(head_full[q]));
+    a_unwritten_room :
+    assert property (@(posedge clk) disable iff (!rst_n) unwritten[q] != '1);
     a_fetch_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)
       index_t'(fetch_index[q] - q_head[q]) <= index_t'(q_tail[q] - q_head[q]));
@@ -651,8 +658,6 @@ module rf_hostq #(
   a_held_load_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
     job_fire[CTX_F] |-> !load_held[ctx_pick[CTX_F]]);
-  a_one_queue_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) (leaves & in_flight) == '0);
 
   // an aborted head enters the completion FIFO within QUEUES - 1 cycles in which there is room
   logic [1:0] local_delay[QUEUES];

@@ -459,14 +459,23 @@ module tb_rf_hostq;
   int unsigned picks_checked;
   int unsigned weight_holds;
 
+  // a job leaves flight in the cycle its entry enters the completion FIFO
+  function automatic bit finished_by_now(int unsigned q, int unsigned seq);
+    longint k;
+    k = key(q, seq);
+    if (!rec.exists(k)) return 1'b0;
+    if (rec[k].t_done != UNSET && rec[k].t_done <= cycle) return 1'b1;
+    return done_valid && done_ready && done.queue_id == 2'(q) && seq_at_index[q][done.index] == seq;
+  endfunction
+
   function automatic bit candidate(int unsigned p, int unsigned c);
     longint pk;
     pk = key(p, next_seq[p]);
     if (!rec.exists(pk) || next_seq[p] >= posted[p]) return 1'b0;
     if (rec[pk].t_full == UNSET || rec[pk].t_full >= cycle) return 1'b0;
     if (context_for(rec[pk].desc.opcode) != c) return 1'b0;
-    if (next_seq[p] > 0 && (rec[key(p, next_seq[p] - 1)].t_resp == UNSET ||
-                            rec[key(p, next_seq[p] - 1)].t_resp >= cycle)) return 1'b0;
+    if (next_seq[p] > 0 && rec[key(p, next_seq[p] - 1)].dispatched && !finished_by_now(p, next_seq[p] - 1))
+      return 1'b0;
     if (c == 0 && rec[pk].desc.opcode == RF_OP_LOAD_KEY && zeroize_hold != '0) return 1'b0;
     return 1'b1;
   endfunction
@@ -512,6 +521,7 @@ module tb_rf_hostq;
   int unsigned doorbells_in_fetch;
   int unsigned aborts_meeting_write;
   int unsigned local_completions;
+  int unsigned dispatches_at_finish;
   int unsigned fetch_q[$];
   longint unsigned fetch_rlast;
   longint unsigned fetch_latency_min;
@@ -579,9 +589,12 @@ module tb_rf_hostq;
             if (context_for(rec[k].desc.opcode) != c) fail("descriptor sent to the wrong context");
             if (rec[k].fetch_error) fail("descriptor with a fetch error dispatched");
             if (rec[k].t_full == UNSET || rec[k].t_full >= cycle) fail("dispatch before the fetch completed");
-            if (seq_at_index[q][job[c].index] > 0 && rec[key(q, seq_at_index[q][job[c].index] - 1)].t_resp >= cycle)
-              fail($sformatf("queue %0d index %0d dispatched before the previous completion was answered", q, job[c].index));
+            if (seq_at_index[q][job[c].index] > 0 && rec[key(q, seq_at_index[q][job[c].index] - 1)].dispatched &&
+                !finished_by_now(q, seq_at_index[q][job[c].index] - 1))
+              fail($sformatf("queue %0d index %0d dispatched before the previous entry entered the FIFO", q,
+                             job[c].index));
             if (check_priority) check_pick(q, c);
+            if (done_valid && done_ready && done.queue_id == 2'(q)) dispatches_at_finish++;
             rec[k].dispatched = 1'b1;
             rec[k].t_disp = cycle;
             next_seq[q] = seq_at_index[q][job[c].index] + 1;
@@ -643,7 +656,8 @@ module tb_rf_hostq;
         seq = seq_at_index[q][u_dut.head_index[q]];
         ta = rec[key(q, seq)].t_land;
         if (rec[key(q, seq)].t_full + 1 > ta) ta = rec[key(q, seq)].t_full + 1;
-        if (seq > 0 && rec[key(q, seq - 1)].t_resp + 1 > ta) ta = rec[key(q, seq - 1)].t_resp + 1;
+        if (seq > 0 && rec[key(q, seq - 1)].dispatched && rec[key(q, seq - 1)].t_done + 1 > ta)
+          ta = rec[key(q, seq - 1)].t_done + 1;
         if (rec[key(q, seq)].t_land == UNSET || cycle < ta)
           fail($sformatf("queue %0d index %0d completed in its head buffer at %0d, before ta %0d", q,
                          u_dut.head_index[q], cycle, ta));
@@ -829,9 +843,8 @@ module tb_rf_hostq;
     r = rec[key(q, seq)];
     if (r.dispatched) return r.t_disp - r.t_full - 1;
     last_wait = 0;
-    // the previous job of the queue is in flight until its completion write is answered
-    if (seq > 0 && rec[key(q, seq - 1)].t_resp != UNSET && rec[key(q, seq - 1)].t_resp > r.t_full)
-      last_wait = rec[key(q, seq - 1)].t_resp;
+    if (seq > 0 && rec[key(q, seq - 1)].dispatched && rec[key(q, seq - 1)].t_done > r.t_full)
+      last_wait = rec[key(q, seq - 1)].t_done;
     if (!r.fetch_error && r.t_land != UNSET && r.t_land - 1 > r.t_full && r.t_land - 1 > last_wait)
       last_wait = r.t_land - 1;
     return (last_wait > r.t_full) ? last_wait - r.t_full : 0;
@@ -1085,12 +1098,12 @@ module tb_rf_hostq;
     repeat (300) @(negedge clk);
     lite_read(RF_REG_CPL_TAIL, tail);
     if (tail != ((cpl_read + 255) & 32'hff)) fail($sformatf("ring not full: tail %0d head %0d", tail, cpl_read));
-    // every queue holds one unwritten entry in the FIFO and dispatches nothing more
-    if (u_dut.u_cpl.count != QUEUES) fail($sformatf("%0d entries wait behind the full ring", u_dut.u_cpl.count));
+    // the FIFO is full and a finished job stays in its context
+    if (!done_valid || done_ready) fail("sequencer completion not held back by the full ring");
     repeat (500) @(negedge clk);
     lite_expect(RF_REG_CPL_TAIL, tail);
-    if (done_valid || held != '0) fail("a job dispatched while its queue's entry waited behind the full ring");
-    if (u_dut.u_cpl.count != QUEUES) fail("the completion FIFO changed behind the full ring");
+    if (!done_valid || done_ready || held == '0) fail("context released while the ring was full");
+    if (u_dut.u_cpl.count != 4) fail($sformatf("%0d entries wait in the FIFO behind the full ring", u_dut.u_cpl.count));
     consume_enabled = 1'b1;
     drain(200000);
     if (max_cpl_backlog != 255) fail($sformatf("ring backlog peaked at %0d", max_cpl_backlog));
@@ -1388,9 +1401,7 @@ module tb_rf_hostq;
     lite_write(RF_REG_WEIGHTS, 32'h0102_0103);
     weight_of = '{8'd3, 8'd1, 8'd2, 8'd1};
     for (int q = 0; q < QUEUES; q++) next_seq[q] = posted[q];
-    // a context slow to take its next job lets the queue holding the turn finish its
-    // completion write and compete again, which a queue can do only once it has no job in flight
-    ready_pct = 3;
+    ready_pct = 100;
     for (int k = 0; k < 40; k++) begin
       for (int q = 0; q < 3; q++) post(q, make_desc((k % 3 == 0) ? RF_OP_SIGN : RF_OP_LOAD_KEY, $urandom_range(150, 80), RF_ST_OK));
       post(3, make_desc((k % 2 == 0) ? RF_OP_SIGN_DET : RF_OP_VERIFY, $urandom_range(60, 20), RF_ST_OK));
@@ -1507,6 +1518,7 @@ module tb_rf_hostq;
     turnarounds = 0;
     turnaround_max = 0;
     local_completions = 0;
+    dispatches_at_finish = 0;
     fetch_latency_min = UNSET;
     fetch_latency_max = 0;
     completions = 0;
@@ -1559,6 +1571,8 @@ module tb_rf_hostq;
     $display("%0d completions, %0d cycle counts checked", completions, cycle_checks);
     $display("completion writer: %0d turnarounds, longest %0d cycles", turnarounds, turnaround_max);
     $display("%0d descriptors completed in their head buffer", local_completions);
+    $display("%0d dispatches in the cycle the previous entry of their queue entered the FIFO", dispatches_at_finish);
+    if (dispatches_at_finish == 0) fail("no queue dispatched in the cycle its previous entry entered the FIFO");
     $display("last R beat to descriptor complete: %0d to %0d cycles", fetch_latency_min + 1, fetch_latency_max + 1);
     if (local_completions == 0) fail("no descriptor was completed in its head buffer");
     if (turnarounds == 0) fail("no completion write followed another waiting in the FIFO");
