@@ -355,7 +355,9 @@ task automatic landed_job(int id);
     return;
   end
 
+  // the landing interval starts at the fetch, so the job must not wait there for the wipe of context F
   set_trng(id);
+  wait_f_wipe();
   aborted_job = id;
   abort_t0 = 0;
   abort_stop_after = 0;
@@ -472,6 +474,7 @@ task automatic run_landed_jobs();
     end else begin
       step = $sformatf("job %0d %s", id, op_name(j_op[id]));
       set_trng(id);
+      wait_f_wipe();
       post(id);
       wait_done(id);
       id++;

@@ -824,6 +824,14 @@ module tb_rf_falcon #(
     repeat (count) @(posedge clk);
   endtask
 
+  // the wipe after an F job is not seen at the ports, and its clear pass has no stated length, so a test that
+  // needs context F free waits four times the NTT clear of about 2^MAX_LOGN cycles
+  localparam int F_WIPE_SETTLE = 4 << MAX_LOGN;
+
+  task automatic wait_f_wipe();
+    wait_cycles(F_WIPE_SETTLE);
+  endtask
+
   task automatic poll(logic [15:0] addr, logic [31:0] mask, logic [31:0] value, int limit, string what);
     logic [31:0] data;
     longint start;

@@ -323,7 +323,10 @@ task automatic test_full_completion_ring();
   run_serial(fillers, stalled);
   reg_expect(RF_REG_CPL_TAIL, 32'hFF, 32'd255, "completion ring full");
 
+  // no job behind the ring may wait in its head buffer for the wipe after the LOAD_KEY, so that each one
+  // reports every cycle of the hold
   step = "jobs behind a full ring";
+  wait_f_wipe();
   ids.delete();
   for (int id = stalled; id < queued; id++) ids.push_back(id);
   post_group(ids);
