@@ -86,18 +86,21 @@ Features and behaviour
        (key image and message beats) and the round pipeline of rf_keccak.
        They can keep words of the last F job until other traffic overwrites
        them.
-   * - ``abort_latency`` fails after the wipe was added
-     - The SIGN and the LOAD_KEY aborted at 200 per mille now arrive while
-       context F still wipes after the reference job, so they are aborted in
-       the head buffer and complete at once. At their entries the probe reads
-       ``fp_pipes_zero`` and ``sampler_lanes_zero`` low, because the FP pipe
-       and lane registers are held at zero only outside the wipe state and
-       take values from zero operands during it. The LOAD_KEY never reached
-       its region, so the old key stays valid and the next SIGN_DET completes
-       OK where the case expects INVALID. Holding the datapath clear during
-       the wipe as well and letting the case accept a head-buffer abort are
-       the likely fixes. Neither has been made or run. Listed in
-       ``dv/top/known_failures.txt``.
+   * - ``abort_latency`` and ``full_completion_ring`` wait for the F wipe
+     - Both tests posted a job right after the entry of an F job, while
+       context F still wiped. In ``abort_latency`` the SIGN and the LOAD_KEY
+       aborted at 200 per mille were still in their head buffer and completed
+       there. The probe, sampled during the wipe of the previous job, read
+       ``fp_pipes_zero`` and ``sampler_lanes_zero`` low at their entries, and
+       the LOAD_KEY never reached its region, so the next SIGN_DET completed
+       OK where the case expects ``INVALID``. In ``full_completion_ring`` the
+       SIGN_DET behind the full ring reported 39,280 cycles against the
+       40,000 it was held, because its wait for the wipe is a waiting cycle.
+       Both are testbench errors. The tests now wait 4 * 2^MAX_LOGN cycles
+       for the wipe before they post such a job, but that version has not
+       been run, so both stay in ``dv/top/known_failures.txt``. Whether the
+       FP pipe and lane registers must also read zero during the wipe after
+       a job is not stated by doc/interface.rst.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
        V partition of the NTT memory is cleared. It holds the public key, the
@@ -107,18 +110,6 @@ Features and behaviour
        the divider, which requires a held request. Without that rule the bound
        would be about 35 cycles. The abort bounds of doc/interface.rst include
        it.
-   * - Strict and weighted dispatch order between busy queues
-     - A queue keeps its job in flight until the write response of its
-       completion entry, while the context is free once the entry enters the
-       completion FIFO. When several queues have a backlog, the context is
-       therefore freed before the queue that ran last can compete again, and
-       another waiting queue takes it. Under strict priority queue 0 then
-       alternates with queue 1, and under weighted round robin a turn never
-       lasts more than one dispatch while another queue waits. Both orders
-       are allowed by doc/interface.rst, which leaves the order between
-       queues free, but the top-level tests ``strict_dispatch`` and
-       ``weighted_dispatch`` expect the order of a queue that competes again
-       at once and fail. They are not in dv/top/known_failures.txt.
    * - Descriptor fetch and completion writes are serial
      - rf_hostq fetches one descriptor at a time across the queues and writes
        one completion entry at a time, waiting for its write response.
@@ -159,11 +150,16 @@ Verification gaps
        completed in its head buffer while another SIGN ran, are not counted,
        and the next SIGN that completes OK finds its place in the stream
        from its salt.
-   * - Head-buffer wait known to 6 cycles
+   * - Head-buffer wait and queue release known only to a window
      - A descriptor aborted in its head buffer waits from the cycle it is
        complete there to ta. That cycle lies up to 6 cycles after the last R
        beat of its fetch and is not seen at the ports, so the check of its
-       ``cycles`` field allows those 6 cycles.
+       ``cycles`` field allows those 6 cycles. The cycle in which the entry of
+       the previous job of the queue entered the completion FIFO is not seen
+       either. The tests place it between the last response of that job and
+       the rise of ``m_axi_awvalid`` for its entry, so ta, the waiting cycles
+       and the earliest burst of the next job of the queue are checked
+       against that window only.
    * - Completion bounds grow by entries written after the start
      - The stop bounds grow by the entries in the completion FIFO when the
        stopped job's entry is formed. The ports do not show that cycle, so
@@ -175,21 +171,29 @@ Verification gaps
        before the abort reached it or not, and the ports do not show which.
        The random and abort tests accept ``ABORTED`` or the normal status for
        it, and require ``ABORTED`` once a response came later.
-   * - Random seeds fail
-     - Seeds 1, 2, 4, 5, 8, 9, 11, 14 and 15 of the random test fail
-       (``dv/top/known_failures.txt``). In seeds 2, 14 and 15 the engine took
-       13 TRNG words more than the finished SIGN jobs and the words that
-       stopped SIGN jobs took before t0 + 1 account for, which points at a
-       SIGN taking its words after its abort or at a SIGN that should take
-       none. The testbench now prints the words it hands to each SIGN, but
-       that version was not run. The completion-bound failures were seen
-       before the testbench judged an aborted job that could not have been
-       dispatched by the head-buffer rule, and may be testbench errors.
+   * - Random seed 9 fails, and seeds 13 to 23 not run
+     - Seeds 1 to 8 and 10 to 12 of the random test pass on the current
+       design. Seed 9 fails on an aborted SIGN with no burst and no TRNG word
+       whose entry came 5,677 cycles after t0 + 96, against the in-flight
+       bound of 2,240. The ports do not show whether it was dispatched. If it
+       waited in its head buffer behind the job ahead in its queue, whose
+       entry may enter the completion FIFO long after that job's last
+       response, the head-buffer rule allows the delay and the testbench
+       judged it by the wrong rule. Seed 9 also ends with 26 TRNG words taken
+       where at most 13 are accounted for after a SIGN stopped by a ZEROIZE.
+       Neither cause is found. Seeds 13 to 23 had not finished. Seeds 14 and
+       15 failed on an earlier design and stay listed in
+       ``dv/top/known_failures.txt`` until they are run again.
    * - Limit of t0 + 16 on any burst of a stopped job
      - The random and abort tests fail a stopped job that presents any burst
        address after t0 + 16, a limit that doc/interface.rst does not state
-       (it allows two bursts per direction after t0 + 4). Seeds 4 and 14
-       fail on it. The limit is kept until the lead decides on it.
+       (it allows two bursts per direction after t0 + 4, and a queued address
+       can be held back by the memory model). It did not fire in any test or
+       seed run on the current design. On an earlier design it fired in
+       seeds 4 and 14, where it was not recorded whether the late address was
+       one of those queued. The random test now prints, for a late address,
+       the cycle from which VALID had been high without a break on its
+       channel and the cycles of READY low in that run.
    * - Crafted centers use the work-memory layout
      - ``make test-centers`` places the crafted target by a hierarchical
        write into the flop model of the work memory, so it depends on the

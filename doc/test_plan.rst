@@ -485,7 +485,7 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
      - DR-9. The completion ring filled to 255 entries. Jobs behind it write no
        entry for 40,000 cycles, then complete once the ring is released and
        report at least that wait in ``cycles``.
-     - passes
+     - fails, see doc/known_issues.rst
    * - ``bus_timeout``
      - DR-4. A stall on AR and R of a key read and on AW, W and B of a
        signature write and of a completion write. The fault is raised within
@@ -694,11 +694,11 @@ where the table names ``make test-full``.
        head, then released with weights 4, 3, 2 and 1. While every queue
        waits, the queue holding the turn must take exactly its weight in
        consecutive dispatches.
-     - fails, see doc/known_issues.rst
+     - passes
    * - ``strict_dispatch``
      - Ten VERIFY jobs in each queue, released together under strict
        priority, must complete queue by queue from queue 0.
-     - fails, see doc/known_issues.rst
+     - passes
    * - ``reset_first_cycle``
      - Three resets with SIGN, VERIFY and LOAD_KEY in flight. A write in the
        first cycle after the first, a write and a read together after the
@@ -732,9 +732,10 @@ the one outcome the rules give:
   was still receiving responses.
 * For a descriptor aborted before it arrived, the waiting cycles of its
   ``cycles`` field and the start of its entry write, both from ta.
-* No burst of a job before the write response of the entry ahead of it in its
-  queue, and at most the stated completion bound after an abort, grown by the
-  entries written ahead of it.
+* No burst of a job until after the last response of the job ahead of it in
+  its queue, whose entry cannot enter the completion FIFO earlier, entries of
+  one queue written in descriptor order, and at most the stated completion
+  bound after an abort, grown by the entries written ahead of it.
 
 Cases the ports cannot decide are listed in doc/known_issues.rst. Each run
 prints how many were decided and how many were left open. Seeds 2 and the even
@@ -751,39 +752,34 @@ every logn from 2 to 10 is in the mix. A key of logn 10 takes both regions of
 its slot, which the region bookkeeping of the test does not follow, so
 logn 10 appears in VERIFY jobs only.
 
-The seeds were run once on the default build (two at a time, by
-``run_tests.py`` with the arguments of ``make test-top-random-full``) with a
-testbench that did not yet tell an aborted job completed in its head buffer
-from one stopped in flight, and that applied the in-flight completion bound to
-both. Seeds 12, 13 and 18 to 23 were not run in the time available.
+The seeds were run on the default build with ``run_tests.py --strict`` and
+the arguments of ``make test-top-random-full``, on two trees that both carry
+the current random test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 18 50
+   :widths: 30 20 50
 
-   * - Seeds
-     - Larger key
-     - Write order
+   * - Tree
+     - Seeds
      - Result
-   * - 3, 6, 7, 10, 16, 17
-     - none, 6, 7, 4, 4, 5
-     - ``w_first`` on 6, 10 and 16
-     - passes
-   * - 1, 5, 8, 9, 11
-     - 4, 5, 8, 9, 5
-     - ``w_first`` on 8
-     - fail on the completion bound of an aborted job (4,176 to 7,554
-       cycles against about 2,250), which the head-buffer rule may explain
-   * - 2, 14, 15
-     - 4, 8, 9
-     - ``w_first`` on 2 and 14
-     - fail with 13 TRNG words more than the SIGN jobs account for, 14 also
-       on the testbench limit of t0 + 16, 15 also on a completion bound
-   * - 4
-     - 4
-     - ``w_first``
-     - fails on the testbench limit of t0 + 16 for a burst of an aborted
-       VERIFY
+   * - Current tree, with the queue released as its entry enters the
+       completion FIFO
+     - 1 to 8, 10 to 12
+     - pass
+   * - Current tree
+     - 9
+     - fails on the completion bound of an aborted SIGN that may have waited
+       in its head buffer, and on the TRNG word count
+   * - Current tree
+     - 13 to 23
+     - not finished in the time available
+   * - The tree before that release, which still held a queue until the
+       write response of its entry
+     - 1 to 11
+     - fail, each on the ``cycles`` field of a descriptor aborted in its
+       head buffer, which waited up to ta of the earlier rule (seed 9 also
+       on the completion bound of an aborted SIGN)
 
 Every failing seed is listed in ``dv/top/known_failures.txt``.
 
