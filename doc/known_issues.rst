@@ -105,15 +105,6 @@ Features and behaviour
        lane registers of the NTT core are shared with context V and drain to
        zero only once the core is idle, so a VERIFY that runs while context
        F wipes may leave its own words there.
-   * - ``full_completion_ring`` waits for the F wipe
-     - The test posted the jobs behind the full ring right after the entry of
-       a LOAD_KEY, while context F still wiped. The SIGN_DET among them
-       reported 39,280 cycles against the 40,000 it was held, because its
-       wait for the wipe is a waiting cycle. This is a testbench error. The
-       test, and ``abort_latency`` for its landed jobs, now wait
-       4 * 2^MAX_LOGN cycles for the wipe before they post such a job, but
-       that version has not been run, so ``full_completion_ring`` stays in
-       ``dv/top/known_failures.txt``.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
        V partition of the NTT memory is cleared. It holds the public key, the

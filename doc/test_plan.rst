@@ -490,8 +490,9 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
    * - ``full_completion_ring``
      - DR-9. The completion ring filled to 255 entries. Jobs behind it write no
        entry for 40,000 cycles, then complete once the ring is released and
-       report at least that wait in ``cycles``.
-     - fails, see doc/known_issues.rst
+       report at least that wait in ``cycles``. The jobs are posted once the
+       wipe of context F after the last LOAD_KEY is over.
+     - passes
    * - ``bus_timeout``
      - DR-4. A stall on AR and R of a key read and on AW, W and B of a
        signature write and of a completion write. The fault is raised within
