@@ -107,18 +107,6 @@ Features and behaviour
        the divider, which requires a held request. Without that rule the bound
        would be about 35 cycles. The abort bounds of doc/interface.rst include
        it.
-   * - Strict and weighted dispatch order between busy queues
-     - A queue keeps its job in flight until the write response of its
-       completion entry, while the context is free once the entry enters the
-       completion FIFO. When several queues have a backlog, the context is
-       therefore freed before the queue that ran last can compete again, and
-       another waiting queue takes it. Under strict priority queue 0 then
-       alternates with queue 1, and under weighted round robin a turn never
-       lasts more than one dispatch while another queue waits. Both orders
-       are allowed by doc/interface.rst, which leaves the order between
-       queues free, but the top-level tests ``strict_dispatch`` and
-       ``weighted_dispatch`` expect the order of a queue that competes again
-       at once and fail. They are not in dv/top/known_failures.txt.
    * - Descriptor fetch and completion writes are serial
      - rf_hostq fetches one descriptor at a time across the queues and writes
        one completion entry at a time, waiting for its write response.

@@ -694,11 +694,11 @@ where the table names ``make test-full``.
        head, then released with weights 4, 3, 2 and 1. While every queue
        waits, the queue holding the turn must take exactly its weight in
        consecutive dispatches.
-     - fails, see doc/known_issues.rst
+     - passes
    * - ``strict_dispatch``
      - Ten VERIFY jobs in each queue, released together under strict
        priority, must complete queue by queue from queue 0.
-     - fails, see doc/known_issues.rst
+     - passes
    * - ``reset_first_cycle``
      - Three resets with SIGN, VERIFY and LOAD_KEY in flight. A write in the
        first cycle after the first, a write and a read together after the
