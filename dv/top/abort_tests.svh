@@ -35,7 +35,7 @@ int job_late_data[MAX_JOBS];
 int job_late_reads[MAX_JOBS];
 int job_late_writes[MAX_JOBS];
 longint job_dispatch[MAX_JOBS];
-logic [14:0] job_wipe_flags[MAX_JOBS];
+logic [15:0] job_wipe_flags[MAX_JOBS];
 bit job_wipe_seen[MAX_JOBS];
 
 int abort_read_owner[ID_COUNT][$];
@@ -77,13 +77,14 @@ initial begin
   end
 end
 
-function automatic logic [14:0] wipe_flags();
+function automatic logic [15:0] wipe_flags();
   return {u_dut.u_wipe_probe.work_memory_zero, u_dut.u_wipe_probe.ntt_f_zero, u_dut.u_wipe_probe.ntt_v_zero,
           u_dut.u_wipe_probe.sponge0_zero, u_dut.u_wipe_probe.sponge1_zero, u_dut.u_wipe_probe.sponge2_zero,
           u_dut.u_wipe_probe.tree_stack_zero, u_dut.u_wipe_probe.leaf_registers_zero,
           u_dut.u_wipe_probe.tape_buffer_zero, u_dut.u_wipe_probe.sampler_registers_zero,
           u_dut.u_wipe_probe.fp_pipes_zero, u_dut.u_wipe_probe.fft_registers_zero, u_dut.u_wipe_probe.norm_zero,
-          u_dut.u_wipe_probe.sampler_lanes_zero, u_dut.u_wipe_probe.flow_registers_zero};
+          u_dut.u_wipe_probe.sampler_lanes_zero, u_dut.u_wipe_probe.flow_registers_zero,
+          u_dut.u_wipe_probe.dma_read_buffer_zero};
 endfunction
 
 function automatic void probe_sample(bit on);
@@ -91,17 +92,17 @@ function automatic void probe_sample(bit on);
 endfunction
 
 // flag order as wipe_flags returns them
-localparam logic [14:0] F_STORES = 15'b110_1011_1111_1111;
-localparam logic [14:0] V_STORES = 15'b001_0100_0000_0000;
-localparam logic [14:0] ALL_STORES = 15'b111_1111_1111_1111;
+localparam logic [15:0] F_STORES = 16'b1101_0111_1111_1111;
+localparam logic [15:0] V_STORES = 16'b0010_1000_0000_0000;
+localparam logic [15:0] ALL_STORES = 16'b1111_1111_1111_1111;
 
-function automatic string flag_names(logic [14:0] flags);
-  string names[15] = '{"work_memory", "ntt_f", "ntt_v", "sponge0", "sponge1", "sponge2", "tree_stack",
+function automatic string flag_names(logic [15:0] flags);
+  string names[16] = '{"work_memory", "ntt_f", "ntt_v", "sponge0", "sponge1", "sponge2", "tree_stack",
                        "leaf_registers", "tape_buffer", "sampler_registers", "fp_pipes", "fft_registers", "norm",
-                       "sampler_lanes", "flow_registers"};
+                       "sampler_lanes", "flow_registers", "dma_read_buffer"};
   string text;
   text = "";
-  for (int k = 0; k < 15; k++) if (!flags[14 - k]) text = {text, " ", names[k]};
+  for (int k = 0; k < 16; k++) if (!flags[15 - k]) text = {text, " ", names[k]};
   return text;
 endfunction
 
@@ -322,7 +323,7 @@ task automatic check_stopped(int id, longint t0, longint stop_bound, bit by_zero
   end else if (!job_wipe_seen[id]) begin
     fail($sformatf("the wipe probe was not sampled at the entry of job %0d", id));
   end else begin
-    logic [14:0] want;
+    logic [15:0] want;
     want = j_op[id] == 4 ? V_STORES : F_STORES;
     if ((job_wipe_flags[id] & want) != want) begin
       fail($sformatf("at the entry of job %0d (%s) these stores are not zero:%s", id, op_name(j_op[id]),
@@ -517,7 +518,7 @@ task automatic run_bus_fault();
     addr_t hi;
     addr_t burst;
     longint give_up;
-    logic [14:0] flags;
+    logic [15:0] flags;
     string what;
     first = int'(param($sformatf("phase_%0d", channel)));
     last = channel < 4 ? int'(param($sformatf("phase_%0d", channel + 1))) : job_count;

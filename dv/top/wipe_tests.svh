@@ -14,7 +14,7 @@ always @(posedge clk) begin
 end
 
 task automatic check_f_stores(string what);
-  logic [14:0] flags;
+  logic [15:0] flags;
   flags = wipe_flags();
   if ((flags & F_STORES) != F_STORES) begin
     fail($sformatf("%s: these stores are not zero:%s", what, flag_names(flags | ~F_STORES)));
