@@ -164,7 +164,7 @@ task automatic test_abort_cases();
   wait_done(id);
 
   // the queue was idle, so ta is t0 or the cycle the descriptor was complete in its head buffer
-  check_head_abort(id, head_t0, 0);
+  check_head_abort(id, head_t0, 0, 0);
   run_serial(int'(param("after_head")), int'(param("flight")));
 
   // in flight, after the job has started reading its message
@@ -323,7 +323,10 @@ task automatic test_full_completion_ring();
   run_serial(fillers, stalled);
   reg_expect(RF_REG_CPL_TAIL, 32'hFF, 32'd255, "completion ring full");
 
+  // no job behind the ring may wait in its head buffer for the wipe after the LOAD_KEY, so that each one
+  // reports every cycle of the hold
   step = "jobs behind a full ring";
+  wait_f_wipe();
   ids.delete();
   for (int id = stalled; id < queued; id++) ids.push_back(id);
   post_group(ids);
