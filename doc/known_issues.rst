@@ -38,10 +38,13 @@ Targets and measurements
    * - Unit layouts use the engine's port budget
      - Every port of rf_fp_mul, rf_ntt and rf_keyx has a 900 ps maximum and a
        100 ps minimum delay in ``syn/constraint.sdc``, the budget of the
-       engine's own ports. The arrival times at each unit's boundary in the
-       whole-engine synthesis (``make pnr-boundary``) are not yet in the
-       constraints, because that synthesis of the current RTL has not
-       finished.
+       engine's own ports. The arrival and required times at each unit's
+       boundary in the whole-engine synthesis are not in the constraints,
+       because no whole-engine netlist of the current RTL exists: the
+       synthesis that was to supply it stopped during technology mapping,
+       before writing its netlist. ``make pnr-boundary`` has been run only on
+       a hierarchical synthesis of rf_sampz_fmul, where it found the one
+       rf_fp_mul instance and gave back that netlist's own port delays.
    * - SIGN mean over 1,000 messages is not measured
      - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
        messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well

@@ -4,7 +4,7 @@ import re
 import sys
 
 SECTIONS = ["summary", "timing", "end"]
-SUMMARY_KEYS = ["design", "period", "retimed", "cells", "macros", "area", "core_area", "wire_length"]
+SUMMARY_KEYS = ["design", "period", "retimed", "stage", "cells", "macros", "area", "core_area", "wire_length"]
 TIMING_KEYS = ["setup_wc", "setup_tns_wc", "hold_bc", "hold_tns_bc", "recovery_wc", "removal_bc"]
 
 
@@ -93,11 +93,14 @@ def main():
         removal = number(args.report, timing, "removal_bc", allow_none=True)
         if (recovery is None) != (removal is None):
             raise ReportError(f"{args.report}: recovery and removal must both be given or both be none")
+        if summary["stage"] not in ("route", "cts"):
+            raise ReportError(f"{args.report}: stage is {summary['stage']!r}")
         if summary["retimed"] not in ("0", "1"):
             raise ReportError(f"{args.report}: retimed is {summary['retimed']!r}")
         if core_area <= 0:
             raise ReportError(f"{args.report}: empty core")
-        drc = drc_count(args.drc)
+        routed = summary["stage"] == "route"
+        drc = drc_count(args.drc) if routed else None
     except (OSError, ReportError) as error:
         print(f"pnr report: {error}", file=sys.stderr)
         return 1
@@ -112,6 +115,10 @@ def main():
         print("recovery and removal: no reset input")
     else:
         print(f"recovery WC: worst slack {recovery:.1f} ps, removal BC: worst slack {removal:.1f} ps")
+    if not routed:
+        print("after the clock tree, with parasitics estimated from placement: not routed, so no DRC count or wire length")
+        print("pnr: NOT MET")
+        return 1
     print(f"router DRC violations {drc}")
     print(f"wire length {wire_length:.1f} um")
 

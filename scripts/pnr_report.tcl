@@ -1,5 +1,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 5_route.odb 5_route.sdc
+# a unit that has not finished routing can be reported from its clock tree stage
+set stage $::env(PNR_STAGE)
+if { $stage eq "route" } {
+  load_design 5_route.odb 5_route.sdc
+} elseif { $stage eq "cts" } {
+  load_design 4_cts.odb 4_cts.sdc
+} else {
+  error "PNR_STAGE must be route or cts"
+}
 
 # a layout made under earlier port delays can be timed again against the current constraints
 set retimed 0
@@ -14,11 +22,15 @@ set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 
 # parasitics of the routed wires, the same extraction for both corners
 set_propagated_clock [all_clocks]
-define_process_corner -ext_model_index 0 X
-extract_parasitics -ext_model_file $::env(RCX_RULES)
-set spef [file rootname $::env(PNR_NETLIST)].spef
-write_spef $spef
-read_spef $spef
+if { $stage eq "route" } {
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+  set spef [file rootname $::env(PNR_NETLIST)].spef
+  write_spef $spef
+  read_spef $spef
+} else {
+  estimate_parasitics -placement
+}
 
 # the reset tree exists now, so the reset pins are timed as recovery and removal
 sta::set_recovery_removal_checks_enabled 1
@@ -56,6 +68,7 @@ puts $out "section summary"
 puts $out "design [$block getName]"
 puts $out [format "period %.1f" [get_property [get_clocks clk] period]]
 puts $out "retimed $retimed"
+puts $out "stage $stage"
 puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out [format "area %.1f" $area]

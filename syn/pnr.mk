@@ -18,12 +18,15 @@ pnr: pnr-check
 	$(MAKE) --no-print-directory pnr-report BLOCK=$(BLOCK)
 
 # parasitics from the routed wires, both corners, and the netlist for make gls;
-# PNR_RETIME_SDC times the layout against another constraint file
+# PNR_RETIME_SDC times the layout against another constraint file, and
+# PNR_STAGE=cts reports a unit that has not been routed from its clock tree stage
 PNR_RETIME_SDC ?=
+PNR_STAGE ?= route
+PNR_STAGE_ODB = $(if $(filter cts,$(PNR_STAGE)),4_cts.odb,5_route.odb)
 pnr-report: pnr-check
-	@test -s $(PNR_RESULTS)/5_route.odb || { echo "pnr: no routed design in $(PNR_RESULTS)"; exit 1; }
+	@test -s $(PNR_RESULTS)/$(PNR_STAGE_ODB) || { echo "pnr: no $(PNR_STAGE_ODB) in $(PNR_RESULTS)"; exit 1; }
 	rm -f $(PNR_WORK)/pnr.txt $(PNR_WORK)/$(BLOCK).v
-	PNR_REPORT=$(PNR_WORK)/pnr.txt PNR_NETLIST=$(PNR_WORK)/$(BLOCK).v PNR_RETIME_SDC=$(PNR_RETIME_SDC) $(PNR_FLOW) run \
+	PNR_REPORT=$(PNR_WORK)/pnr.txt PNR_NETLIST=$(PNR_WORK)/$(BLOCK).v PNR_RETIME_SDC=$(PNR_RETIME_SDC) PNR_STAGE=$(PNR_STAGE) $(PNR_FLOW) run \
 	  RUN_SCRIPT=$(ROOT)/scripts/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report >$(PNR_WORK)/pnr_report.log 2>&1 || \
 	  { tail -20 $(PNR_WORK)/pnr_report.log; exit 1; }
 	$(PYTHON) $(ROOT)/scripts/pnr_report.py $(PNR_WORK)/pnr.txt $(PNR_WORK)/reports/asap7/$(BLOCK)/base/5_route_drc.rpt | tee $(PNR_WORK)/summary.txt
