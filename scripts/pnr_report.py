@@ -93,7 +93,7 @@ def main():
         removal = number(args.report, timing, "removal_bc", allow_none=True)
         if (recovery is None) != (removal is None):
             raise ReportError(f"{args.report}: recovery and removal must both be given or both be none")
-        if summary["stage"] not in ("route", "cts"):
+        if summary["stage"] not in ("route", "grt", "cts"):
             raise ReportError(f"{args.report}: stage is {summary['stage']!r}")
         if summary["retimed"] not in ("0", "1"):
             raise ReportError(f"{args.report}: retimed is {summary['retimed']!r}")
@@ -116,7 +116,8 @@ def main():
     else:
         print(f"recovery WC: worst slack {recovery:.1f} ps, removal BC: worst slack {removal:.1f} ps")
     if not routed:
-        print("after the clock tree, with parasitics estimated from placement: not routed, so no DRC count or wire length")
+        source = "global routes" if summary["stage"] == "grt" else "placement"
+        print(f"stage {summary['stage']}, parasitics estimated from {source}: not routed, so no DRC count or wire length")
         print("pnr: NOT MET")
         return 1
     print(f"router DRC violations {drc}")

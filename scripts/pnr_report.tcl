@@ -1,12 +1,14 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-# a unit that has not finished routing can be reported from its clock tree stage
+# a unit that has not finished routing can be reported from its global route or clock tree stage
 set stage $::env(PNR_STAGE)
 if { $stage eq "route" } {
   load_design 5_route.odb 5_route.sdc
+} elseif { $stage eq "grt" } {
+  load_design 5_1_grt.odb 5_1_grt.sdc
 } elseif { $stage eq "cts" } {
   load_design 4_cts.odb 4_cts.sdc
 } else {
-  error "PNR_STAGE must be route or cts"
+  error "PNR_STAGE must be route, grt or cts"
 }
 
 # a layout made under earlier port delays can be timed again against the current constraints
@@ -28,6 +30,8 @@ if { $stage eq "route" } {
   set spef [file rootname $::env(PNR_NETLIST)].spef
   write_spef $spef
   read_spef $spef
+} elseif { $stage eq "grt" } {
+  estimate_parasitics -global_routing
 } else {
   estimate_parasitics -placement
 }

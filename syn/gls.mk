@@ -44,5 +44,5 @@ gls-replay: pnr-check
 	iverilog -g2012 -o $(GLS_WORK)/replay.vvp -s tb_rf_gls -I $(GLS_WORK) $(ROOT)/dv/gls/tb_rf_gls.sv \
 	  $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) >$(GLS_WORK)/replay_build.log 2>&1 || \
 	  { tail -20 $(GLS_WORK)/replay_build.log; exit 1; }
-	cd $(GLS_WORK) && vvp -n replay.vvp +record=record.txt +skip=$(or $(GLS_SKIP_$(BLOCK)),0) +cycles=$(GLS_CYCLES) | tee replay.log
+	cd $(GLS_WORK) && stdbuf -oL vvp -n replay.vvp +record=record.txt +skip=$(or $(GLS_SKIP_$(BLOCK)),0) +cycles=$(GLS_CYCLES) | tee replay.log
 	grep -q "^TEST PASSED" $(GLS_WORK)/replay.log

@@ -19,10 +19,10 @@ pnr: pnr-check
 
 # parasitics from the routed wires, both corners, and the netlist for make gls;
 # PNR_RETIME_SDC times the layout against another constraint file, and
-# PNR_STAGE=cts reports a unit that has not been routed from its clock tree stage
+# PNR_STAGE=grt or cts reports a unit that has not been routed from an earlier stage
 PNR_RETIME_SDC ?=
 PNR_STAGE ?= route
-PNR_STAGE_ODB = $(if $(filter cts,$(PNR_STAGE)),4_cts.odb,5_route.odb)
+PNR_STAGE_ODB = $(if $(filter cts,$(PNR_STAGE)),4_cts.odb,$(if $(filter grt,$(PNR_STAGE)),5_1_grt.odb,5_route.odb))
 pnr-report: pnr-check
 	@test -s $(PNR_RESULTS)/$(PNR_STAGE_ODB) || { echo "pnr: no $(PNR_STAGE_ODB) in $(PNR_RESULTS)"; exit 1; }
 	rm -f $(PNR_WORK)/pnr.txt $(PNR_WORK)/$(BLOCK).v
