@@ -36,6 +36,12 @@ export SYNTH_HIERARCHICAL = 0
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 
+# rf_keyx has 4,061 ports on 14,000 cells, and at 45 % the die edge holds only 2,588
+# pins, so its core is sized for the pins
+ifeq ($(BLOCK),rf_keyx)
+export CORE_UTILIZATION = 15
+endif
+
 # the unit's clock is missed by far in early placement, so the incremental
 # repair is skipped, it leaves the router with DRT-9419
 export SKIP_INCREMENTAL_REPAIR = 1
