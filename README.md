@@ -47,8 +47,9 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
   every internal store without using the master.
 - After every LOAD_KEY, SIGN and SIGN_DET the F context wipes its memories,
   sponges, sampler and datapath registers before it takes another job, and
-  holds its datapath registers at zero while idle. A ZEROIZE of the key the
-  last F job used completes only after that wipe.
+  holds its datapath registers at zero during the wipe and while idle. The
+  read buffer of rf_dma is not cleared (doc/known_issues.rst). A ZEROIZE of
+  the key the last F job used completes only after that wipe.
 - Binary64 datapath with one rounding per operation, exact subnormals and no
   fused operations, in the order of doc/falcon_math.rst.
 - Pass chaining: rf_fft takes the next pass while earlier ones drain and holds
@@ -88,7 +89,7 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, the wipe after normal F jobs, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
-| `make formal` | the SymbiYosys proofs at logn 2 and 3, each bounded proof at the depth its `.sby` file states |
+| `make formal` | the SymbiYosys proofs at logn 2 and 3 and their cover tasks; the walker, AXI4-Lite, FIFO and skid proofs are unbounded, the others bounded at the depth each `.sby` file states |
 | `make mutants` | applies each unit row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its unit test; the rows are deliberate test bugs |
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
