@@ -45,6 +45,47 @@ Targets and measurements
        before writing its netlist. ``make pnr-boundary`` has been run only on
        a hierarchical synthesis of rf_sampz_fmul, where it found the one
        rf_fp_mul instance and gave back that netlist's own port delays.
+   * - No unit layout is routed
+     - ``make pnr`` ran once on each unit, on a machine shared with other
+       synthesis and simulation runs, and none finished detailed routing in
+       the time it had. rf_fp_mul was stopped at 70 % of the router's second
+       iteration, with 1,936 violations, after 3,664 at the end of the first.
+       After global
+       routing it has setup slack +708.5 ps at WC and hold slack +30.9 ps at
+       BC (``make pnr-report BLOCK=rf_fp_mul PNR_STAGE=grt``). rf_ntt was
+       stopped after the clock tree to give its place to rf_keyx. There it
+       has setup slack +7.5 ps at WC, hold +0.1 ps at BC, recovery
+       +1,556.5 ps at WC and removal +0.9 ps at BC, with parasitics estimated
+       from placement (``make pnr-report BLOCK=rf_ntt PNR_STAGE=cts``).
+       rf_keyx first stopped at pin placement, because its 4,061 ports did
+       not fit the die edge at 45 % utilization. Its second run, at 15 %, was
+       stopped in the resizing after global placement, so rf_keyx has
+       no timing figure after its reset net was buffered. The flow's own
+       floorplan report gives -1,365.1 ps, on the recovery check of the
+       unbuffered reset net, which says nothing of the data paths. The
+       rf_ntt figures are of the RTL before its registers were drained to
+       zero when idle. No figure here is
+       of a routed unit, so none meets the requirement.
+   * - ``make gls`` failed on the earlier rf_ntt
+     - In the rf_ntt netlist after the clock tree, of the RTL before the NTT
+       port, core and lane registers were drained to zero when idle and the
+       bank read registers cleared on a flush, coef_out of each context was
+       unknown from reset until that context's first coefficient, while its
+       coef_out_valid was low (128 of the first 10,000 cycles, from cycle 4).
+       The RTL run gives 0 there, and every other output matched. The current
+       rf_ntt, synthesized by ``make pnr`` and replayed for its first 1,000
+       cycles (``make gls BLOCK=rf_ntt GLS_CYCLES=1000`` with ``GLS_NETLIST``
+       set to that netlist), matched in every compared cycle. It has not been
+       laid out.
+   * - The gate-level replay is short and not on routed netlists
+     - The platform's cell models run a few dozen cycles a second in Icarus,
+       so ``make gls`` replays the first 10,000 cycles of each recording
+       (rf_fp_mul 251,392 recorded cycles, rf_ntt 135,310, rf_keyx 80,843).
+       rf_keyx was replayed for 23,000 cycles, because the F-context test
+       leaves it idle until cycle 20,500. No unit is routed, so the replays
+       ran on earlier netlists: rf_fp_mul after global routing (``make
+       pnr-report PNR_STAGE=grt``), rf_ntt after the clock tree and rf_keyx as
+       synthesized by ``make pnr`` (``GLS_NETLIST``).
    * - SIGN mean over 1,000 messages is not measured
      - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
        messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well

@@ -113,7 +113,7 @@ hours:
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 | `make pnr BLOCK=name` | the flow from synthesis through detailed routing of one unit (`rf_fp_mul`, `rf_ntt` or `rf_keyx`) with the same `syn/config.mk` and `syn/constraint.sdc`, then `make pnr-report`: cells, utilization, setup slack and TNS at WC, hold slack at BC, recovery at WC and removal at BC, router DRC count and wire length, from the routed wires; fails on a missing report or section, an unparsed line, any negative slack or any DRC violation | one to two hours per unit |
 | `make pnr-boundary BOUNDARY_NETLIST=file` | arrival and required times at the boundary of every instance of the three units in a whole-engine synthesis netlist, printed as `constraint.sdc` lines | loads the whole-engine netlist |
-| `make gls BLOCK=name` | records the unit's inputs and outputs at every rising edge while its unit test runs on the RTL (`rf_fp_mul` in the FPU test, `rf_ntt` in the NTT test, `rf_keyx` in the F-context test), then replays the first `GLS_CYCLES` cycles (10,000) on the routed netlist in Icarus from X, with the platform's cell models and the macro models of `dv/unit/ram/models`; every output must match once reset is released (for `rf_fp_mul`, which has no reset, from the sixth cycle) | the cell models run a few dozen cycles a second |
+| `make gls BLOCK=name` | records the unit's inputs and outputs at every rising edge while its unit test runs on the RTL (`rf_fp_mul` in the FPU test, `rf_ntt` in the NTT test, `rf_keyx` in the F-context test), then replays the first `GLS_CYCLES` cycles (10,000) in Icarus from X on the netlist that `make pnr-report` last wrote (the routed one after `make pnr`, or `GLS_NETLIST`), with the platform's cell models and the macro models of `dv/unit/ram/models`; every output must match once reset is released (for `rf_fp_mul`, which has no reset, from the sixth cycle) | the cell models run a few dozen cycles a second |
 
 ## Measured results
 
@@ -133,6 +133,9 @@ the target that printed it.
 | Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
 | Synthesis, default build at full size | 930,530 cells, 245,387 um2, 89 macros, worst setup slack -753.8 ps (TNS -62,960 ps) at the slow corner before placement, all failing paths in rf_keyx, reset synchronizer paths left out | `make synth` | no negative slack at 3.0 ns |
+| Layout of rf_fp_mul | 21,337 cells, 45.3 % of a 6,021 um2 core. After global routing, setup slack +708.5 ps at WC (TNS 0) and hold slack +30.9 ps at BC, no reset. Detailed routing did not finish: 3,664 violations after its first iteration, 1,936 when stopped in its second | `make pnr-report BLOCK=rf_fp_mul PNR_STAGE=grt` | routed, no negative setup slack at WC, no negative hold slack at BC, no DRC violation |
+| Layout of rf_ntt | 40,920 cells and 16 fakeregfile_128x64 macros, 46.5 % of a 20,424 um2 core. After the clock tree, setup slack +7.5 ps at WC, hold +0.1 ps at BC, recovery +1,556.5 ps at WC, removal +0.9 ps at BC. Not routed | `make pnr-report BLOCK=rf_ntt PNR_STAGE=cts` | as above |
+| Layout of rf_keyx | 14,163 cells at synthesis, 16 % of a core sized for its 4,061 ports. Stopped in the resizing after global placement, so no timing after the reset net is buffered | `make pnr BLOCK=rf_keyx` | as above |
 
 The whole engine is synthesized and timed (`make synth`) but not laid out. At
 about 930,000 cells it is beyond this machine, where about 30,000 cells route
@@ -140,7 +143,22 @@ in an hour and 60,000 cells take 18 GB of its 24 GB. The layout covers three
 units that fit and whose paths set the clock: rf_fp_mul, the densest pipeline
 of the FP pipes and sampler lanes, rf_ntt with both context ports and its
 register-file macros, and rf_keyx, the slowest unit at synthesis. Each is laid
-out alone at its default configuration by `make pnr`.
+out alone at its default configuration by `make pnr`. No unit finished
+detailed routing in the time the runs had, so the figures above come from the
+last stage each run reached. Every unit port was constrained with the
+engine's port budget (900 ps maximum, 100 ps minimum), not with the arrival
+times at the unit's boundary. See doc/known_issues.rst.
+
+`make gls` was run on the netlist each run had reached. rf_fp_mul, after
+global routing, passed the first 10,000 cycles (9,995 compared, none
+differing). rf_keyx, as synthesized, passed the first 23,000 cycles (22,996
+compared), which take in its first busy stretch of the F-context test, from
+cycle 20,500 to 22,724. rf_ntt after the clock tree failed, because coef_out
+of a context was unknown from reset until that context's first coefficient
+(128 of 10,000 cycles). That netlist and the rf_ntt layout figures are of the
+RTL before the NTT registers were drained to zero when idle and cleared on a
+flush. The current rf_ntt, synthesized by `make pnr`, passed its first 1,000
+cycles.
 
 `make perf` was run with 100 messages per degree, not 1,000, and on the design
 before its final abort and dispatch changes and before the wipe after every F
