@@ -59,6 +59,12 @@ A bus monitor fails the test on any of the following:
   fault. An output high during reset, or ``trng_ready`` high with no SIGN
   posted.
 
+Two checks read internal state through hierarchical references, because the
+faults they catch leave the ports unchanged. When ``rst_n`` rises, the wipe
+flags and wipe step of ``rf_fctx_job`` must be clear. The sponge 2 flag
+``s_sent`` of ``rf_sign_front`` may rise only in the cycle after the sponge
+took a command.
+
 The concurrent forms of the proof properties (``formal/<block>/*_sva.sv``) are
 bound into the units of this testbench, so every top-level test also checks
 them in simulation. ``make test-top`` builds the testbench at the default
@@ -267,11 +273,11 @@ Unit tests
        the completion cycle and outside the window, aborts swept across their
        own completion write, and a ZEROIZE with a pending abort. A descriptor
        fetch error, weighted dispatch with weights 3, 1, 2 and 1 against an
-       arbitration model (with contexts slow to take a job, so a queue can
-       compete again after its completion write), a full completion ring
-       holding one entry per queue, a completion write error, reset in
-       mid-traffic and a hung descriptor read. No dispatch before the previous
-       completion write of the queue is answered. A write and a read of one
+       arbitration model, a full completion ring with the FIFO full and a
+       finished job held in its context, a completion write error, reset in
+       mid-traffic and a hung descriptor read. No dispatch before the entry of
+       the previous job of the queue enters the completion FIFO, and at least
+       one dispatch in that same cycle. A write and a read of one
        register at 300 offsets, where the read must return the old value up
        to the later write handshake and the new one after it. LOAD_KEYs held
        by a ZEROIZE of a region they overwrite while other F jobs go ahead,
@@ -490,7 +496,8 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
    * - ``full_completion_ring``
      - DR-9. The completion ring filled to 255 entries. Jobs behind it write no
        entry for 40,000 cycles, then complete once the ring is released and
-       report at least that wait in ``cycles``.
+       report at least that wait in ``cycles``. The jobs are posted once the
+       wipe of context F after the last LOAD_KEY is over.
      - passes
    * - ``bus_timeout``
      - DR-4. A stall on AR and R of a key read and on AW, W and B of a
@@ -702,11 +709,11 @@ where the table names ``make test-full``.
        head, then released with weights 4, 3, 2 and 1. While every queue
        waits, the queue holding the turn must take exactly its weight in
        consecutive dispatches.
-     - fails, see doc/known_issues.rst
+     - passes
    * - ``strict_dispatch``
      - Ten VERIFY jobs in each queue, released together under strict
        priority, must complete queue by queue from queue 0.
-     - fails, see doc/known_issues.rst
+     - passes
    * - ``reset_first_cycle``
      - Three resets with SIGN, VERIFY and LOAD_KEY in flight. A write in the
        first cycle after the first, a write and a read together after the
@@ -740,9 +747,10 @@ the one outcome the rules give:
   was still receiving responses.
 * For a descriptor aborted before it arrived, the waiting cycles of its
   ``cycles`` field and the start of its entry write, both from ta.
-* No burst of a job before the write response of the entry ahead of it in its
-  queue, and at most the stated completion bound after an abort, grown by the
-  entries written ahead of it.
+* No burst of a job until after the last response of the job ahead of it in
+  its queue, whose entry cannot enter the completion FIFO earlier, entries of
+  one queue written in descriptor order, and at most the stated completion
+  bound after an abort, grown by the entries written ahead of it.
 
 Cases the ports cannot decide are listed in doc/known_issues.rst. Each run
 prints how many were decided and how many were left open. Seeds 2 and the even
@@ -759,39 +767,34 @@ every logn from 2 to 10 is in the mix. A key of logn 10 takes both regions of
 its slot, which the region bookkeeping of the test does not follow, so
 logn 10 appears in VERIFY jobs only.
 
-The seeds were run once on the default build (two at a time, by
-``run_tests.py`` with the arguments of ``make test-top-random-full``) with a
-testbench that did not yet tell an aborted job completed in its head buffer
-from one stopped in flight, and that applied the in-flight completion bound to
-both. Seeds 12, 13 and 18 to 23 were not run in the time available.
+The seeds were run on the default build with ``run_tests.py --strict`` and
+the arguments of ``make test-top-random-full``, on two trees that both carry
+the current random test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 18 50
+   :widths: 30 20 50
 
-   * - Seeds
-     - Larger key
-     - Write order
+   * - Tree
+     - Seeds
      - Result
-   * - 3, 6, 7, 10, 16, 17
-     - none, 6, 7, 4, 4, 5
-     - ``w_first`` on 6, 10 and 16
-     - passes
-   * - 1, 5, 8, 9, 11
-     - 4, 5, 8, 9, 5
-     - ``w_first`` on 8
-     - fail on the completion bound of an aborted job (4,176 to 7,554
-       cycles against about 2,250), which the head-buffer rule may explain
-   * - 2, 14, 15
-     - 4, 8, 9
-     - ``w_first`` on 2 and 14
-     - fail with 13 TRNG words more than the SIGN jobs account for, 14 also
-       on the testbench limit of t0 + 16, 15 also on a completion bound
-   * - 4
-     - 4
-     - ``w_first``
-     - fails on the testbench limit of t0 + 16 for a burst of an aborted
-       VERIFY
+   * - Current tree, with the queue released as its entry enters the
+       completion FIFO
+     - 1 to 8, 10 to 12
+     - pass
+   * - Current tree
+     - 9
+     - fails on the completion bound of an aborted SIGN that may have waited
+       in its head buffer, and on the TRNG word count
+   * - Current tree
+     - 13 to 23
+     - not finished in the time available
+   * - The tree before that release, which still held a queue until the
+       write response of its entry
+     - 1 to 11
+     - fail, each on the ``cycles`` field of a descriptor aborted in its
+       head buffer, which waited up to ta of the earlier rule (seed 9 also
+       on the completion bound of an aborted SIGN)
 
 Every failing seed is listed in ``dv/top/known_failures.txt``.
 
@@ -1415,14 +1418,14 @@ recorded before the draw of M33 to M74.
      - 5
      - 5
      - 2
-     - 0
-     - M73, M74 not run
+     - 2
+     -
    * - ``rf_dma``
      - 5
      - 5
      - 2
-     - 1
-     - M69 not run
+     - 2
+     -
    * - ``rf_sampz``
      - 5
      - 4
@@ -1439,26 +1442,26 @@ recorded before the draw of M33 to M74.
      - 5
      - 5
      - 2
-     - 0
-     - M63, M64 not run
+     - 2
+     -
    * - ``rf_keyx``
-     - 5
-     - 5
+     - 4
+     - 4
      - 1
-     - 0
-     - M67 not run
+     - 1
+     -
    * - ``rf_sign``
      - 5
      - 5
      - 2
-     - 0
-     - M71, M72 not run
+     - 2
+     -
    * - ``rf_fctx``, ``rf_fctx_job``
      - 0
      - 0
      - 3
-     - 0
-     - M65, M66, M68 not run
+     - @FCTX_KILLED@
+     - @FCTX_NOT@
 
 Three rows survived their first run and now die on stronger tests. M35 stops
 the round-robin of the shared Keccak round, which leaves the hashes intact but
@@ -1477,14 +1480,85 @@ M42 and M43 first ran into the wall-clock limit of 900 seconds, because
 2,000 million cycles. Its watchdog now stops the run after 2,000,000 cycles,
 against about 35,000 for the whole test, and both rows now end on it.
 
-``make mutants-full`` was run once, by ``scripts/mutants.py run`` with the
-same arguments and one row at a time, and stopped before its end. Its first
-row, M70, took 38 minutes, almost all of it the top-level build, and failed
-``degree_2`` on the assertion ``a_ar_issued_new`` of ``rf_dma_rd``. Its test
-is now ``test-top-degree_2``. M65 was still building when the run was stopped,
-and the other ten rows were not run, so 11 of the 12 top rows have no result.
+The top rows were run with ``scripts/mutants.py run`` and the arguments of
+``make mutants-full``, two rows at a time and the rows named in a chosen order,
+while the machine ran at a load of 13 to 27. A row took 11 to 16 minutes,
+almost all of it the top-level build. Every row but M65 ran on the design
+before the F datapath was held at zero during every wipe, and M65 on the
+design after it. That change does not touch their lines. M70 was not run
+again, and its result is the one of the earlier run. The test of each killed
+row is now the top-level test that failed.
 
-The wall time of the whole ``make mutants`` was not measured. In the run
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Row
+     - Result
+     - Failing test and check
+   * - M63
+     - killed
+     - ``degree_2``. No region is ever free, so the wipe polls after reset
+       time out and the LOAD_KEY hang ends on the testbench's job watchdog.
+   * - M64
+     - killed
+     - ``load_key_regions``, after ``degree_2``, ``invalid_descriptors`` and
+       ``abort_cases`` passed. Two SIGN_DET jobs end VERIFY_FAIL instead of
+       OK.
+   * - M65
+     - @M65_RESULT@
+     - @M65_CHECK@
+   * - M66
+     - killed
+     - ``degree_2``. The bus monitor sees writes outside every output buffer
+       during the first LOAD_KEY.
+   * - M67
+     - killed
+     - ``degree_2``. The key-region wipe never starts, so the wipe polls time
+       out and the LOAD_KEY hang ends on the job watchdog.
+   * - M68
+     - killed
+     - ``degree_2``. The reset check of the F-context wipe state.
+   * - M69
+     - killed
+     - ``degree_2``. The assertion ``a_cancel_held`` of ``rf_dma_wr``.
+   * - M70
+     - killed
+     - ``degree_2``. The assertion ``a_ar_issued_new`` of ``rf_dma_rd``
+       (earlier run).
+   * - M71
+     - killed
+     - ``degree_2``. SIGN_DET signatures differ from the model.
+   * - M72
+     - killed
+     - ``degree_2``. The check of the sponge 2 sent flag of
+       ``rf_sign_front``.
+   * - M73
+     - killed
+     - ``degree_2``. The ``cycles`` field of jobs that waited in the head
+       buffer exceeds the interval at the ports.
+   * - M74
+     - killed
+     - ``degree_2``. The ``cycles`` field of every completion differs from
+       the interval at the ports.
+
+M68 and M72 cannot change the ports. M68 sets ``wipe_ntt_done`` at reset, and
+the flag is cleared on the only way into the wipe before it is read. M72 sets
+``s_sent`` at the end of the TRNG salt of a SIGN, where the flag is never read
+before the next step of the hash clears it. Two checks of internal state were
+therefore added to every top-level test (Top-level testbench, above), and
+these rows were run only with them in place. In each of the two runs the
+other new check passed through the whole of ``degree_2``. Both checks also
+passed in ``invalid_descriptors`` and ``abort_cases`` of the M64 run, which
+mutates ``rf_seq`` only. The other top-level tests have not run with them.
+
+``scripts/mutants.py`` first judged M64, M66, M71, M73 and M74 not run,
+although each log holds the failing checks above. ``run_tests.py`` shows only
+the first four error lines of a failing test, and those held no
+``TEST FAILED`` line. The script now also counts the testbench's own
+``ERROR [cycle]`` lines, and judges the saved logs of these rows killed.
+
+The wall time of the whole ``make mutants`` was not measured. In the unit run
 above a row on ``test-fctx`` took 4.5 to 6.5 minutes of wall time and any
 other unit row 1.5 to 5.5 minutes. The rows M35, M42 to M44, M51, M52 and M54
 used 25 to 90 seconds of processor time each, by the ``times`` line that
