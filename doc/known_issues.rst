@@ -85,7 +85,10 @@ Targets and measurements
        leaves it idle until cycle 20,500. No unit is routed, so the replays
        ran on earlier netlists: rf_fp_mul after global routing (``make
        pnr-report PNR_STAGE=grt``), rf_ntt after the clock tree and rf_keyx as
-       synthesized by ``make pnr`` (``GLS_NETLIST``).
+       synthesized by ``make pnr`` (``GLS_NETLIST``). The rf_fp_mul netlist
+       predates the multiplier's clear input, so the replay compared it with
+       a recording of the current multiplier without driving that input.
+       The current rf_fp_mul has not been laid out.
    * - SIGN mean over 1,000 messages is not measured
      - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
        messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well

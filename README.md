@@ -147,11 +147,16 @@ out alone at its default configuration by `make pnr`. No unit finished
 detailed routing in the time the runs had, so the figures above come from the
 last stage each run reached. Every unit port was constrained with the
 engine's port budget (900 ps maximum, 100 ps minimum), not with the arrival
-times at the unit's boundary. See doc/known_issues.rst.
+times at the unit's boundary. The rf_fp_mul layout is of the multiplier before
+its clear input was added, and the rf_ntt layout of the NTT before its
+registers were drained to zero when idle. The rf_keyx layout is of the current
+RTL. See doc/known_issues.rst.
 
-`make gls` was run on the netlist each run had reached. rf_fp_mul, after
-global routing, passed the first 10,000 cycles (9,995 compared, none
-differing). rf_keyx, as synthesized, passed the first 23,000 cycles (22,996
+`make gls` was run on the netlist each run had reached, with recordings of the
+RTL of the time. rf_fp_mul, after global routing, passed the first 10,000
+cycles (9,995 compared, none differing), recorded from the multiplier with its
+clear input, which the older netlist does not have and the replay does not
+drive. rf_keyx, as synthesized, passed the first 23,000 cycles (22,996
 compared), which take in its first busy stretch of the F-context test, from
 cycle 20,500 to 22,724. rf_ntt after the clock tree failed, because coef_out
 of a context was unknown from reset until that context's first coefficient
