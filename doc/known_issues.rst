@@ -30,6 +30,10 @@ Targets and measurements
        Paths from the reset synchronizer are left out, because the reset net
        is unbuffered before placement. The layout will time them as recovery
        and removal checks. The whole engine is not laid out (see below).
+       Since that synthesis, a queue whose entry enters the completion FIFO
+       can be dispatched again in the same cycle, which adds a path from the
+       FIFO ready through the queue's candidate and the arbiter to the
+       dispatch. No synthesis has timed it.
    * - The whole engine is not laid out
      - At about 930,000 cells the engine is beyond this machine, where about
        30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.
@@ -146,6 +150,15 @@ Features and behaviour
        lane registers of the NTT core are shared with context V and drain to
        zero only once the core is idle, so a VERIFY that runs while context
        F wipes may leave its own words there.
+   * - Wipe length known at one build only
+     - The wipe after an F job took 1,042 cycles at the default build
+       (``make test-top-wipe_after_jobs``). doc/interface.rst gives only an
+       approximate formula for other builds, because the builds with
+       FP_PIPES 1 and ``MAX_LOGN`` 9 were not measured. The logn 9 form of the
+       wipe test (``make test-top-wipe_after_jobs_logn9``, in ``make
+       test-full``) has not been run. The probe flag of the rf_dma read
+       buffer was added to the abort and wipe checks last and has run only in
+       ``make ci``.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
        V partition of the NTT memory is cleared. It holds the public key, the
@@ -240,7 +253,14 @@ Verification gaps
        response, the head-buffer rule allows the delay and the testbench
        judged it by the wrong rule. Seed 9 also ends with 26 TRNG words taken
        where at most 13 are accounted for after a SIGN stopped by a ZEROIZE.
-       Neither cause is found. Seeds 13 to 23 had not finished. Seeds 14 and
+       Neither cause is found. A reading of the testbench points at its TRNG
+       bookkeeping for the second symptom. When the word count of a stopped
+       SIGN is unknown, the testbench resynchronizes on the 13-word rotation
+       of the next finished SIGN, which cannot tell a stopped SIGN that took
+       no word from one that took all 13, so it can lose one block of 13.
+       The RTL gates ``trng_ready`` with the abort from the first cycle of a
+       job, by reading. The testbench has not been changed and the seed has
+       not been run again. Seeds 13 to 23 had not finished. Seeds 14 and
        15 failed on an earlier design and stay listed in
        ``dv/top/known_failures.txt`` until they are run again.
    * - Limit of t0 + 16 on any burst of a stopped job
@@ -291,6 +311,12 @@ Verification gaps
        the trials started in the first 22 cycles, so a trial is never
        checked beside more than one earlier trial, while a full lane holds
        six and its last returns at cycle 144.
+   * - Tree proof harness rules may conflict
+     - The harness of ``formal-tree`` lets at most seven passes be open and
+       also requires every pass to be taken within 4 cycles. Where the two
+       meet, the solver may drop the paths that would break one of them, so
+       the proof can miss states where the walker issues more passes. This
+       was found by reading the harness and has not been checked.
    * - Stack at logn 4 and the logn + 1 cover
      - The stack of the walker never exceeds logn - 2 frames, because leaves
        sit at logn 2, so no cover can reach logn + 1 frames. The covers reach
