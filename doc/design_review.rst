@@ -255,16 +255,19 @@ DR-13 it is planned there.
        unaudited). None of these is in the F row of the wipe table, yet the
        specification says that no store holds a word derived from the key.
      - High
-     - The F row must name these stores and the wipe must clear them:
-       ``rf_dma`` zeroes every read-buffer entry and skid register of
-       context F as it is handed on, and ``rf_ntt`` passes zeros through its
-       pipelines at the end of every F grant. Until then the ZEROIZE
-       sentence must be limited to the stores of the F row.
-     - ``wipe_after_jobs`` (``make test-top``) probes the stores of the F row
-       at the ZEROIZE's entry. The wipe probe also reads the F read buffer
-       and the R skid register of ``rf_dma`` (``dma_read_buffer_zero``), but
-       no test checks that flag yet. A probe of the ``rf_ntt`` pipelines is
-       not written yet.
+     - ``rf_dma`` zeroes every read-buffer entry, the hold register and the
+       output skid registers of context F while context F has no flow, and
+       the wipe ends only once that sweep is done. The shared R skid holds
+       zero whenever ``m_axi_rvalid`` is low. The NTT port, core operand and
+       lane registers take a word only with a valid operation and drain to
+       zero when idle, and the F registers of the core are cleared on a
+       flush. The registers judged to hold no key word are listed in
+       doc/known_issues.rst.
+     - ``wipe_after_jobs`` and the abort tests (``make test-top``) check every
+       store of the F row, the F read buffer of ``rf_dma``
+       (``dma_read_buffer_zero``) and the NTT port and core registers
+       (``ntt_f_zero``) through the wipe probe, after each F job and at the
+       ZEROIZE's entry.
    * - DR-15
      - A SIGN_DET ends without error, hands its entry on at cycle T, and
        starts its wipe (to about T + 1,042). An abort of its index with
@@ -297,14 +300,15 @@ DR-13 it is planned there.
        waits, so ``WEIGHT_q`` has no effect. Context F escapes only because
        its wipe outlasts the completion write.
      - Medium
-     - A queue whose job is in flight only for its completion write, and
-       whose head needs the same context, still competes. If it wins, the
-       context waits for its write response. The specification then states
-       the order of backlogged queues in both modes instead of leaving it
-       free.
+     - A job stops counting as in flight for its queue in the cycle its
+       entry enters the completion FIFO, so the queue's next head competes
+       for the freed context in that cycle like every other waiting queue,
+       and strict and weighted priority order backlogged queues as before.
+       Entries of one queue are still written in ring order because the FIFO
+       keeps order.
      - ``strict_dispatch`` and ``weighted_dispatch`` (``make test-top``)
-       check this order. They were recorded as failing once a job was kept
-       in flight until its write response.
+       check this order and pass. ``test-hostq`` requires a dispatch in the
+       cycle a queue's previous entry enters the FIFO.
    * - DR-17
      - A bus timeout hits the signature write of a SIGN. The fault wipe lists
        the work memory, both NTT partitions, the sponges, the stack and leaf
