@@ -82,6 +82,8 @@
   logic region_rsp_valid;
   rf_region_rsp_t region_rsp;
 
+  logic [RF_DMA_RD_CLIENTS-1:0] dma_rd_clean;
+
   rf_fctx #(
     .CFG(CFG)
   ) dut (
@@ -121,6 +123,7 @@
     .wr_resp_valid(wr_resp_valid),
     .wr_resp(wr_resp),
     .rd_cancel(rd_cancel),
+    .rd_clean(dma_rd_clean[RF_DMA_F]),
     .wr_cancel(wr_cancel),
     .rd_idle(rd_idle),
     .wr_idle(wr_idle),
@@ -458,6 +461,8 @@
     .wr_resp_valid(dma_wr_resp_valid),
     .wr_resp(dma_wr_resp),
     .rd_cancel(dma_rd_cancel),
+    .rd_clear(dma_rd_cancel),
+    .rd_clean(dma_rd_clean),
     .wr_cancel(dma_wr_cancel),
     .rd_idle(dma_rd_idle),
     .wr_idle(dma_wr_idle),
