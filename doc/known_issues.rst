@@ -94,16 +94,19 @@ Targets and measurements
        a recording of the current multiplier without driving that input.
        The current rf_fp_mul has not been laid out.
    * - SIGN mean over 1,000 messages is not measured
-     - ``make perf`` ran with ``PERF_MESSAGES=100``. The means over 100
-       messages are 103,321 cycles at logn 9 and 206,812 at logn 10, well
-       inside the targets, but the 1,000-message run (about 330 million
-       simulated cycles, six to ten hours on one process) has not been done.
-       The run used the design before the final abort and dispatch changes.
-       ``make perf-fctx`` on the final design gives one SIGN at 104,293 and
-       206,451 cycles.
+     - ``make perf`` with ``PERF_MESSAGES=1000`` was stopped after messages 0
+       to 299 of each degree, about ten processor hours short of the full
+       run. Over those 300 messages the SIGN means are 103,242 cycles at
+       logn 9 and 206,665 at logn 10, inside the targets, on the RTL named in
+       the README. The summary of ``make perf`` counts a job whose ``cycles``
+       differ from the interval at the ports as a failure, also when the job
+       waited in its head buffer for the wipe after the job before it, which
+       the cycle count leaves out by rule, so it reports 15 such jobs and
+       fails. The summary must take the waiting cycles into account, as the
+       testbench check of each chunk does.
    * - LOAD_KEY at logn 10 is over its budget
-     - ``make perf`` gives 445,792 cycles from descriptor fetch to completion
-       write (four keys). That is within the 600,000-cycle requirement but
+     - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
+       completion write (ten jobs). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
    * - Coverage is measured on the unit testbenches only
      - The figures of doc/test_plan.rst come from 22 runs of ``make coverage``,

@@ -122,12 +122,12 @@ the target that printed it.
 
 | Job | Figure | Target | Requirement |
 |---|---|---|---|
-| SIGN logn 9 | mean 103,321 cycles over 100 messages (101,705 to 104,521), descriptor fetch to completion write | `make perf PERF_MESSAGES=100` | mean at most 150,000 over 1,000 messages |
-| SIGN logn 10 | mean 206,812 cycles over 100 messages (204,695 to 208,819) | `make perf PERF_MESSAGES=100` | mean at most 320,000 over 1,000 messages |
-| VERIFY logn 9 | mean 7,196 cycles over 100 signatures, at most 7,241 | `make perf PERF_MESSAGES=100` | at most 9,000 |
-| VERIFY logn 10 | mean 14,558 cycles over 100 signatures, at most 14,610 | `make perf PERF_MESSAGES=100` | at most 18,000 |
+| SIGN logn 9 | mean 103,242 cycles over 300 messages (101,465 to 105,327), descriptor fetch to completion write | `make perf` (messages 0 to 299) | mean at most 150,000 over 1,000 messages |
+| SIGN logn 10 | mean 206,665 cycles over 300 messages (204,686 to 208,804) | `make perf` (messages 0 to 299) | mean at most 320,000 over 1,000 messages |
+| VERIFY logn 9 | mean 7,197 cycles over 300 signatures, at most 7,247 | `make perf` (messages 0 to 299) | at most 9,000 |
+| VERIFY logn 10 | mean 14,555 cycles over 300 signatures, at most 14,608 | `make perf` (messages 0 to 299) | at most 18,000 |
 | VERIFY during a logn 10 SIGN or LOAD_KEY | at most 8,340 cycles at logn 9 and 15,629 at logn 10 | `make test-full` (`verify_during_f_jobs`) | at most 9,000 and 18,000 |
-| LOAD_KEY logn 10 | 445,774 to 445,803 cycles over four keys | `make perf PERF_MESSAGES=100` | at most 600,000 |
+| LOAD_KEY logn 10 | 445,761 to 445,801 cycles over ten jobs | `make perf` (messages 0 to 299) | at most 600,000 |
 | SIGN, SIGN_DET, LOAD_KEY inside the F context | SIGN 104,293 and 206,451, SIGN_DET 103,595 and 206,288 at logn 9 and 10, LOAD_KEY 443,677 at logn 10; before pass chaining 110,617, 218,495, 109,920, 218,334 and 515,181 | `make perf-fctx` | none at this boundary |
 | F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs` | none |
 | Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
@@ -165,16 +165,25 @@ RTL before the NTT registers were drained to zero when idle and cleared on a
 flush. The current rf_ntt, synthesized by `make pnr`, passed its first 1,000
 cycles.
 
-`make perf` was run with 100 messages per degree, not 1,000, and on the design
-before its final abort and dispatch changes and before the wipe after every F
-job. The wipe does not change the `cycles` of a job, because a descriptor
-held by it counts the time as waiting. It lowers SIGN throughput of one queue
-by about 1,010 cycles per job, about 1 % at logn 9 and 0.5 % at logn 10 from
-the means above. These two percentages are computed, not measured. The
-synthesis figures also predate those changes and the registered abort and tree
-stack push of rf_keyx, made for the failing paths, and the current RTL has not
-completed a synthesis. Timing at 333 MHz is therefore not shown to be met. See
-doc/known_issues.rst.
+`make perf` was started with `PERF_MESSAGES=1000` on six simulator
+processes and stopped once the first six chunks had finished, so the SIGN and
+VERIFY figures cover messages 0 to 299 of each degree, not 1,000. On this
+machine a chunk of 50 messages per degree is about 17 million simulated cycles
+and 31 minutes of processor time, so the full run is about ten processor
+hours. The run used the RTL of the landing that added the post-job wipe, the
+registered rf_keyx abort and the first form of the exact interface rules. It
+predates the revised in-flight rule of a queue, the zero hold of the F
+datapath during every wipe and the clear of the rf_dma read buffer, none of
+which changes the `cycles` of a job. Its summary reports 15 jobs whose
+`cycles` differ from the interval at the ports. Each of them waited in its head
+buffer for the wipe after the job before it, which the cycle count leaves out
+by rule, while the summary compares every job. The testbench check of each
+chunk, which allows for waiting cycles, passed. The wipe lowers SIGN
+throughput of one queue by about 1,010 cycles per job, about 1 % at logn 9 and
+0.5 % at logn 10 (computed from the means above, not measured). The synthesis
+figures predate the registered abort and tree stack push of rf_keyx, made for
+the failing paths, and every later change. Timing at 333 MHz is therefore not
+shown to be met. See doc/known_issues.rst.
 
 ### Coverage
 
