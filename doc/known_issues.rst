@@ -14,26 +14,22 @@ Targets and measurements
 
    * - Item
      - Reason
-   * - Timing at 333 MHz is not shown to be met
-     - The last completed ``make synth`` of the default full-size build ran on
-       the RTL before rf_keyx took the abort from a register and wrote its
-       tree stack from a registered push. It gave a worst setup slack of
-       -753.8 ps (TNS -62,960 ps) at the slow corner. All 120 failing
-       endpoints were tree stack registers of rf_keyx (bits 11 and 12 of
-       every frame), on paths from the F-context state register of rf_seq
-       through rf_fctx in 25 to 28 logic levels. Every other unit had
-       positive slack. The tightest were the NTT memory macro inputs
-       (+343 ps), the rf_fft item register (+607 ps) and the rf_ntt lane
-       quotient (+763 ps). The registered abort and stack push take these
-       paths apart, but the current RTL has not completed a synthesis. The
-       figures are taken before placement with high-fanout nets unbuffered.
-       Paths from the reset synchronizer are left out, because the reset net
-       is unbuffered before placement. The layout will time them as recovery
-       and removal checks. The whole engine is not laid out (see below).
-       Since that synthesis, a queue whose entry enters the completion FIFO
-       can be dispatched again in the same cycle, which adds a path from the
-       FIFO ready through the queue's candidate and the arbiter to the
-       dispatch. No synthesis has timed it.
+   * - Timing at 333 MHz is not shown to be met after placement
+     - ``make synth`` of the default full-size build, on the RTL with the
+       registered abort and tree stack push of rf_keyx, gives a worst setup
+       slack of +361.7 ps (no failing endpoint) at the slow corner before
+       placement, with high-fanout nets unbuffered. The tightest endpoints
+       are the NTT memory macro inputs (+361.7 ps), the rf_fft item register
+       (+677.1 ps) and the NTT core lanes (+775.4 ps). The synthesis before
+       that change gave -753.8 ps, with every failing endpoint in the tree
+       stack of rf_keyx. Paths from the reset synchronizer are left out,
+       because the reset net is unbuffered before placement, and are timed
+       as recovery and removal checks only in a layout. Wires after placement
+       will eat into the margins, and no unit layout has been routed (see
+       below). The revised in-flight rule, which lets a queue whose entry
+       enters the completion FIFO be dispatched again in the same cycle, the
+       zero hold of the F datapath during every wipe and the rf_dma
+       read-buffer clear came after that synthesis and have not been timed.
    * - The whole engine is not laid out
      - At about 930,000 cells the engine is beyond this machine, where about
        30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.

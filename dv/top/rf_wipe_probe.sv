@@ -367,14 +367,15 @@ module rf_wipe_probe #(
     end
   end
 
-  // F client read buffer of rf_dma and the R skid register in front of it
+  // F client read buffer of rf_dma and the R skid register in front of it. Only the
+  // data fields count, because an idle output register still carries the last flag.
   always @(posedge clk) begin
     if (sample) begin
       automatic logic zero;
-      zero = u_dma.u_rd.g_client[RF_DMA_F].u_buffer.head == '0 &&
+      zero = u_dma.u_rd.g_client[RF_DMA_F].u_buffer.head.data == '0 &&
         u_dma.u_rd.g_client[RF_DMA_F].u_buffer.hold == '0 &&
-        u_dma.u_rd.g_client[RF_DMA_F].u_buffer.skid_main == '0 &&
-        u_dma.u_rd.g_client[RF_DMA_F].u_buffer.skid_spare == '0;
+        u_dma.u_rd.g_client[RF_DMA_F].u_buffer.skid_main.data == '0 &&
+        u_dma.u_rd.g_client[RF_DMA_F].u_buffer.skid_spare.data == '0;
       foreach (u_dma.u_rd.g_client[RF_DMA_F].u_buffer.u_store.g_flops.array[i]) begin
         if (u_dma.u_rd.g_client[RF_DMA_F].u_buffer.u_store.g_flops.array[i] != '0) zero = 1'b0;
       end

@@ -132,7 +132,7 @@ the target that printed it.
 | F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs` | none |
 | Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
-| Synthesis, default build at full size | 930,530 cells, 245,387 um2, 89 macros, worst setup slack -753.8 ps (TNS -62,960 ps) at the slow corner before placement, all failing paths in rf_keyx, reset synchronizer paths left out | `make synth` | no negative slack at 3.0 ns |
+| Synthesis, default build at full size | 984,000 cells, 250,902 um2, 89 macros, worst setup slack +361.7 ps (WNS 0, TNS 0) at the slow corner before placement, reset synchronizer paths left out; the tightest endpoints are the NTT memory macro inputs | `make synth` | no negative slack at 3.0 ns |
 | Layout of rf_fp_mul | 21,337 cells, 45.3 % of a 6,021 um2 core. After global routing, setup slack +708.5 ps at WC (TNS 0) and hold slack +30.9 ps at BC, no reset. Detailed routing did not finish: 3,664 violations after its first iteration, 1,936 when stopped in its second | `make pnr-report BLOCK=rf_fp_mul PNR_STAGE=grt` | routed, no negative setup slack at WC, no negative hold slack at BC, no DRC violation |
 | Layout of rf_ntt | 40,920 cells and 16 fakeregfile_128x64 macros, 46.5 % of a 20,424 um2 core. After the clock tree, setup slack +7.5 ps at WC, hold +0.1 ps at BC, recovery +1,556.5 ps at WC, removal +0.9 ps at BC. Not routed | `make pnr-report BLOCK=rf_ntt PNR_STAGE=cts` | as above |
 | Layout of rf_keyx | 14,163 cells at synthesis, 16 % of a core sized for its 4,061 ports. Stopped in the resizing after global placement, so no timing after the reset net is buffered | `make pnr BLOCK=rf_keyx` | as above |
@@ -181,9 +181,33 @@ by rule, while the summary compares every job. The testbench check of each
 chunk, which allows for waiting cycles, passed. The wipe lowers SIGN
 throughput of one queue by about 1,010 cycles per job, about 1 % at logn 9 and
 0.5 % at logn 10 (computed from the means above, not measured). The synthesis
-figures predate the registered abort and tree stack push of rf_keyx, made for
-the failing paths, and every later change. Timing at 333 MHz is therefore not
-shown to be met. See doc/known_issues.rst.
+ran on the RTL with the registered abort and tree stack push of rf_keyx and
+the post-job wipe, but before the revised in-flight rule, the zero hold of the
+F datapath during every wipe and the rf_dma read-buffer clear, which were not
+synthesized. It is timed before placement with high-fanout nets unbuffered,
+and the paths from the reset synchronizer are left out because the reset net
+is unbuffered before placement. No layout of the units has been routed, so
+timing at 333 MHz after placement is not shown. See doc/known_issues.rst.
+
+Cells and area per unit from the same `make synth` (hierarchical instances of
+the default build; the key regions and the work memory are mostly macro area):
+
+| Unit | Cells | Area um2 | Share of area |
+|---|---|---|---|
+| rf_fctx (F context, all below) | 701,359 | 112,117.9 | 44.7 % |
+| rf_fpu (two pipes, divider) | 351,103 | 46,127.5 | 18.4 % |
+| rf_sampz (two lanes) | 161,429 | 19,633.5 | 7.8 % |
+| rf_fft (with the work memory) | 108,590 | 36,294.6 | 14.5 % |
+| rf_tree | 29,343 | 3,837.4 | 1.5 % |
+| rf_sign | 28,310 | 3,574.6 | 1.4 % |
+| rf_keyx | 15,897 | 1,839.0 | 0.7 % |
+| rf_key_regions | 17,427 | 91,152.8 | 36.3 % |
+| rf_keccak | 102,268 | 12,564.4 | 5.0 % |
+| rf_const | 34,641 | 12,937.7 | 5.2 % |
+| rf_dma | 40,496 | 6,371.5 | 2.5 % |
+| rf_hostq | 31,081 | 3,953.4 | 1.6 % |
+| rf_ntt (core, two ports, two memories) | 45,070 | 10,149.9 | 4.0 % |
+| rf_seq | 10,374 | 1,518.9 | 0.6 % |
 
 ### Coverage
 
