@@ -1147,7 +1147,7 @@ in doc/known_issues.rst.
        16-byte INCR beats, at most 16 beats, no 4 KB crossing, at most 8
        bursts outstanding, ``m_axi_rready`` and ``m_axi_bready`` high.
        AXI4-Lite slave rules: responses held stable until taken, a response
-       only for an accepted request, at most two requests owed per channel,
+       only for an accepted request, at most one request owed per channel,
        ``OKAY`` or ``SLVERR`` only, no ready or valid in reset.
      - ``formal-dma``, bounded, 24 cycles (cancel rules 13).
        ``formal-lite``, unbounded (abc pdr)
@@ -1220,8 +1220,8 @@ task reached them.
      - ``dma`` ``cover``, cycles 6, 6 and 5
    * - F4
      - AXI4-Lite responses held under back-pressure, window reads and writes
-       held until taken, a write and a read response together, two writes and
-       two reads owed
+       held until taken, a write and a read response together, and a write
+       and a read taken in the cycle after the previous response
      - ``lite`` ``cover``, cycles 5 and 6
    * - F5
      - A trial accepted, a trial rejected, and a result with five trials in

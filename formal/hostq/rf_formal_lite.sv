@@ -179,17 +179,23 @@ module rf_formal_lite (
   logic [1:0] bresp_q;
   logic [1:0] rresp_q;
   logic [DATA_W-1:0] rdata_q;
+  logic b_done;
+  logic r_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_stalled <= 1'b0;
       r_stalled <= 1'b0;
+      b_done <= 1'b0;
+      r_done <= 1'b0;
       bresp_q <= '0;
       rresp_q <= '0;
       rdata_q <= '0;
     end else begin
       b_stalled <= s_axil_bvalid && !s_axil_bready;
       r_stalled <= s_axil_rvalid && !s_axil_rready;
+      b_done <= b_fire;
+      r_done <= r_fire;
       bresp_q <= s_axil_bresp;
       rresp_q <= s_axil_rresp;
       rdata_q <= s_axil_rdata;
@@ -203,7 +209,7 @@ module rf_formal_lite (
       if (r_stalled) assert (s_axil_rvalid && s_axil_rresp == rresp_q && s_axil_rdata == rdata_q);
       if (s_axil_bvalid) assert (aw_owed != '0 && w_owed != '0);
       if (s_axil_rvalid) assert (ar_owed != '0);
-      assert (aw_owed <= COUNT_W'(2) && w_owed <= COUNT_W'(2) && ar_owed <= COUNT_W'(2));
+      assert (aw_owed <= COUNT_W'(1) && w_owed <= COUNT_W'(1) && ar_owed <= COUNT_W'(1));
       if (s_axil_bvalid) assert (s_axil_bresp == RESP_OKAY || s_axil_bresp == RESP_SLVERR);
       if (s_axil_rvalid) assert (s_axil_rresp == RESP_OKAY || s_axil_rresp == RESP_SLVERR);
       if (const_wr_waiting) assert (const_wr_valid);
@@ -224,8 +230,8 @@ module rf_formal_lite (
       cover (const_wr_waiting && const_wr_ready);
       cover (const_rd_waiting && const_rd_ready);
       cover (b_fire && r_fire);
-      cover (aw_owed == COUNT_W'(2) && w_owed == COUNT_W'(2));
-      cover (ar_owed == COUNT_W'(2));
+      cover (b_done && aw_fire && w_fire);
+      cover (r_done && ar_fire);
     end
   end
 

@@ -50,8 +50,8 @@ module rf_formal_lite_sva #(
     s_axil_bvalid |-> aw_owed != '0 && w_owed != '0);
   a_r_owed: assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_rvalid |-> ar_owed != '0);
-  a_two_owed: assert property (@(posedge clk) disable iff (!rst_n)
-    aw_owed <= COUNT_W'(2) && w_owed <= COUNT_W'(2) && ar_owed <= COUNT_W'(2));
+  a_one_owed: assert property (@(posedge clk) disable iff (!rst_n)
+    aw_owed <= COUNT_W'(1) && w_owed <= COUNT_W'(1) && ar_owed <= COUNT_W'(1));
   a_resp_legal: assert property (@(posedge clk) disable iff (!rst_n)
     (s_axil_bvalid |-> !s_axil_bresp[0]) and (s_axil_rvalid |-> !s_axil_rresp[0]));
 
