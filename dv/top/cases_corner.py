@@ -1,6 +1,6 @@
 import gen_cases
-from gen_cases import (ABORTED, CFG, DMA_ERROR, FLAG_ZERO_TAG, INVALID, OK, OP_LOAD_KEY, OP_SIGN, OP_SIGN_DET,
-                       OP_VERIFY, OP_ZEROIZE, TRNG_WORDS, consts, engine, padded_len, restart_message)
+from gen_cases import (ABORTED, CFG, DMA_ERROR, FLAG_UNDEFINED, FLAG_ZERO_TAG, INVALID, OK, OP_LOAD_KEY, OP_SIGN,
+                       OP_SIGN_DET, OP_VERIFY, OP_ZEROIZE, TRNG_WORDS, consts, engine, padded_len, restart_message)
 from rfmodel import fpmath
 
 VERIFY_TARGET = {9: 9000, 10: 18000}
@@ -245,6 +245,78 @@ def verify_during_f_jobs(case):
         case.param("target_%d" % logn, target)
 
 
+SHAPE_LENGTHS = (0, 1, 15, 16, 17, 300)
+
+
+def message_shapes(case):
+    # every offset within a block for both contexts, each length class at least twice
+    case.load_key(0, 0, 0, 2)
+    h = case.public_key(2)
+    for offset in range(16):
+        length = SHAPE_LENGTHS[offset % len(SHAPE_LENGTHS)]
+        msg, msg_addr = case.message(length, offset)
+        case.sign_det(0, 0, 0, msg, msg_addr)
+        length = SHAPE_LENGTHS[(offset + 3) % len(SHAPE_LENGTHS)]
+        msg, msg_addr = case.message(length, offset)
+        case.verify(1, 2, h, msg, case.model_signature(2, msg), msg_addr=msg_addr)
+
+
+def sign_limit(case):
+    # a SIGN whose TRNG salt needs a norm restart, at limits 1 and 0 and then with no limit
+    case.load_key(0, 0, 0, 2)
+    msg, msg_addr = case.message()
+    for limit in (1, 0, 0xFFFF):
+        words, stream = restart_trng(case, 0, 0, msg)
+        case.model.restart_limit = limit
+        case.param("limit_%d" % sign_with_words(case, 0, 0, 0, msg, msg_addr, words, stream), limit)
+    case.param("signs", 3)
+
+
+def zeroize_every_degree(case):
+    # a ZEROIZE of a region holding a key of each degree the build allows
+    for logn in range(2, min(CFG["max_logn"], 8) + 1):
+        case.load_key(0, 1 % CFG["key_slots"], 0, logn)
+        case.zeroize(0, 1 % CFG["key_slots"], 0)
+
+
+# buffers of a read slave error, as the testbench numbers them
+ERROR_MESSAGE = 0
+ERROR_KEY = 1
+ERROR_SIGNATURE = 2
+SLVERR = 2
+DECERR = 3
+
+
+def read_slave_errors(case):
+    # a slave error on the key read of a LOAD_KEY, the message read of a SIGN and a SIGN_DET and each read of a
+    # VERIFY, every one followed by a clean job of its kind
+    def failed(ident, buffer, resp):
+        case.param("error_%d" % ident, buffer << 4 | resp)
+
+    key_addr = case.buffer(engine.key_image(*case.key(2, "a")))
+    failed(case.job(0, OP_LOAD_KEY, DMA_ERROR, logn=2, key_addr=key_addr, reads=[(key_addr, 8 << 2)]), ERROR_KEY,
+           SLVERR)
+    case.load_key(0, 0, 0, 2)
+    for opcode, resp in ((OP_SIGN, SLVERR), (OP_SIGN_DET, DECERR)):
+        msg, msg_addr = case.message()
+        sig_addr, sig_len = case.sig_buffer(2)
+        if opcode == OP_SIGN:
+            case.trng_block()
+        ident = case.job(0, opcode, DMA_ERROR, msg_addr=msg_addr, msg_len=len(msg), sig_addr=sig_addr,
+                         sig_len=sig_len, flags=FLAG_UNDEFINED, reads=[(msg_addr, len(msg))],
+                         writes=[(sig_addr, sig_len)], key_logn=2)
+        failed(ident, ERROR_MESSAGE, resp)
+        case.sign_det(0, 0, 0)
+    h = case.public_key(2)
+    msg = bytes(case.rng.getrandbits(8) for _ in range(48))
+    sig = case.model_signature(2, msg)
+    for buffer, resp in ((ERROR_MESSAGE, SLVERR), (ERROR_KEY, DECERR), (ERROR_SIGNATURE, SLVERR)):
+        failed(case.verify(1, 2, h, msg, sig, status=DMA_ERROR), buffer, resp)
+        case.verify(1, 2, h, msg, sig)
+    case.sign(0, 0, 0)
+    case.param("signs", 2)
+
+
 TESTS = {
     "restart_during_verify": restart_during_verify,
     "leaf_out_of_range": leaf_out_of_range,
@@ -256,4 +328,8 @@ TESTS = {
     "reset_first_cycle": reset_first_cycle,
     "max_logn_half_one": max_logn_half_one,
     "verify_during_f_jobs": verify_during_f_jobs,
+    "message_shapes": message_shapes,
+    "sign_limit": sign_limit,
+    "zeroize_every_degree": zeroize_every_degree,
+    "read_slave_errors": read_slave_errors,
 }

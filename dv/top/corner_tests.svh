@@ -2,7 +2,8 @@ function automatic bit corner_test_known(string name);
   case (name)
     "restart_during_verify", "leaf_out_of_range", "fetch_and_completion_errors", "lite_read_write_together",
     "load_key_queued_sign", "weighted_dispatch", "strict_dispatch", "reset_first_cycle", "max_logn_half_one",
-    "verify_during_f_jobs":
+    "verify_during_f_jobs", "message_shapes", "sign_limit", "zeroize_every_degree",
+    "read_slave_errors":
       return 1'b1;
     default: return 1'b0;
   endcase
@@ -477,8 +478,67 @@ task automatic test_verify_during_f_jobs();
   check_heads();
 endtask
 
+task automatic check_sign_words();
+  if (trng_taken != TRNG_BLOCK * int'(param("signs"))) begin
+    fail($sformatf("%0d TRNG words taken for %0d SIGN jobs", trng_taken, int'(param("signs"))));
+  end
+endtask
+
+task automatic test_read_slave_errors();
+  for (int id = 0; id < job_count; id++) begin
+    string name;
+    name = $sformatf("error_%0d", id);
+    u_mem.clear_injections();
+    if (params.exists(name)) begin
+      addr_t first;
+      longint length;
+      case (params[name] >> 4)
+        0: begin
+          first = j_msg_addr[id];
+          length = longint'(j_msg_len[id]);
+        end
+        1: begin
+          first = j_key_addr[id];
+          length = j_op[id] == 1 ? 8 << j_logn[id] : 2 << j_logn[id];
+        end
+        default: begin
+          first = j_sig_addr[id];
+          length = j_sig_len[id];
+        end
+      endcase
+      u_mem.add_error(first, first + addr_t'(length - 1), 1'b0, 2'(params[name]));
+    end
+    run_serial(id, id + 1);
+  end
+  u_mem.clear_injections();
+  check_heads();
+  check_sign_words();
+endtask
+
+task automatic test_serial_jobs();
+  run_serial(0, job_count);
+  check_heads();
+endtask
+
+task automatic test_sign_limit();
+  for (int id = 0; id < job_count; id++) begin
+    string name;
+    name = $sformatf("limit_%0d", id);
+    if (params.exists(name)) begin
+      reg_write(RF_REG_RESTART_LIMIT, 32'(params[name]));
+      reg_expect(RF_REG_RESTART_LIMIT, 32'hFFFF, 32'(params[name]), "RESTART_LIMIT");
+    end
+    run_serial(id, id + 1);
+  end
+  check_heads();
+  check_sign_words();
+endtask
+
 task automatic run_corner_test();
   case (test_name)
+    "message_shapes", "zeroize_every_degree": fork test_serial_jobs(); join
+    "sign_limit": fork test_sign_limit(); join
+    "read_slave_errors": fork test_read_slave_errors(); join
     "restart_during_verify": fork test_restart_during_verify(); join
     "leaf_out_of_range": fork test_leaf_out_of_range(); join
     "fetch_and_completion_errors": fork test_fetch_and_completion_errors(); join

@@ -7,7 +7,7 @@ TOP_TESTS += verify_good_and_tampered zeroize_then_sign_invalid invalid_descript
   const_write_wipes_keys slave_error_on_signature_write full_completion_ring bus_timeout
 TOP_TESTS += build_sign_det degree_2 degree_3 degree_4 degree_5 degree_6 degree_7 degree_8 restart_during_verify \
   leaf_out_of_range fetch_and_completion_errors lite_read_write_together load_key_queued_sign weighted_dispatch \
-  strict_dispatch reset_first_cycle
+  strict_dispatch reset_first_cycle message_shapes sign_limit zeroize_every_degree read_slave_errors
 TOP_JOBS ?= 2
 
 # builds as lanes-pipes-slots-max_logn, the default build first
