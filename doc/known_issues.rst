@@ -104,13 +104,24 @@ Targets and measurements
      - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
        completion write (ten jobs). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
-   * - Coverage is measured on the unit testbenches only
-     - The figures of doc/test_plan.rst come from 22 runs of ``make coverage``,
-       every unit testbench of ``make test`` except five of the six
-       crafted-center builds. The instrumented top-level builds had not
-       finished, so the top-level tests, the corner builds and the functional
-       cover points have no figures yet, and no functional point has a hit
-       count. Every unit reached 90 % of lines and of branches in those runs.
+   * - Coverage leaves out part of ``make test``
+     - The figures of doc/test_plan.rst merge every top-level test of ``make
+       test-top`` at the default build and 19 unit runs. The unit
+       targets ``fpu_p2``, ``test-sampz``, ``seq_unit``, ``top_smoke``, ``test-ram``, ``test-tree-sys-p1`` and ``test-tree-sys-p2`` and the tests of the three corner builds of
+       ``make test-top-builds`` were not run with coverage, because an
+       instrumented top-level build took 46 minutes on the shared machine
+       and the whole run did not fit the time it had. Each unit still reached
+       90 % of lines and of branches without them. The arms that depend on one
+       or four lanes, one FP pipe, three or four key slots or ``MAX_LOGN`` 9
+       are counted only as far as the unit testbenches that ran reach them.
+       Jobs at logn 9 and 10 run only in ``make test-full`` and on the
+       ``MAX_LOGN`` 9 builds, so the ``cg_degree`` bins of every opcode at
+       logn 9 and of every opcode but VERIFY at logn 10 were never hit.
+   * - Functional points never hit
+     - No top-level test aborts a descriptor with an unknown opcode before
+       dispatch (``unknown_aborted``), which is reachable. The VERIFY_FAIL of
+       a SIGN or SIGN_DET and a sampler pair at the 64-round limit cannot be
+       reached from the ports (doc/test_plan.rst).
    * - Uncovered points not yet judged
      - Of the points not hit in those runs, the unreachable ones are listed in
        doc/test_plan.rst and four register reads have a test. The others have

@@ -721,6 +721,28 @@ where the table names ``make test-full``.
        which must not be taken before a SIGN asks for it. The next SIGN then
        takes that word first and signs as the model does.
      - passes
+   * - ``message_shapes``
+     - SIGN_DET and VERIFY of messages at every offset 0 to 15 within a
+       16-byte block, with lengths of 0, 1, 15, 16, 17 and 300 bytes, so each
+       length is met at least twice by each context. Every entry and
+       signature equals the model.
+     - passes
+   * - ``sign_limit``
+     - A SIGN whose TRNG words need one norm restart, at ``RESTART_LIMIT`` 1
+       and 0 (both ``LIMIT`` with one restart and no buffer write), then at
+       0xFFFF (OK). Every SIGN takes its 13 words.
+     - passes
+   * - ``zeroize_every_degree``
+     - LOAD_KEY of a key of each logn from 2 to 8, each followed by a ZEROIZE
+       of its region.
+     - passes
+   * - ``read_slave_errors``
+     - ``SLVERR`` on the key read of a LOAD_KEY and on the message read of a
+       SIGN, ``DECERR`` on the message read of a SIGN_DET, and a slave error
+       on the message, public key and signature reads of a VERIFY. Each job
+       completes ``DMA_ERROR`` and is followed by a clean job of its kind,
+       and both SIGN jobs take their 13 TRNG words.
+     - passes
 
 Random traffic
 ~~~~~~~~~~~~~~
@@ -856,6 +878,9 @@ missing or cannot be read, when a unit reports no points, or when no
 functional point is found. A unit below the target is marked in the summary
 and does not fail the target. Like ``make test``, it needs the Python packages
 of ``dv/requirements.txt`` (the environment that ``.ci/run`` sets up).
+Run it without ``-j``. Under an outer ``make -j`` each Verilator build takes
+its compile jobs from the outer job slots, so two builds running together
+compile one C++ file at a time each.
 
 Verilator block points are counted as lines, and its ``if``/``else`` and
 ``?:`` points as branches. A point counts as hit when any instance hit it in
@@ -868,11 +893,18 @@ point are left out of the figures and counted in columns of their own:
   three-arm function called on every clock edge reads zero on every arm. The
   logic that uses a function's result is counted.
 
-The figures below come from 22 runs of ``make coverage``: every unit
-testbench of ``make test`` except the crafted-center builds other than
-``l1p1``. The top-level tests, the corner builds and the functional
-points are not in them (doc/known_issues.rst). The ``rtl/hostq`` figure predates
-the register read-backs of ``test-hostq``.
+The figures below come from the 45 top-level tests of ``make test-top``
+at the default build and from 19 unit runs (``test-centers`` at its six lane and pipe counts, ``test-const``, ``test-dma`` and ``test-hostq`` with both slaves, ``test-fctx``, ``test-fft`` at one and two pipes, ``fpu_p1``, ``test-tree``, ``test-keccak``, ``test-ntt`` and ``test-sampz-fp``), 64
+coverage files in all. Not every test of ``make test`` is in them
+(doc/known_issues.rst). The unit targets ``fpu_p2``, ``test-sampz``, ``seq_unit``, ``top_smoke``, ``test-ram``, ``test-tree-sys-p1`` and ``test-tree-sys-p2`` had not run when
+the report was taken. The tests of the three corner builds of ``make
+test-top-builds`` (``build_sign_det``, ``degree_2``, ``degree_3``, and
+``max_logn_half_one`` at ``MAX_LOGN`` 9) were not run with coverage, because
+an instrumented top-level build took 46 minutes on the shared machine. The run was made in steps with the
+targets and arguments of ``make coverage``: ``make test-top-build``, the
+``run_tests.py`` command of ``make test-top`` and the unit targets, each with
+``BUILD=build/coverage COVERAGE=1``, then ``make coverage-report``. Every test
+of these runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -886,38 +918,38 @@ the register read-backs of ``test-hostq``.
      - In functions
    * - ``rtl/hostq``
      - rf_hostq
-     - 90.4 % (66 of 73)
-     - 96.6 % (143 of 148)
-     - 0
-     - 6
+     - 98.6 % (72 of 73)
+     - 97.3 % (144 of 148)
+     - 5
+     - 10
    * - ``rtl/dma``
      - rf_dma
-     - 100.0 % (49 of 49)
-     - 98.6 % (71 of 72)
+     - 100.0 % (63 of 63)
+     - 99.0 % (95 of 96)
      - 0
      - 0
    * - ``rtl/keccak``
      - rf_keccak
-     - 97.1 % (68 of 70)
-     - 94.4 % (68 of 72)
+     - 96.9 % (62 of 64)
+     - 95.5 % (63 of 66)
      - 0
-     - 14
+     - 11
    * - ``rtl/fpu``
      - rf_fpu
      - 98.9 % (93 of 94)
-     - 100.0 % (96 of 96)
+     - 100.0 % (124 of 124)
      - 25
      - 9
    * - ``rtl/fft``
      - rf_fft
-     - 100.0 % (130 of 130)
-     - 98.3 % (173 of 176)
+     - 100.0 % (134 of 134)
+     - 98.9 % (178 of 180)
      - 17
      - 17
    * - ``rtl/keyx``
      - rf_keyx, rf_key_regions
-     - 98.8 % (81 of 82)
-     - 95.1 % (156 of 164)
+     - 100.0 % (88 of 88)
+     - 98.3 % (173 of 176)
      - 5
      - 0
    * - ``rtl/tree``
@@ -934,20 +966,20 @@ the register read-backs of ``test-hostq``.
      - 9
    * - ``rtl/sign``
      - rf_sign
-     - 100.0 % (109 of 109)
-     - 96.5 % (222 of 230)
+     - 100.0 % (112 of 112)
+     - 97.4 % (222 of 228)
      - 5
      - 0
    * - ``rtl/ntt``
      - rf_ntt
-     - 97.2 % (106 of 109)
-     - 100.0 % (122 of 122)
+     - 97.3 % (108 of 111)
+     - 100.0 % (134 of 134)
      - 5
      - 32
    * - ``rtl/seq``
      - rf_seq
-     - 92.9 % (92 of 99)
-     - 94.3 % (200 of 212)
+     - 92.2 % (95 of 103)
+     - 95.0 % (211 of 222)
      - 0
      - 17
    * - ``rtl/const``
@@ -959,21 +991,21 @@ the register read-backs of ``test-hostq``.
    * - ``rtl/common``
      - shared pieces
      - 100.0 % (21 of 21)
-     - 100.0 % (38 of 38)
+     - 100.0 % (32 of 32)
      - 0
      - 3
    * - ``rtl/top``
      - rf_falcon, rf_fctx
-     - 100.0 % (14 of 14)
-     - 98.6 % (73 of 74)
+     - 100.0 % (17 of 17)
+     - 98.6 % (71 of 72)
      - 9
      - 0
 
 Unreachable points
 ~~~~~~~~~~~~~~~~~~
 
-The points below were not hit in those runs and cannot be reached by any
-stimulus, for the reason given. ``build/coverage/report/uncovered.txt`` lists
+The points below were not hit and cannot be reached by any stimulus, for the
+reason given. ``build/coverage/report/uncovered.txt`` lists
 every point that was not hit.
 
 .. list-table::
@@ -1004,52 +1036,384 @@ Functional cover points
 
 The functional points are covergroups in ``dv/top/rf_cover_points.sv``, which
 is bound into ``rf_falcon`` in the coverage builds of the top-level testbench
-only. The hit counts are read from the merged coverage data. A completion takes
-its opcode from the dispatch of its job, or from the head buffer for an entry
-that hostq writes itself. An abort is placed in the step that the job is in
-when the abort reaches it. The logn of a ``ZEROIZE`` is that of the key it
-wipes. Hits at logn 9 and 10 come only from ``make test-full``, which
-``make coverage`` does not run.
+only. Verilator returns 0 from ``get_coverage()``, so the hit counts are read
+from the covergroup bins of the merged coverage data, which
+``summary.txt`` lists one per line. A completion takes its opcode from the
+dispatch of its job, or from the head buffer for an entry that hostq writes
+itself. An abort is placed in the step that the job is in when the abort
+reaches it. The logn of a ``ZEROIZE`` is that of the key it wipes. The counts
+below are from the run above. The crosses are shown, and the single
+coverpoints they are made of (opcode, logn, offset, length, queue and mode)
+were hit wherever a cross bin was.
 
-The functional points have no hit counts yet, because the top-level tests
-have not been run with coverage. The bins are:
+Completions by opcode and status (``cg_completion``), with an unknown opcode
+and a failed descriptor fetch as opcodes of their own, and the SIGN and
+SIGN_DET jobs that completed after one or more norm restarts:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 60 40
+
+   * - Bin
+     - Hits
+   * - ``load_key_ok``
+     - 198
+   * - ``load_key_dma_error``
+     - 1
+   * - ``load_key_aborted``
+     - 28
+   * - ``load_key_invalid``
+     - 31
+   * - ``sign_ok``
+     - 73
+   * - ``sign_verify_fail``
+     - 0
+   * - ``sign_dma_error``
+     - 1
+   * - ``sign_aborted``
+     - 21
+   * - ``sign_invalid``
+     - 37
+   * - ``sign_limit``
+     - 2
+   * - ``sign_det_ok``
+     - 284
+   * - ``sign_det_verify_fail``
+     - 0
+   * - ``sign_det_dma_error``
+     - 3
+   * - ``sign_det_aborted``
+     - 47
+   * - ``sign_det_invalid``
+     - 127
+   * - ``sign_det_limit``
+     - 4
+   * - ``verify_ok``
+     - 191
+   * - ``verify_verify_fail``
+     - 121
+   * - ``verify_dma_error``
+     - 3
+   * - ``verify_aborted``
+     - 23
+   * - ``verify_invalid``
+     - 10
+   * - ``zeroize_ok``
+     - 73
+   * - ``zeroize_invalid``
+     - 9
+   * - ``unknown_aborted``
+     - 0
+   * - ``unknown_invalid``
+     - 265
+   * - ``failed_fetch_dma_error``
+     - 2
+   * - ``restarts.sign``
+     - 27
+   * - ``restarts.sign_det``
+     - 102
+
+
+Jobs started by opcode and logn (``cg_degree``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 9 9 9 9 9 9 9
+
+   * - Opcode
+     - logn 2
+     - logn 3
+     - logn 4
+     - logn 5
+     - logn 6
+     - logn 7
+     - logn 8
+     - logn 9
+     - logn 10
+   * - ``load_key``
+     - 121
+     - 95
+     - 7
+     - 2
+     - 2
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``sign``
+     - 49
+     - 36
+     - 5
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``sign_det``
+     - 181
+     - 139
+     - 6
+     - 2
+     - 2
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``verify``
+     - 228
+     - 77
+     - 15
+     - 2
+     - 2
+     - 2
+     - 2
+     - 0
+     - 3
+   * - ``zeroize``
+     - 19
+     - 16
+     - 3
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+
+
+Messages at dispatch by offset within a 16-byte block and by length
+(``cg_message``), for the signing jobs and for VERIFY:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Offset
+     - SIGN, SIGN_DET
+     - VERIFY
+   * - 0
+     - 33
+     - 9
+   * - 1
+     - 46
+     - 20
+   * - 2
+     - 29
+     - 10
+   * - 3
+     - 53
+     - 135
+   * - 4
+     - 24
+     - 11
+   * - 5
+     - 38
+     - 11
+   * - 6
+     - 26
+     - 18
+   * - 7
+     - 42
+     - 9
+   * - 8
+     - 28
+     - 16
+   * - 9
+     - 32
+     - 16
+   * - 10
+     - 42
+     - 18
+   * - 11
+     - 28
+     - 11
+   * - 12
+     - 44
+     - 15
+   * - 13
+     - 42
+     - 12
+   * - 14
+     - 42
+     - 18
+   * - 15
+     - 43
+     - 12
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Length
+     - SIGN, SIGN_DET
+     - VERIFY
+   * - ``zero``
+     - 26
+     - 8
+   * - ``one``
+     - 15
+     - 7
+   * - ``fifteen``
+     - 7
+     - 3
+   * - ``sixteen``
+     - 7
+     - 3
+   * - ``seventeen``
+     - 3
+     - 3
+   * - ``over_one_burst``
+     - 27
+     - 33
+
+
+Sampler pairs, aborts by step, slave errors by DMA client, bus timeouts by
+channel, ring wraps and the full completion ring, and dispatches by queue and
+priority mode:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
 
    * - Covergroup
-     - Bins
-   * - ``cg_completion``
-     - Every opcode against every status it can return (26 bins, with an
-       unknown opcode and a failed descriptor fetch as opcodes of their own),
-       and a SIGN and a SIGN_DET that complete with one or more norm restarts.
-   * - ``cg_degree``
-     - LOAD_KEY, SIGN, SIGN_DET, VERIFY and ZEROIZE crossed with logn 2 to 10.
+     - Bin
+     - Hits
    * - ``cg_sampler``
-     - Pairs that end in one, two and three or more rounds, a pair at the
-       round limit, and a pair end that discards a speculative trial still in
-       a lane.
+     - ``cp_rounds.one``
+     - 1,422
+   * - ``cg_sampler``
+     - ``cp_rounds.two``
+     - 1,498
+   * - ``cg_sampler``
+     - ``cp_rounds.three_or_more``
+     - 1,859
+   * - ``cg_sampler``
+     - ``cp_limit.limit``
+     - 0
+   * - ``cg_sampler``
+     - ``cp_discard.speculative_trial_discarded``
+     - 4,779
    * - ``cg_abort``
-     - An abort in the head buffer, during the descriptor fetch, the key read,
-       the key expansion, the message hash, ffSampling, the signature write and
-       the message read of a VERIFY.
-   * - ``cg_slave_error``, ``cg_timeout``
-     - A slave error on each DMA client (descriptor fetch, F read, V read,
-       completion write, signature write) and a bus timeout on each channel.
-   * - ``cg_message``
-     - Message offsets 0 to 15 and lengths 0, 1, 15, 16, 17 and over 256 bytes,
-       each for a signing job and for a VERIFY.
-   * - ``cg_dispatch``, ``cg_ring``, ``cg_completion_ring``
-     - A dispatch from each queue under strict and under weighted priority, a
-       wrap of each descriptor ring and of the completion ring, and an entry
-       waiting on a full completion ring.
+     - ``cp_phase.head_buffer``
+     - 5
+   * - ``cg_abort``
+     - ``cp_phase.descriptor_fetch``
+     - 15
+   * - ``cg_abort``
+     - ``cp_phase.key_read``
+     - 2
+   * - ``cg_abort``
+     - ``cp_phase.key_expansion``
+     - 12
+   * - ``cg_abort``
+     - ``cp_phase.message_hash``
+     - 6
+   * - ``cg_abort``
+     - ``cp_phase.ffsampling``
+     - 18
+   * - ``cg_abort``
+     - ``cp_phase.signature_write``
+     - 14
+   * - ``cg_abort``
+     - ``cp_phase.verify_message_read``
+     - 4
+   * - ``cg_slave_error``
+     - ``cp_client.read_descriptor_fetch``
+     - 2
+   * - ``cg_slave_error``
+     - ``cp_client.read_f_context``
+     - 3
+   * - ``cg_slave_error``
+     - ``cp_client.read_v_context``
+     - 3
+   * - ``cg_slave_error``
+     - ``cp_client.write_completion``
+     - 1
+   * - ``cg_slave_error``
+     - ``cp_client.write_signature``
+     - 2
+   * - ``cg_timeout``
+     - ``cp_channel.ar``
+     - 4
+   * - ``cg_timeout``
+     - ``cp_channel.r``
+     - 4
+   * - ``cg_timeout``
+     - ``cp_channel.aw``
+     - 4
+   * - ``cg_timeout``
+     - ``cp_channel.w``
+     - 4
+   * - ``cg_timeout``
+     - ``cp_channel.b``
+     - 4
+   * - ``cg_ring``
+     - ``cp_descriptor_wrap.queue[0]``
+     - 3
+   * - ``cg_ring``
+     - ``cp_descriptor_wrap.queue[1]``
+     - 4
+   * - ``cg_ring``
+     - ``cp_descriptor_wrap.queue[2]``
+     - 1
+   * - ``cg_ring``
+     - ``cp_descriptor_wrap.queue[3]``
+     - 1
+   * - ``cg_completion_ring``
+     - ``cp_event.wrap``
+     - 1
+   * - ``cg_completion_ring``
+     - ``cp_event.full``
+     - 39,600
+   * - ``cg_dispatch``
+     - queue 0 strict, weighted
+     - 585, 131
+   * - ``cg_dispatch``
+     - queue 1 strict, weighted
+     - 235, 142
+   * - ``cg_dispatch``
+     - queue 2 strict, weighted
+     - 139, 95
+   * - ``cg_dispatch``
+     - queue 3 strict, weighted
+     - 110, 92
+
+
+The points below were never hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Points
+     - Reason
+   * - ``cg_degree``: every opcode at logn 9, every opcode but VERIFY at
+       logn 10
+     - Jobs at these degrees run in ``make test-full`` (``degree_9``,
+       ``degree_10``, ``max_logn_half_one``, ``verify_during_f_jobs``) and, at
+       logn 9, in ``max_logn_half_one`` on the ``MAX_LOGN`` 9 corner builds.
+       None of these ran with coverage (doc/known_issues.rst). The VERIFY at
+       logn 10 comes from ``restart_during_verify``.
+   * - ``sign_verify_fail``, ``sign_det_verify_fail``
+     - The verify-after-sign fails only when the F datapath writes a wrong
+       signature, which no stimulus at the ports causes in a correct design.
+   * - ``cg_sampler.cp_limit.limit``
+     - A pair reaches the 64-round limit only for a tape that rejects every
+       trial of 64 rounds. At the top level the tape comes from SHAKE256 of
+       the job's seed, so no test can choose it. ``test-sampz`` reaches the
+       limit with a crafted tape.
+   * - ``unknown_aborted``
+     - Reachable, but no top-level test aborts a descriptor with an unknown
+       opcode before dispatch. The random tests post both unknown opcodes and
+       aborts, and seeds 1 to 3 did not combine them (doc/known_issues.rst).
 
 Scenarios
 ~~~~~~~~~
 
 These scenarios were planned before the functional points and are reached by
-construction in the tests named. They are not counted.
+construction in the tests named. Those that the functional points also count
+are named above.
 
 .. list-table::
    :header-rows: 1
@@ -1058,8 +1422,9 @@ construction in the tests named. They are not counted.
    * - Point
      - Reached by
    * - Every status code for every opcode that can return it
-     - In part. No test reaches VERIFY_FAIL of a SIGN or LIMIT of a SIGN with
-       TRNG input.
+     - In part, as ``cg_completion`` counts. ``sign_limit`` reaches LIMIT of
+       a SIGN with TRNG input. No test reaches VERIFY_FAIL of a SIGN or a
+       SIGN_DET.
    * - Every row of the abort table in doc/interface.rst, and a dropped abort
      - ``test-hostq``, and ``abort_cases`` for every row but the formed
        entry.
@@ -1071,17 +1436,20 @@ construction in the tests named. They are not counted.
    * - Pairs that end in round 0, in round 1 and in round 2 or later,
        read-ahead records carried to the next pair, and a pair at the
        64-round limit
-     - ``test-sampz`` reaches the limit. The other points are not counted.
+     - ``test-sampz`` reaches the limit. At the top level ``cg_sampler``
+       counts the pairs by rounds, and read-ahead records are not counted.
    * - A SIGN with one restart or more
      - ``restart_limit_one`` and ``sign_trng``.
    * - A ZEROIZE that cuts the F job during expansion, during sampling and
        during the signature write
-     - ``seq_unit`` with a stand-in F flow. Not reached at the top level.
+     - ``seq_unit`` with a stand-in F flow. At the top level
+       ``zeroize_mid_sampling`` cuts a job during expansion and during
+       sampling, and no test during the signature write.
    * - A VERIFY that waits for the F job on ``rf_ntt``
      - ``test-ntt``. Not reached at the top level.
    * - A DMA burst split at a 4 KB boundary, and every message offset 0 to 15
-     - ``test-dma`` and ``sign_det_messages`` split bursts. Message offsets
-       are random, so not every offset is certain to occur.
+     - ``test-dma`` and ``sign_det_messages`` split bursts.
+       ``message_shapes`` places messages at every offset in both contexts.
    * - ``SLVERR`` on a constant-window access, and a window write with keys
        resident
      - ``const_write_wipes_keys``, ``test-const`` and ``test-hostq``.

@@ -211,29 +211,28 @@ the default build; the key regions and the work memory are mostly macro area):
 
 ### Coverage
 
-Line and branch coverage per `rtl/` folder, counted in Verilator's coverage points (a line point is one block of statements), from the unit testbenches of `make
-coverage` (22 of its runs: every unit testbench of `make test` except five of
-the six crafted-center builds). The top-level tests, the corner
-builds and the functional cover points have not yet been run with coverage,
-because the instrumented top-level build had not finished when these figures
-were taken. The `rtl/hostq` figure predates the register read-backs in
-`test-hostq`, which reach four more of its lines. Simulation-only blocks and function bodies are left out, as
-doc/test_plan.rst describes. The target is 90 % of lines and of branches in
-every unit.
+Line and branch coverage per `rtl/` folder from `make coverage`, counted in
+Verilator's coverage points (a line point is one block of statements). The
+figures merge every top-level test of `make test-top` at the default build and
+19 unit runs of `make test`. Seven unit targets and the tests of the three
+corner builds were not run with coverage (doc/known_issues.rst). Simulation-only blocks and
+function bodies are left out, as doc/test_plan.rst describes, which also gives
+the hit count of every functional cover point. The target is 90 % of lines and
+of branches in every unit.
 
 | Folder | Units | Line points | Branch points |
 |---|---|---|---|
-| `rtl/hostq` | rf_hostq | 90.4 % (66 of 73) | 96.6 % (143 of 148) |
-| `rtl/dma` | rf_dma | 100.0 % (49 of 49) | 98.6 % (71 of 72) |
-| `rtl/keccak` | rf_keccak | 97.1 % (68 of 70) | 94.4 % (68 of 72) |
-| `rtl/fpu` | rf_fpu | 98.9 % (93 of 94) | 100.0 % (96 of 96) |
-| `rtl/fft` | rf_fft | 100.0 % (130 of 130) | 98.3 % (173 of 176) |
-| `rtl/keyx` | rf_keyx, rf_key_regions | 98.8 % (81 of 82) | 95.1 % (156 of 164) |
+| `rtl/hostq` | rf_hostq | 98.6 % (72 of 73) | 97.3 % (144 of 148) |
+| `rtl/dma` | rf_dma | 100.0 % (63 of 63) | 99.0 % (95 of 96) |
+| `rtl/keccak` | rf_keccak | 96.9 % (62 of 64) | 95.5 % (63 of 66) |
+| `rtl/fpu` | rf_fpu | 98.9 % (93 of 94) | 100.0 % (124 of 124) |
+| `rtl/fft` | rf_fft | 100.0 % (134 of 134) | 98.9 % (178 of 180) |
+| `rtl/keyx` | rf_keyx, rf_key_regions | 100.0 % (88 of 88) | 98.3 % (173 of 176) |
 | `rtl/tree` | rf_tree | 96.6 % (86 of 89) | 97.8 % (88 of 90) |
 | `rtl/sampz` | rf_sampz | 100.0 % (82 of 82) | 100.0 % (96 of 96) |
-| `rtl/sign` | rf_sign | 100.0 % (109 of 109) | 96.5 % (222 of 230) |
-| `rtl/ntt` | rf_ntt | 97.2 % (106 of 109) | 100.0 % (122 of 122) |
-| `rtl/seq` | rf_seq | 92.9 % (92 of 99) | 94.3 % (200 of 212) |
+| `rtl/sign` | rf_sign | 100.0 % (112 of 112) | 97.4 % (222 of 228) |
+| `rtl/ntt` | rf_ntt | 97.3 % (108 of 111) | 100.0 % (134 of 134) |
+| `rtl/seq` | rf_seq | 92.2 % (95 of 103) | 95.0 % (211 of 222) |
 | `rtl/const` | rf_const | 97.4 % (38 of 39) | 97.7 % (84 of 86) |
-| `rtl/common` | shared pieces | 100.0 % (21 of 21) | 100.0 % (38 of 38) |
-| `rtl/top` | rf_falcon, rf_fctx | 100.0 % (14 of 14) | 98.6 % (73 of 74) |
+| `rtl/common` | shared pieces | 100.0 % (21 of 21) | 100.0 % (32 of 32) |
+| `rtl/top` | rf_falcon, rf_fctx | 100.0 % (17 of 17) | 98.6 % (71 of 72) |
