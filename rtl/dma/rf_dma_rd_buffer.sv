@@ -300,6 +300,9 @@ module rf_dma_rd_buffer #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {emit_empty, emit_hold, emit_pair, load}
   ));
+  // realignment data is held only within a command, from reset on
+  a_no_hold_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !hold_valid);
 `endif
 
 endmodule
