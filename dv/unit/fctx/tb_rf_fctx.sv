@@ -63,6 +63,16 @@ module tb_rf_fctx #(
     trng_data <= (trng_words.size() != 0) ? trng_words[0] : '0;
   end
 
+  // each flow flushes sponges 0 and 2 itself before it reports done, so neither
+  // holds state when the context wipe starts
+  always @(posedge clk) begin
+    if (rst_n && (dut.u_sign.done_valid || dut.u_keyx.done_valid) &&
+        (u_keccak.g_sponge[0].u_sponge.state != '0 || u_keccak.g_sponge[2].u_sponge.state != '0)) begin
+      $display("ERROR: %s reported done with sponge state behind", dut.u_sign.done_valid ? "rf_sign" : "rf_keyx");
+      errors++;
+    end
+  end
+
   // helpers
   function automatic int read_bytes(string name, ref logic [7:0] data[$]);
     int fd;
