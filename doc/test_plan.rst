@@ -315,7 +315,9 @@ Unit tests
        empty message, LIMIT at ``RESTART_LIMIT`` 1, a key with a wrong G,
        aborts of LOAD_KEY and SIGN_DET, and slave errors on the message read
        and the signature write, each followed by a clean job. Every F job
-       must leave its sponges cleared.
+       must leave its sponges cleared, and sponges 0 and 2 must already hold
+       zero in the cycle ``rf_keyx`` or ``rf_sign`` reports done, before the
+       context wipe starts.
      - passes
 
 Two further targets are outside ``make test`` and have no result recorded
@@ -1331,7 +1333,10 @@ M10 when the per-pipe twiddle copies it mutated were replaced by one shared
 table, and M32 was drawn in its place. Rows whose lines moved into new files
 when units were split follow them. Where a line now occurs more than once in
 its file, ``relocate`` takes the copy nearest the old place, as for M30 and
-M68 after the wipe of the F context was added.
+M68 after the wipe of the F context was added. M19 first mutated the clear of
+``hold_valid`` at a command start in ``rf_dma_rd_buffer``. Since the flush
+branch was added there, the copy of that line nearest its old place is the
+reset value, and the row now mutates that.
 
 .. list-table::
    :header-rows: 1
@@ -1474,6 +1479,25 @@ it can be used, and ``seq_unit`` now checks the control state of the VERIFY
 flow as every reset ends. M51 and M52 first failed because the vector generator
 could not import ``softfloatpy``, which ``scripts/mutants.py`` now reports as
 not run instead of killed.
+
+M19 and M30 later survived ``make mutants``. M19 sets ``hold_valid`` of
+``rf_dma_rd_buffer`` at reset. The flag is read only while the buffer works
+on a command, and the command start clears it, so no beat changes.
+``rf_dma_rd_buffer`` now asserts (``a_no_hold_idle``) that ``hold_valid`` is
+low whenever the buffer has no command, and the row ends on that assertion in
+the first cycle after reset of ``test-dma``. M30 drops the flush of sponge 2
+in the ``ST_CLEAR`` step of ``rf_sign``. The flush that starts the context
+wipe cleared the sponge in the next cycle, before ``test-fctx`` looked at it
+four cycles after the completion. ``test-fctx`` now also requires sponges 0
+and 2 to hold zero in the cycle ``rf_keyx`` or ``rf_sign`` reports done, and
+M30 fails that check in each of the nine SIGN_DET jobs that end without an
+abort or a bus fault. The ten rows of ``rf_dma`` and
+``rf_sign`` (M17 to M19, M59, M60, M29, M30 and M48 to M50) were then run
+again with ``scripts/mutants.py run --scope unit --jobs 1`` at the default
+optimization, while the machine ran at a load of about 20 on eight cores. All
+ten were killed, a ``test-dma`` row in 40 to 57 seconds and a ``test-fctx``
+row in 110 to 555 seconds of wall time. The other unit rows were not run
+again.
 
 M42 and M43 first ran into the wall-clock limit of 900 seconds, because
 ``seq_unit`` ended a hung run only after 20 ms of simulated time, about
