@@ -94,12 +94,10 @@ Targets and measurements
        to 299 of each degree, about ten processor hours short of the full
        run. Over those 300 messages the SIGN means are 103,242 cycles at
        logn 9 and 206,665 at logn 10, inside the targets, on the RTL named in
-       the README. The summary of ``make perf`` counts a job whose ``cycles``
-       differ from the interval at the ports as a failure, also when the job
-       waited in its head buffer for the wipe after the job before it, which
-       the cycle count leaves out by rule, so it reports 15 such jobs and
-       fails. The summary must take the waiting cycles into account, as the
-       testbench check of each chunk does.
+       the README. The summary printed by that run failed on 15 jobs that
+       waited in their head buffer for the wipe after the job before them.
+       ``make perf-summary PERF_MESSAGES=300`` on copies of its logs lists
+       them as waited and passes.
    * - LOAD_KEY at logn 10 is over its budget
      - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
        completion write (ten jobs). That is within the 600,000-cycle requirement but

@@ -122,6 +122,28 @@ TESTS = {
 
 # full run
 
+PERF_FIELDS = ("count", "sum", "min", "max", "port_sum", "mismatch")
+VERILATOR_FOOTER = "- "
+
+
+def plan_chunks(out, first_message, messages, chunk, keys):
+    chunks = []
+    for number in range(math.ceil(messages / chunk)):
+        first = first_message + number * chunk
+        count = min(chunk, first_message + messages - first)
+        chunks.append(("perf_sign", os.path.join(out, "sign_%04d" % first), first, count,
+                       count * 400_000 + 2_000_000))
+    chunks.append(("perf_load_key", os.path.join(out, "load_key"), 0, keys, keys * 800_000 + 1_000_000))
+    return chunks
+
+
+def chunk_figures(test, count):
+    if test == "perf_sign":
+        return {("LOAD_KEY", 9): 1, ("LOAD_KEY", 10): 1, ("SIGN", 9): count, ("SIGN", 10): count,
+                ("VERIFY", 9): count, ("VERIFY", 10): count}
+    return {("LOAD_KEY", 10): count}
+
+
 def write_chunk(out_dir, test, first, count, seed):
     os.makedirs(out_dir, exist_ok=True)
     case = gen_cases.Case(test, seed)
@@ -146,50 +168,135 @@ def run_chunk(binary, out_dir, test, seed, watchdog):
     return log_path, result.returncode, time.time() - start
 
 
-def parse_log(log_path, returncode):
-    figures = []
-    passed = False
+def parse_perf(words):
+    op, logn = words[1], int(words[2])
+    fields = {}
+    for word in words[3:]:
+        name, value = word.split("=", 1)
+        if name in fields:
+            raise ValueError("field %s twice" % name)
+        fields[name] = int(value)
+    if set(fields) not in (set(PERF_FIELDS), set(PERF_FIELDS) | {"waited"}):
+        raise ValueError("fields %s" % ", ".join(sorted(fields)))
+    return op, logn, fields
+
+
+def parse_cycles(words):
+    figures = {}
+    if (len(words) - 2) % 4:
+        raise ValueError("groups of four words expected")
+    for index in range(2, len(words), 4):
+        op, logn = words[index].split("/")
+        values = dict(word.split("=", 1) for word in words[index + 1:index + 4])
+        figures[(op, int(logn))] = (int(values["n"]), int(values["min"]), int(values["max"]))
+    return figures
+
+
+def check_figure(name, fields):
+    count, total, low, high = fields["count"], fields["sum"], fields["min"], fields["max"]
+    if count < 1 or low > high or not low * count <= total <= high * count:
+        return "%s: count %d, sum %d, min %d and max %d do not agree" % (name, count, total, low, high)
+    if fields["port_sum"] < total or (fields["port_sum"] > total and fields["waited"] == 0):
+        return "%s: port sum %d against cycle sum %d with %d jobs waiting" % (name, fields["port_sum"], total,
+                                                                             fields["waited"])
+    return None
+
+
+def parse_log(log_path, returncode, test, count):
+    figures = {}
+    cycles = None
+    passed = None
     problems = []
-    simulated = 0
+    errors = []
+    unparsed = []
     with open(log_path, errors="replace") as log:
         for line in log:
             words = line.split()
-            if line.startswith("PERF "):
-                fields = dict(word.split("=", 1) for word in words[3:])
-                figures.append((words[1], int(words[2]), {k: int(v) for k, v in fields.items()}))
-            elif line.startswith("TEST PASSED"):
-                passed = True
-                simulated = int(line.rsplit(",", 1)[1].split()[0])
-            elif line.startswith(("ERROR", "TEST FAILED", "%Error", "%Fatal")) and len(problems) < 4:
-                problems.append(line.strip())
-    if returncode != 0 or not passed:
-        problems.insert(0, "%s: exit %d, %s" % (log_path, returncode, "no TEST PASSED line" if not passed else
-                                                 "TEST PASSED printed"))
-    return figures, problems, simulated
+            try:
+                if line.startswith("PERF "):
+                    op, logn, fields = parse_perf(words)
+                    if (op, logn) in figures:
+                        raise ValueError("second line for %s at logn %d" % (op, logn))
+                    figures[(op, logn)] = fields
+                elif line.startswith("CYCLES "):
+                    cycles = {} if words[2:] == ["none"] else parse_cycles(words)
+                elif line.startswith("TEST PASSED "):
+                    name, jobs, simulated = words[2], int(words[3].lstrip("(")), int(words[5])
+                    if name != test or words[4] != "jobs," or words[6] != "cycles)":
+                        raise ValueError("not of this chunk")
+                    passed = (jobs, simulated)
+                elif line.startswith(("ERROR", "TEST FAILED", "%Error", "%Fatal", "%Warning")):
+                    errors.append(line.strip())
+                elif not line.startswith(("perf: ", VERILATOR_FOOTER)) and line.strip():
+                    raise ValueError("unknown line")
+            except (ValueError, IndexError, KeyError) as reason:
+                unparsed.append("%s (%s)" % (line.strip(), reason))
+
+    name = os.path.relpath(log_path, os.path.dirname(os.path.dirname(log_path)))
+    if passed is None:
+        problems.append("%s: no TEST PASSED line%s" % (name, ", exit %d" % returncode if returncode else ""))
+    elif returncode:
+        problems.append("%s: exit %d after TEST PASSED" % (name, returncode))
+    problems += ["%s: %s" % (name, line) for line in errors[:4]]
+    problems += ["%s: unparsed line %s" % (name, line) for line in unparsed[:4]]
+    for kind, found in (("error lines", errors), ("unparsed lines", unparsed)):
+        if len(found) > 4:
+            problems.append("%s: %d more %s" % (name, len(found) - 4, kind))
+
+    # older logs count a waited job as a mismatch. Read that field of a passing chunk as its waited jobs, because
+    # there the testbench has already failed every job that did not wait and whose count differs from the ports.
+    for key, fields in figures.items():
+        if "waited" not in fields:
+            fields["waited"] = fields["mismatch"] if passed is not None else 0
+            fields["mismatch"] = 0
+
+    expected = chunk_figures(test, count)
+    for key in sorted(set(expected) | set(figures)):
+        label = "%s: %s at logn %d" % (name, key[0], key[1])
+        fields = figures.get(key)
+        if fields is None:
+            problems.append("%s: no PERF line" % label)
+            continue
+        if key not in expected or fields["count"] != expected[key]:
+            problems.append("%s: %d jobs, %d expected" % (label, fields["count"], expected.get(key, 0)))
+        problem = check_figure(label, fields) if passed is not None else None
+        if problem:
+            problems.append(problem)
+        if cycles is not None and cycles.get(key) != (fields["count"], fields["min"], fields["max"]):
+            problems.append("%s: CYCLES line gives %s" % (label, cycles.get(key)))
+    if passed is not None:
+        if cycles is None:
+            problems.append("%s: no CYCLES line" % name)
+        if passed[0] != sum(expected.values()):
+            problems.append("%s: %d jobs in the case, %d expected" % (name, passed[0], sum(expected.values())))
+    return figures, problems, passed[1] if passed else 0
 
 
 def summarize(results, messages, keys):
     totals = {}
     problems = []
     simulated = 0
-    for log_path, returncode in results:
-        figures, found, cycles = parse_log(log_path, returncode)
+    for log_path, returncode, test, count in results:
+        if not os.path.exists(log_path):
+            problems.append("%s: no log, the chunk did not run to its end" % os.path.relpath(
+                log_path, os.path.dirname(os.path.dirname(log_path))))
+            continue
+        figures, found, cycles = parse_log(log_path, returncode, test, count)
         problems += found
         simulated += cycles
-        for op, logn, fields in figures:
-            entry = totals.setdefault((op, logn), {"count": 0, "sum": 0, "port_sum": 0, "mismatch": 0,
-                                                   "min": None, "max": None})
-            entry["count"] += fields["count"]
-            entry["sum"] += fields["sum"]
-            entry["port_sum"] += fields["port_sum"]
-            entry["mismatch"] += fields["mismatch"]
+        for key, fields in figures.items():
+            entry = totals.setdefault(key, {"count": 0, "sum": 0, "port_sum": 0, "waited": 0, "mismatch": 0,
+                                            "min": None, "max": None})
+            for name in ("count", "sum", "port_sum", "waited", "mismatch"):
+                entry[name] += fields[name]
             entry["min"] = fields["min"] if entry["min"] is None else min(entry["min"], fields["min"])
             entry["max"] = fields["max"] if entry["max"] is None else max(entry["max"], fields["max"])
 
     wanted = {("SIGN", 9): messages, ("SIGN", 10): messages, ("VERIFY", 9): messages,
               ("VERIFY", 10): messages, ("LOAD_KEY", 10): keys}
-    lines = ["%-9s %4s %6s %12s %10s %10s %12s  %s" % ("job", "logn", "count", "mean", "min", "max", "port mean",
-                                                         "target")]
+    lines = ["%-9s %4s %6s %12s %10s %10s %12s %7s  %s" % ("job", "logn", "count", "mean", "min", "max",
+                                                              "port mean", "waited", "target")]
+    waited = 0
     for op, logn in sorted(set(totals) | set(wanted)):
         entry = totals.get((op, logn))
         if entry is None or entry["count"] == 0:
@@ -208,16 +315,31 @@ def summarize(results, messages, keys):
             problems.append("%s at logn %d: %d jobs measured, %d expected" % (op, logn, entry["count"],
                                                                               wanted[(op, logn)]))
         if entry["mismatch"]:
-            problems.append("%s at logn %d: %d cycle counts differ from the port measurement" % (
+            problems.append("%s at logn %d: cycles differ from the ports in %d of the jobs that did not wait" % (
                 op, logn, entry["mismatch"]))
-        lines.append("%-9s %4d %6d %12.1f %10d %10d %12.1f  %s" % (op, logn, entry["count"], mean, entry["min"],
-                                                                  entry["max"], port_mean, verdict))
+        waited += entry["waited"]
+        lines.append("%-9s %4d %6d %12.1f %10d %10d %12.1f %7d  %s" % (
+            op, logn, entry["count"], mean, entry["min"], entry["max"], port_mean, entry["waited"], verdict))
+    if waited:
+        lines += ["", "%d jobs waited in their head buffer. The run posts one job at a time, so each waited only "
+                  "for the wipe after the job before it. Their cycles leave the waiting out by rule, and the "
+                  "testbench checked each count to lie between the descriptor fetch time and the interval at the "
+                  "ports." % waited]
     return lines, problems, simulated
+
+
+def report(out, header, lines, problems):
+    text = header + [""] + lines + [""] + (["FAILED"] + problems if problems else
+                                           ["every job completed as the model expects"])
+    with open(os.path.join(out, "summary.txt"), "w") as summary:
+        summary.write("\n".join(text) + "\n")
+    print("\n".join(text))
+    return 1 if problems else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("--binary", required=True)
+    parser.add_argument("--binary")
     parser.add_argument("--out", required=True)
     parser.add_argument("--messages", type=int, default=1000, help="messages per degree")
     parser.add_argument("--first", type=int, default=0, help="index of the first message")
@@ -225,36 +347,29 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="parallel processes")
     parser.add_argument("--chunk", type=int, default=CHUNK_MESSAGES, help="messages per degree in one simulation")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--summary-only", action="store_true",
-                        help="run nothing and summarize every chunk log under --out")
+    parser.add_argument("--summarize", "--summary-only", action="store_true",
+                        help="run nothing and summarize the chunk logs that these options name under --out")
     args = parser.parse_args()
     if min(args.messages, args.jobs, args.keys, args.chunk) < 1 or args.chunk > CHUNK_MESSAGES:
         raise SystemExit("messages, keys, jobs and chunk must be at least 1, and chunk at most %d" % CHUNK_MESSAGES)
     out = os.path.abspath(args.out)
-    if args.summary_only:
-        results = []
-        for folder in sorted(os.listdir(out)):
-            for test in ("perf_sign", "perf_load_key"):
-                log_path = os.path.join(out, folder, test + ".log")
-                if os.path.exists(log_path):
-                    results.append((log_path, 0))
+    chunks = plan_chunks(out, args.first, args.messages, args.chunk, args.keys)
+    target = "perf-summary" if args.summarize else "perf"
+    header = ["make %s: messages %d to %d of %d bytes per degree, %d LOAD_KEY jobs at logn 10, %d chunks" % (
+        target, args.first, args.first + args.messages - 1, MESSAGE_BYTES, args.keys, len(chunks)),
+        "cycles from the completion entry, port mean from descriptor AR to completion AW in the testbench"]
+
+    if args.summarize:
+        if not os.path.isdir(out):
+            raise SystemExit("no folder %s" % out)
+        results = [(os.path.join(path, test + ".log"), 0, test, count) for test, path, _, count, _ in chunks]
         lines, problems, simulated = summarize(results, args.messages, args.keys)
-        text = ["make perf: summary of %d chunk logs under %s, %d cycles simulated" % (len(results), out, simulated),
-                ""] + lines + [""] + (["FAILED"] + problems if problems else ["every job completed as the model "
-                                                                              "expects"])
-        print("\n".join(text))
-        return 1 if problems else 0
-    if not os.path.exists(args.binary):
+        header.append("summarized from the chunk logs under %s, %d cycles simulated" % (out, simulated))
+        return report(out, header, lines, problems)
+
+    if not args.binary or not os.path.exists(args.binary):
         raise SystemExit("no testbench binary %s" % args.binary)
     binary = os.path.abspath(args.binary)
-
-    chunks = []
-    for number in range(math.ceil(args.messages / args.chunk)):
-        first = args.first + number * args.chunk
-        count = min(args.chunk, args.first + args.messages - first)
-        chunks.append(("perf_sign", os.path.join(out, "sign_%04d" % first), first, count,
-                       (count * 400_000 + 2_000_000)))
-    chunks.append(("perf_load_key", os.path.join(out, "load_key"), 0, args.keys, args.keys * 800_000 + 1_000_000))
 
     start = time.time()
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
@@ -266,25 +381,17 @@ def main():
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        runs = [pool.submit(run_chunk, binary, path, test, args.seed, watchdog)
-                for test, path, _, _, watchdog in chunks]
+        runs = {pool.submit(run_chunk, binary, path, test, args.seed, watchdog): (test, count)
+                for test, path, _, count, watchdog in chunks}
         for future in concurrent.futures.as_completed(runs):
             log_path, returncode, seconds = future.result()
             print("perf: %s exit %d after %.0f s" % (log_path, returncode, seconds), flush=True)
-            results.append((log_path, returncode))
+            results.append((log_path, returncode) + runs[future])
 
     lines, problems, simulated = summarize(results, args.messages, args.keys)
-    header = ["make perf: messages %d to %d of %d bytes per degree, %d LOAD_KEY jobs at logn 10, %d chunks on %d "
-              "processes, seed %d" % (args.first, args.first + args.messages - 1, MESSAGE_BYTES, args.keys,
-                                      len(chunks), args.jobs, args.seed),
-              "cycles from the completion entry, port mean from descriptor AR to completion AW in the testbench",
-              "%d cycles simulated in %.0f s of wall-clock time" % (simulated, time.time() - start), ""]
-    text = header + lines + [""] + (["FAILED"] + problems if problems else ["every job completed as the model "
-                                                                             "expects"])
-    with open(os.path.join(out, "summary.txt"), "w") as summary:
-        summary.write("\n".join(text) + "\n")
-    print("\n".join(text))
-    return 1 if problems else 0
+    header.append("%d processes, seed %d, %d cycles simulated in %.0f s of wall-clock time" % (
+        args.jobs, args.seed, simulated, time.time() - start))
+    return report(out, header, lines, problems)
 
 
 if __name__ == "__main__":

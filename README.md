@@ -104,6 +104,7 @@ hours:
 |---|---|---|
 | `make test-full` | `make test`, then logn 9 and 10 at the top level on every build, the logn 9 abort tests, a VERIFY started during a logn 10 SIGN and LOAD_KEY, and 20 more constrained-random seeds with keys up to logn 9 and VERIFY at every logn | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
 | `make perf` | SIGN of fixed-seed 48-byte messages at logn 9 and 10 with keys resident, VERIFY of each signature and LOAD_KEY at logn 10, on the default build, split over `PERF_JOBS` simulator processes (`PERF_MESSAGES` defaults to 1,000) | 1,000 messages are about 330 million simulated cycles |
+| `make perf-summary` | the summary of `make perf` again from the chunk logs under `PERF_OUT` (`build/perf`), for the same `PERF_MESSAGES`, `PERF_KEYS` and `PERF_CHUNK`; fails on a chunk that has no log or no `TEST PASSED` line, an unparsed line, a missing figure or job, a cycle count that differs from the ports for a job that did not wait, or a missed target | reads logs only, but needs every chunk of the run |
 | `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
@@ -174,11 +175,13 @@ hours. The run used the RTL of the landing that added the post-job wipe, the
 registered rf_keyx abort and the first form of the exact interface rules. It
 predates the revised in-flight rule of a queue, the zero hold of the F
 datapath during every wipe and the clear of the rf_dma read buffer, none of
-which changes the `cycles` of a job. Its summary reports 15 jobs whose
-`cycles` differ from the interval at the ports. Each of them waited in its head
-buffer for the wipe after the job before it, which the cycle count leaves out
-by rule, while the summary compares every job. The testbench check of each
-chunk, which allows for waiting cycles, passed. The wipe lowers SIGN
+which changes the `cycles` of a job. In those chunks 15 jobs waited in their
+head buffer for the wipe after the job before them, which the cycle count
+leaves out by rule. The testbench checked each of them against its interval
+at the ports and passed every chunk. The summary printed by that run failed
+on them, because it compared every job for equality. `make perf-summary` on
+copies of the seven finished chunk logs (`PERF_MESSAGES=300`) lists the 15 jobs
+as waited and passes. The wipe lowers SIGN
 throughput of one queue by about 1,010 cycles per job, about 1 % at logn 9 and
 0.5 % at logn 10 (computed from the means above, not measured). The synthesis
 ran on the RTL with the registered abort and tree stack push of rf_keyx and
