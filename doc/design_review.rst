@@ -111,7 +111,7 @@ DR-13 it is planned there.
        cycles and fails if the mean random pair at two lanes exceeds 105
        cycles. The start interval of 13 cycles is not checked. ``make perf``
        measures SIGN from descriptor fetch to completion write over fixed-seed
-       messages at logn 9 and 10; it has been run with 100 messages per
+       messages at logn 9 and 10. It has been run over 300 messages per
        degree, not 1,000 (doc/known_issues.rst). Formal property F5 (fixed trial latency) is written, result not
        recorded here.
    * - DR-6
