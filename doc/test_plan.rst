@@ -563,6 +563,21 @@ crafted centers, random traffic and performance now exist. They are
 LOAD_KEY per key, each against its target. The mean cycles per sampler pair
 cannot be seen at the ports and is reported by ``make test-sampz`` only.
 
+The perf tests run one job at a time and post the next job only once
+``STATUS.IDLE`` is set, so no LOAD_KEY, SIGN or SIGN_DET waits in its head
+buffer for the wipe after the job before it. Each chunk prints one ``PERF``
+line per opcode and logn with the count, sum, minimum and maximum of the
+``cycles`` fields, the sum of the intervals at the ports, the jobs that waited
+(``waited``) and the jobs that did not wait and whose ``cycles`` differ from
+their interval (``mismatch``). The summary of ``make perf`` and ``make
+perf-summary`` fails on a chunk without its log or without ``TEST PASSED``, on
+an unparsed line, on a missing ``PERF`` line or job, on a nonzero mismatch and
+on a missed target. It lists the waited jobs without failing on them, because
+the testbench has checked each one to lie within its interval. Logs of the
+earlier testbench give no ``waited`` field and count a waited job as a
+mismatch. Any other mismatch fails the chunk's test, so the summary reads
+that field of a passing chunk as its waited jobs.
+
 Builds, degrees and corner cases
 --------------------------------
 

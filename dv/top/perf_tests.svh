@@ -9,6 +9,7 @@ task automatic perf_report();
   longint low[string];
   longint high[string];
   int count[string];
+  int waited[string];
   int mismatch[string];
   for (int id = 0; id < job_count; id++) begin
     string key;
@@ -27,6 +28,7 @@ task automatic perf_report();
       low[key] = j_cycles_seen[id];
       high[key] = j_cycles_seen[id];
       count[key] = 0;
+      waited[key] = 0;
       mismatch[key] = 0;
     end
     total[key] += j_cycles_seen[id];
@@ -34,11 +36,12 @@ task automatic perf_report();
     count[key]++;
     if (j_cycles_seen[id] < low[key]) low[key] = j_cycles_seen[id];
     if (j_cycles_seen[id] > high[key]) high[key] = j_cycles_seen[id];
-    if (j_waited[id] || port != j_cycles_seen[id]) mismatch[key]++;
+    if (j_waited[id]) waited[key]++;
+    else if (port != j_cycles_seen[id]) mismatch[key]++;
   end
   foreach (count[key]) begin
-    $display("PERF %s count=%0d sum=%0d min=%0d max=%0d port_sum=%0d mismatch=%0d", key, count[key], total[key],
-             low[key], high[key], port_total[key], mismatch[key]);
+    $display("PERF %s count=%0d sum=%0d min=%0d max=%0d port_sum=%0d waited=%0d mismatch=%0d", key, count[key],
+             total[key], low[key], high[key], port_total[key], waited[key], mismatch[key]);
   end
 endtask
 
@@ -48,10 +51,13 @@ task automatic run_perf_test();
     return;
   end
 
-  // keys resident and one job at a time, so no cycle is spent waiting in a head buffer
+  // keys resident and one job at a time
   if (!$test$plusargs("watchdog=")) watchdog_limit = cycle + 64'(job_count) * 700_000;
   for (int id = 0; id < job_count; id++) begin
     step = $sformatf("job %0d %s", id, op_name(j_op[id]));
+
+    // the next F job would otherwise wait in its head buffer for the wipe after the last one
+    poll(RF_REG_STATUS, 32'h1 << RF_STATUS_IDLE, 32'h1 << RF_STATUS_IDLE, 20_000, "idle before the next job");
     post(id);
     wait_done(id, 2_000_000);
     if (id % 20 == 19) $display("perf: %0d of %0d jobs done at cycle %0d", id + 1, job_count, cycle);

@@ -181,9 +181,11 @@ leaves out by rule. The testbench checked each of them against its interval
 at the ports and passed every chunk. The summary printed by that run failed
 on them, because it compared every job for equality. `make perf-summary` on
 copies of the seven finished chunk logs (`PERF_MESSAGES=300`) lists the 15 jobs
-as waited and passes. The wipe lowers SIGN
-throughput of one queue by about 1,010 cycles per job, about 1 % at logn 9 and
-0.5 % at logn 10 (computed from the means above, not measured). The synthesis
+as waited and passes. The perf tests now post each job only once
+`STATUS.IDLE` is set, and a run of one message per degree and two LOAD_KEY
+jobs on the current RTL had no waiting job. The wipe lowers SIGN throughput
+of one queue by about 1,010 cycles per job, about 1 % at logn 9 and 0.5 % at
+logn 10 (computed from the means above, not measured). The synthesis
 ran on the RTL with the registered abort and tree stack push of rf_keyx and
 the post-job wipe, but before the revised in-flight rule, the zero hold of the
 F datapath during every wipe and the rf_dma read-buffer clear, which were not
