@@ -217,17 +217,24 @@ module tb_rf_hostq;
     .irq(irq)
   );
 
-  // other DMA clients stay quiet
-  for (genvar c = 1; c < RD; c++) begin : g_rd_idle
-    assign rd_cmd_valid[c] = 1'b0;
-    assign rd_cmd[c] = '0;
+  // other DMA clients, quiet unless a test drives them
+  logic [RD-1:0] client_rd_valid = '0;
+  rf_dma_cmd_t client_rd_cmd[RD];
+  logic [WR-1:0] client_wr_valid = '0;
+  rf_dma_cmd_t client_wr_cmd[WR];
+  logic [WR-1:0] client_beat_valid = '0;
+  rf_dma_wbeat_t client_beat[WR];
+
+  for (genvar c = 1; c < RD; c++) begin : g_rd_client
+    assign rd_cmd_valid[c] = client_rd_valid[c];
+    assign rd_cmd[c] = client_rd_cmd[c];
     assign rd_beat_ready[c] = 1'b1;
   end
-  for (genvar c = 1; c < WR; c++) begin : g_wr_idle
-    assign wr_cmd_valid[c] = 1'b0;
-    assign wr_cmd[c] = '0;
-    assign wr_beat_valid[c] = 1'b0;
-    assign wr_beat[c] = '0;
+  for (genvar c = 1; c < WR; c++) begin : g_wr_client
+    assign wr_cmd_valid[c] = client_wr_valid[c];
+    assign wr_cmd[c] = client_wr_cmd[c];
+    assign wr_beat_valid[c] = client_beat_valid[c];
+    assign wr_beat[c] = client_beat[c];
   end
 
   rf_dma u_dma (
@@ -1475,6 +1482,136 @@ module tb_rf_hostq;
     lite_expect(RF_REG_IRQ_STATUS, 0, 1 << RF_IRQ_FAULT);
   endtask
 
+  // client commands for the tests below
+  localparam longint unsigned SCRATCH_BASE = 64'h0000_0030_0000_0000;
+
+  task automatic client_read(int unsigned c, longint unsigned addr, int unsigned len);
+    @(negedge clk);
+    client_rd_cmd[c] = '{addr: addr, len: len};
+    client_rd_valid[c] = 1'b1;
+    while (!rd_cmd_ready[c]) @(negedge clk);
+    @(negedge clk);
+    client_rd_valid[c] = 1'b0;
+  endtask
+
+  function automatic logic [DATA_W-1:0] client_data(longint unsigned addr);
+    return {addr[31:0] ^ 32'h5A5A_0000, ~addr[31:0], addr[31:0] + 32'd7, 32'hC0DE_0000 | 32'(addr[11:4])};
+  endfunction
+
+  task automatic client_write(int unsigned c, longint unsigned addr, int unsigned beats, int unsigned gap_max);
+    @(negedge clk);
+    client_wr_cmd[c] = '{addr: addr, len: 32'(16 * beats)};
+    client_wr_valid[c] = 1'b1;
+    while (!wr_cmd_ready[c]) @(negedge clk);
+    @(negedge clk);
+    client_wr_valid[c] = 1'b0;
+    for (int b = 0; b < beats; b++) begin
+      repeat ($urandom_range(gap_max, 0)) @(negedge clk);
+      client_beat[c] = '{data: client_data(addr + 64'(16 * b)), last: (b == beats - 1)};
+      client_beat_valid[c] = 1'b1;
+      while (!wr_beat_ready[c]) @(negedge clk);
+      @(negedge clk);
+      client_beat_valid[c] = 1'b0;
+    end
+  endtask
+
+  // completion beats held back by the write data of another client
+  int unsigned cpl_beat_waits;
+  int unsigned client_resps;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      client_resps <= 0;
+      cpl_beat_waits <= 0;
+    end else begin
+      if (wr_beat_valid[0] && !wr_beat_ready[0]) cpl_beat_waits <= cpl_beat_waits + 1;
+      if (wr_resp_valid[RF_DMA_F]) begin
+        client_resps <= client_resps + 1;
+        if (wr_resp[RF_DMA_F].err) fail("write response error on the F client");
+      end
+    end
+  end
+
+  task automatic test_cpl_behind_client();
+    int unsigned bursts;
+    int unsigned waits_before;
+    bit traffic_done;
+    consume_enabled = 1'b1;
+    ready_pct = 100;
+    waits_before = cpl_beat_waits;
+    bursts = 0;
+    traffic_done = 1'b0;
+    fork
+      begin
+        for (int k = 0; k < 40; k++) begin
+          post(k % QUEUES, make_desc(RF_OP_VERIFY, $urandom_range(40, 5), RF_ST_OK));
+          doorbell(k % QUEUES);
+          repeat ($urandom_range(30, 0)) @(negedge clk);
+        end
+        drain(40000);
+        traffic_done = 1'b1;
+      end
+      while (!traffic_done) begin
+        client_write(RF_DMA_F, SCRATCH_BASE + 64'(256 * (bursts % 16)), 16, 10);
+        bursts++;
+      end
+    join
+    repeat (200) @(negedge clk);
+    if (client_resps != bursts) fail($sformatf("%0d of %0d F client writes answered", client_resps, bursts));
+    for (int b = 0; b < 16 * ((bursts < 16) ? bursts : 16); b++) begin
+      logic [DATA_W-1:0] got;
+      for (int i = 0; i < 16; i++) got[8*i+:8] = u_mem.read_byte(SCRATCH_BASE + 64'(16 * b + i));
+      if (got != client_data(SCRATCH_BASE + 64'(16 * b))) fail($sformatf("F client beat %0d differs in memory", b));
+    end
+    if (cpl_beat_waits == waits_before) fail("no completion beat waited behind the F client's data");
+    $display("completion beats behind client data: %0d wait cycles over %0d F bursts", cpl_beat_waits - waits_before,
+             bursts);
+  endtask
+
+  // a bus fault names the owner of the transfer: the V or F job, or the entry being written
+  task automatic test_owner_fault(int unsigned client, int unsigned channel);
+    int unsigned index;
+    int unsigned q;
+    longint unsigned addr;
+    logic [31:0] tail;
+    consume_enabled = 1'b1;
+    ready_pct = 100;
+    lite_write(RF_REG_DMA_TIMEOUT, 200);
+    // a few entries first, so the ring index and the tail are not zero
+    for (int k = 0; k < 3; k++) post(k + 1, make_desc(RF_OP_VERIFY, 10, RF_ST_OK));
+    for (int k = 1; k < QUEUES; k++) doorbell(k);
+    drain(20000);
+    if (client == RF_DMA_HOST) begin
+      q = 3;
+      index = posted[q] % 64;
+      lite_read(RF_REG_CPL_TAIL, tail);
+      addr = CPL_BASE + 64'(16 * tail);
+      u_mem.add_hang(addr, addr + 15, channel);
+      post(q, make_desc(RF_OP_VERIFY, 10, RF_ST_OK));
+      doorbell(q);
+    end else begin
+      // the other context holds a job too, so the record must pick the client's own
+      post(1, make_desc(RF_OP_VERIFY, 100000, RF_ST_OK));
+      post(2, make_desc(RF_OP_SIGN, 100000, RF_ST_OK));
+      doorbell(1);
+      doorbell(2);
+      wait_dispatched(1, posted[1] - 1);
+      wait_dispatched(2, posted[2] - 1);
+      q = (client == RF_DMA_V) ? 1 : 2;
+      index = (posted[q] - 1) % 64;
+      addr = SCRATCH_BASE + 64'h1000;
+      u_mem.add_hang(addr, addr + 255, channel);
+      if (channel == 1) client_read(client, addr, 64);
+      else client_write(client, addr, 4, 0);
+    end
+    repeat (600) @(negedge clk);
+    lite_expect(RF_REG_STATUS, 1 << RF_STATUS_FAULT, 1 << RF_STATUS_FAULT);
+    lite_expect(RF_REG_FAULT, 32'h1 | (32'(channel) << 4) | (32'(q) << 8) | (32'(index) << 16));
+    lite_expect(RF_REG_FAULT_ADDR_LO, addr[31:0]);
+    lite_expect(RF_REG_FAULT_ADDR_HI, addr[63:32]);
+    if (client == RF_DMA_HOST) lite_expect(RF_REG_CPL_TAIL, tail);
+  endtask
+
   bit stop_posting;
 
   // reset with every queue busy, then the engine starts over from its reset state
@@ -1555,7 +1692,17 @@ module tb_rf_hostq;
     reset_all();
     setup(1'b1);
     test_reset_mid_traffic();
+    test_cpl_behind_client();
     test_fault();
+    reset_all();
+    setup(1'b1);
+    test_owner_fault(RF_DMA_HOST, 4);
+    reset_all();
+    setup(1'b1);
+    test_owner_fault(RF_DMA_V, 1);
+    reset_all();
+    setup(1'b1);
+    test_owner_fault(RF_DMA_F, 4);
 
     if (completions < 700) fail($sformatf("only %0d completions", completions));
     if (doorbells_in_fetch == 0) fail("no doorbell arrived during a fetch of its queue");
