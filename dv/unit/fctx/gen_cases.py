@@ -7,6 +7,7 @@ row layout of the key regions: rows of two complex entries, entry 2r in bits
 """
 
 import argparse
+import copy
 import os
 import struct
 import sys
@@ -14,7 +15,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from rfmodel import consts, engine, fpmath, ntru  # noqa: E402
+from rfmodel import consts, engine, fpmath, ntru, sampler  # noqa: E402
 
 OP_LOAD_KEY = 1
 OP_SIGN = 2
@@ -24,6 +25,8 @@ KEY_BASE = 0x1_0000_0000
 MSG_BASE = 0x2_0000_0000
 SIG_BASE = 0x3_0000_0000
 STRIDE = 0x1_0000
+# added to every NTT(h) point by the testbench, as in tb_rf_fctx.sv
+PK_SHIFT = 6144
 
 
 def bits(x):
@@ -171,8 +174,68 @@ def main():
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, failed, msg=msg, error="write", restarts=-1)
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_det.hex" % case)
 
+    # region 0 rows changed by the testbench for one job each, and put back after it: the
+    # basis times 2^12, so every norm is far over the bound, and NTT(h) plus PK_SHIFT at every
+    # point, so h gains that constant term and the s1 of the verify-after-sign is far too long
+    region, logn, case = 0, args.logn[0], 0
+    msg = bytes((37 * k + case) & 0xFF for k in range(29 + 3 * case))
+    key = model.regions[(region, 0)]
+    for kind, limit in (("basis", 1), ("pk", 0xFFFF)):
+        changed = copy.copy(key)
+        if kind == "basis":
+            for name in ("b00", "b01", "b10", "b11"):
+                setattr(changed, name, [(re * 4096.0, im * 4096.0) for re, im in getattr(key, name)])
+        else:
+            changed.h = list(key.h)
+            changed.h[0] = (changed.h[0] + PK_SHIFT) % consts.Q
+        state = key.prefix.copy()
+        state.update(msg)
+        seed = state.digest(engine.SEED_BYTES)
+        done, _ = engine.Engine(cfg, restart_limit=limit)._sign(changed, msg, engine.det_salt(logn),
+                                                                sampler.Tape(seed))
+        assert done.status == (engine.LIMIT if kind == "basis" else engine.VERIFY_FAIL), (kind, done.name, done.restarts)
+        job(OP_SIGN_DET, region, logn, case, limit, done, msg=msg, error=kind)
+    done, sig = model.sign_det(region, 0, msg)
+    write_bytes(files(case, "det.hex"), sig + bytes(-len(sig) % 16))
+    job(OP_SIGN_DET, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_det.hex" % case)
+
+    # a logn 4 key in region 0: a key read that fails, an abort in the key read, a key whose
+    # leaves are out of range, then the key itself, signed both ways
+    region, logn = 0, 4
+    case = new_case()
+    deep = engine.Engine(cfg)
+    f, g, F, G = ntru.keygen(logn, seed="fctx-%d-%d" % (args.seed, case))
+    msg = bytes((29 * k + case) & 0xFF for k in range(45))
+    trng = bytes((13 * k + case) & 0xFF for k in range(engine.TRNG_BYTES))
+    write_bytes(files(case, "key.hex"), engine.key_image(f, g, F, G))
+    write_bytes(files(case, "msg.hex"), msg)
+    write_bytes(files(case, "trng.hex"), trng)
+    job(OP_LOAD_KEY, region, logn, case, 0xFFFF, failed, key="case%d_key.hex" % case, error="key")
+    job(OP_LOAD_KEY, region, logn, case, 0xFFFF, aborted, key="case%d_key.hex" % case, abort=6)
+    scaled_case = new_case()
+    scaled = [[2 * x for x in poly] for poly in (f, g, F, G)]
+    write_bytes(files(scaled_case, "key.hex"), engine.key_image(*scaled))
+    write_bytes(files(scaled_case, "msg.hex"), b"")
+    done, _ = deep.load_key(0, 0, logn, *scaled)
+    assert done.status == engine.INVALID
+    job(OP_LOAD_KEY, region, logn, scaled_case, 0xFFFF, done, key="case%d_key.hex" % scaled_case)
+    done, _ = deep.load_key(0, 0, logn, f, g, F, G)
+    with open(files(case, "rows.hex"), "w") as out:
+        out.write("\n".join(region_rows(deep.regions[(0, 0)])) + "\n")
+    job(OP_LOAD_KEY, region, logn, case, 0xFFFF, done, key="case%d_key.hex" % case,
+        rows="case%d_rows.hex" % case)
+    done, sig = deep.sign_det(0, 0, msg)
+    write_bytes(files(case, "det.hex"), sig + bytes(-len(sig) % 16))
+    job(OP_SIGN_DET, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_det.hex" % case)
+    done, sig = deep.sign_trng(0, 0, msg, trng)
+    write_bytes(files(case, "sign.hex"), sig + bytes(-len(sig) % 16))
+    job(OP_SIGN, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_sign.hex" % case,
+        trng="case%d_trng.hex" % case)
+
     # a bus fault in the middle of a SIGN_DET stops both flows with no completion; it is the
     # last job, because the context then holds until reset
+    region, logn, case = 1, args.logn[1], 1
+    msg = bytes((37 * k + case) & 0xFF for k in range(29 + 3 * case))
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, aborted, msg=msg, abort=1500, error="fault",
         restarts=-1)
 

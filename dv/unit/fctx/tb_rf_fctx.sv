@@ -58,8 +58,9 @@ module tb_rf_fctx #(
   always @(posedge clk) begin
     if (trng_valid && trng_ready) void'(trng_words.pop_front());
   end
+  // the TRNG stalls at random
   always @(negedge clk) begin
-    trng_valid <= trng_words.size() != 0;
+    trng_valid <= trng_words.size() != 0 && $urandom_range(3, 0) != 0;
     trng_data <= (trng_words.size() != 0) ? trng_words[0] : '0;
   end
 
@@ -136,6 +137,43 @@ module tb_rf_fctx #(
     end else begin
       $display("  signature %s matches (%0d bytes)", name, count);
     end
+  endtask
+
+  // rows of region 0 changed for one job and put back after it, through the flop model of the
+  // region RAM, so this testbench does not build with RF_ASAP7_MACROS
+  localparam int unsigned PK_SHIFT = 6144;
+  localparam int unsigned Q = 12289;
+  logic [RF_ROW_W-1:0] saved_rows[$];
+  int unsigned saved_first;
+
+  task automatic change_region(string kind, int logn);
+    int unsigned count;
+    saved_rows.delete();
+    if (kind == "basis") begin
+      saved_first = 0;
+      count = rf_key_basis_rows(logn);
+    end else begin
+      saved_first = rf_key_pk_row(logn);
+      count = ((1 << logn) + 15) / 16;
+    end
+    for (int r = 0; r < count; r++) begin
+      logic [RF_ROW_W-1:0] row;
+      row = u_regions.g_region[0].u_ram.g_flops.array[saved_first+r];
+      saved_rows.push_back(row);
+      if (kind == "basis") begin
+        // every nonzero binary64 word times 2^12
+        for (int w = 0; w < 4; w++) if (row[64*w+52+:11] != '0) row[64*w+52+:11] += 11'd12;
+      end else begin
+        for (int k = 0; k < 16 && 16 * r + k < (1 << logn); k++)
+          row[16*k+:16] = 16'((32'(row[16*k+:16]) + PK_SHIFT) % Q);
+      end
+      u_regions.g_region[0].u_ram.g_flops.array[saved_first+r] = row;
+    end
+  endtask
+
+  task automatic restore_region();
+    foreach (saved_rows[r]) u_regions.g_region[0].u_ram.g_flops.array[saved_first+r] = saved_rows[r];
+    saved_rows.delete();
   endtask
 
   // job script
@@ -223,6 +261,13 @@ module tb_rf_fctx #(
       end else if (error == "write") begin
         u_mem.add_error(SIG_BASE + STRIDE * longint'(case_id) + 64'd16,
                         SIG_BASE + STRIDE * longint'(case_id) + 64'd31, 1'b1, 2'b10);
+      end else if (error == "key") begin
+        u_mem.add_error(KEY_BASE + STRIDE * longint'(case_id) + 64'd16,
+                        KEY_BASE + STRIDE * longint'(case_id) + 64'd31, 1'b0, 2'b10);
+      end else if (error == "basis" || error == "pk") begin
+        if (region != 0) $fatal(1, "jobs.txt line %0d: region %0d rows cannot be changed", jobs, region);
+        @(negedge clk);
+        change_region(error, logn);
       end else if (error != "-" && error != "fault") begin
         $fatal(1, "jobs.txt line %0d: unknown error kind %s", jobs, error);
       end
@@ -302,6 +347,10 @@ module tb_rf_fctx #(
         errors++;
       end
       repeat (4) @(posedge clk);
+      if (saved_rows.size() != 0) begin
+        @(negedge clk);
+        restore_region();
+      end
       // every F job leaves its sponges cleared
       if (u_keccak.g_sponge[0].u_sponge.state != '0 || u_keccak.g_sponge[2].u_sponge.state != '0) begin
         $display("ERROR: job %0d left sponge state behind", jobs);
