@@ -481,6 +481,23 @@ def build(seed):
     s.check(d11, hn)
     s.check(l10, hn)
 
+    s.comment("flush while key-region reads are outstanding, then the pass again")
+    logn = 6
+    hn = 1 << (logn - 1)
+    a = aligned(rng, logn)
+    y = aligned(rng, logn, [(a, hn)])
+    rb = 2 * rng.randrange(0, 64) * hn
+    s.region_load(rb, s.poly(hn))
+    s.load(a, s.poly(hn))
+    for delay in range(0, 12):
+        s.tag = (s.tag + 1) & 0xFF
+        s.lines.append("C %d %d %d %d %d %d %d %d 0 0 %d 0 %016x %d" % (
+            OPS["CMUL"], logn, WORK, REGION, WORK, WORK, a, rb, y, 0, s.tag))
+        s.lines.append("F %d" % delay)
+    s.cmd("CMUL", logn, a=a, b=rb, y0=y, src=(WORK, REGION, WORK))
+    s.wait()
+    s.check(y, hn)
+
     s.comment("clear of a range and of the whole memory")
     s.cmd("CLEAR", 0, a=5)
     s.cmd("CLEAR", 4, a=48)

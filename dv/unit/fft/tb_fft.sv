@@ -262,12 +262,14 @@ module tb_fft;
   int overlapped = 0;
   int held_reads = 0;
   int held_leaf = 0;
+  int dropped_region = 0;
   always_ff @(posedge clk) begin
     if (leaf_mem_valid && leaf_mem_ready && (|pass_valid || dut.u_mem.wr_valid != '0)) leaf_during_pass++;
     if (dut.wr_valid[2]) delayed_writes++;
     if (cmd_valid && cmd_ready && dut.desc_count != '0) overlapped++;
     if ((dut.u_front.pend_work & dut.slot_hit) != '0) held_reads++;
     if (leaf_mem_valid && leaf_mem_req.src == RF_SRC_WORK && dut.leaf_block) held_leaf++;
+    if (region_rsp_valid && dut.u_ports.drop != '0) dropped_region++;
   end
 
   // every task starts and ends at a falling edge
@@ -437,8 +439,9 @@ module tb_fft;
              delayed_writes);
     $display("passes taken behind pending writes %0d, read cycles held %0d, leaf cycles held %0d",
              overlapped, held_reads, held_leaf);
+    $display("region responses dropped after a flush %0d", dropped_region);
     if (errors != 0 || checks == 0 || leaf_during_pass == 0 || delayed_writes == 0 ||
-        overlapped == 0 || held_reads == 0 || held_leaf == 0)
+        overlapped == 0 || held_reads == 0 || held_leaf == 0 || dropped_region == 0)
       $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
