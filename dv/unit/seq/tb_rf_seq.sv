@@ -198,12 +198,13 @@ module tb_rf_seq;
     return 1'b1;
   endfunction
 
-  // completions, collected with random back-pressure
+  // completions, collected with random back-pressure, or held back by a test
+  bit done_hold = 1'b0;
   rf_job_done_t dones[$];
 
   always @(posedge clk) begin
     if (rst_n && done_valid && done_ready) dones.push_back(done);
-    done_ready <= ($urandom_range(3, 0) != 0);
+    done_ready <= ($urandom_range(3, 0) != 0) && !done_hold;
   end
 
   // ---------------------------------------------------------------------
@@ -374,7 +375,8 @@ module tb_rf_seq;
   endfunction
 
   assign spg_cmd_ready = !spg_busy;
-  assign spg_absorb_ready = spg_busy && spg_now.op == RF_SPG_ABSORB;
+  bit spg_stall = 1'b0;
+  assign spg_absorb_ready = spg_busy && spg_now.op == RF_SPG_ABSORB && !spg_stall;
   assign spg_coef_valid = spg_busy && spg_now.op == RF_SPG_SQUEEZE_COEFS && spg_left > 0;
   assign spg_coef = c_value(squeeze_count);
 
@@ -633,6 +635,23 @@ module tb_rf_seq;
     if (!ops_are(full)) fail($sformatf("tag %h: NTT command sequence", tag));
     if (flushes != flushes_before + 1) fail($sformatf("tag %h: sponge not flushed once", tag));
   endtask
+
+  // an F job cut before it starts, and an error beat taken by a VERIFY in its drain
+  int cuts_before_start = 0;
+  int drain_errors = 0;
+
+  int wipe_restarts = 0;
+  int verify_waits = 0;
+  int f_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && wipe_regions && u_seq.bg_start != '0) wipe_restarts++;
+    if (rst_n && int'(u_seq.u_vctx.v_state) == 3 && !u_seq.done_pop[1]) verify_waits++;
+    if (rst_n && int'(u_seq.f_state) == 6 && !u_seq.done_pop[0]) f_waits++;
+    if (rst_n && int'(u_seq.f_state) == 3 && u_seq.f_cut && !u_seq.f_start) cuts_before_start++;
+    if (rst_n && dma_beat_valid && dma_beat_ready && dma_beat.err && int'(u_seq.u_vctx.u_verify.run) == 2)
+      drain_errors++;
+  end
 
   // ---------------------------------------------------------------------
   initial begin
@@ -1049,6 +1068,152 @@ module tb_rf_seq;
     run_verify(4, 33, -1, -1, 1'b1, RF_ST_OK, 32'hE000_0011, 1);
     $display("bus fault wipe done");
 
+
+    // a ZEROIZE claimed as a LOAD_KEY's first wipe ends cuts the job before it starts; the ZEROIZE
+    // is sent 0 to 7 cycles after the last wipe row, so one claim lands in the cycle the wipe ends
+    f_load_delay = 100;
+    for (int delay = 0; delay < 8; delay++) begin
+      automatic int cuts_before = cuts_before_start;
+      starts = f_starts;
+      j = make_job(RF_OP_LOAD_KEY, 4, 0, 0, 0, 32'hC200_0000 + 32'(2 * delay));
+      k = make_job(RF_OP_ZEROIZE, 0, 0, 0, 2, 32'hC200_0001 + 32'(2 * delay));
+      fork
+        send(j);
+        begin
+          wait (int'(u_seq.f_state) == 2 && region_wipe_busy[0] &&
+                32'(u_regions.g_region[0].wipe_row) == ROWS - 1);
+          repeat (delay) @(posedge clk);
+          send(k);
+        end
+      join
+      expect_done(j, RF_ST_ABORTED, 0);
+      expect_done(k, RF_ST_OK, 0);
+      if (!(order[j.desc.tag] < order[k.desc.tag])) fail("ZEROIZE completed before the LOAD_KEY it cut");
+      if (cuts_before_start != cuts_before && f_starts != starts)
+        fail("a LOAD_KEY cut before its start reached the F flow");
+      if (u_seq.state[0] != RF_REG_EMPTY || !region_is_zero(0)) fail("region 0 after the cut LOAD_KEY");
+    end
+    if (cuts_before_start == 0) fail("no ZEROIZE cut a LOAD_KEY between its first wipe and its start");
+    $display("LOAD_KEY cut before its start done");
+
+    // a slave error on the beat taken while an aborted VERIFY drains: the sponge holds the first
+    // error beat of the message until the abort has moved the flow to its drain
+    for (int first = 0; first < 3; first++) begin
+      j = make_job(RF_OP_VERIFY, 6, 0, 0, 2, 32'hD100_0000 + 32'(first));
+      j.desc.key_addr = 64'h40000;
+      j.desc.sig_addr = 64'h50000;
+      j.desc.msg_addr = 64'h60000;
+      j.desc.msg_len = 32'd30000;
+      err_lo = 64'h60000 + 64'(800 * first);
+      err_hi = 64'h60000 + 64'd30000;
+      ntt_ops.delete();
+      fork
+        send(j);
+        begin
+          wait (dma_beat_valid && dma_beat.err);
+          spg_stall = 1'b1;
+          @(negedge clk);
+          abort_valid = 1'b1;
+          abort_queue = j.queue_id;
+          abort_index = j.index;
+          @(negedge clk);
+          abort_valid = 1'b0;
+          wait (int'(u_seq.u_vctx.u_verify.run) != 1);
+          @(negedge clk);
+          spg_stall = 1'b0;
+        end
+      join
+      expect_done(j, RF_ST_ABORTED, 0);
+      if (ntt_ops.size() < 4) fail("aborted VERIFY did not clear its partition");
+      for (int i = 0; i < 4; i++) begin
+        if (ntt_ops[ntt_ops.size() - 4 + i] != RF_NTT_CLEAR) fail("aborted VERIFY did not clear every quarter");
+      end
+    end
+    err_lo = '1;
+    err_hi = '0;
+    if (drain_errors == 0) fail("no error beat reached an aborted VERIFY while it drained");
+    $display("VERIFY drain with slave errors done: %0d error beats in the drain", drain_errors);
+    run_verify(4, 33, -1, -1, 1'b1, RF_ST_OK, 32'hD100_0010, 1);
+
+    // a bus fault while a LOAD_KEY wipes its region first; rf_fctx is busy from the fault on, as
+    // rf_fctx_job wipes and halts, so the job never starts and never completes
+    starts = f_starts;
+    j = make_job(RF_OP_LOAD_KEY, 4, 0, 0, 0, 32'hC300_0001);
+    fork
+      send(j);
+      begin
+        wait (int'(u_seq.f_state) == 2);
+        repeat (10) @(negedge clk);
+        fault = 1'b1;
+        f_busy = 1'b1;
+      end
+    join
+    repeat (ROWS + 2000) @(posedge clk);
+    if (dones.size() != 0) fail("a LOAD_KEY completed after the bus fault");
+    if (f_starts != starts) fail("a LOAD_KEY started after the bus fault");
+    $display("bus fault in the first wipe of a LOAD_KEY: F context held in state %0d", int'(u_seq.f_state));
+    @(negedge clk);
+    rst_n = 1'b0;
+    fault = 1'b0;
+    f_busy = 1'b0;
+    dma_cmds.delete();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    wait (wipe_done);
+    j = make_job(RF_OP_LOAD_KEY, 4, 0, 0, 0, 32'hC300_0002);
+    send(j);
+    expect_done(j, RF_ST_OK, 0);
+
+    // VERIFY and LOAD_KEY entries that wait while the completion register holds a ZEROIZE entry
+    done_hold = 1'b1;
+    k = make_job(RF_OP_ZEROIZE, 0, 1, 0, 2, 32'hC400_0001);
+    send(k);
+    wait (done_valid && done.tag == k.desc.tag);
+    j = make_job(RF_OP_LOAD_KEY, 4, 0, 0, 0, 32'hC400_0004);
+    fork
+      run_verify(2, 5, -1, -1, 1'b1, RF_ST_OK, 32'hC400_0002, 1);
+      begin
+        send(j);
+        wait (int'(u_seq.u_vctx.v_state) == 3 && int'(u_seq.f_state) == 6);
+        repeat (20) @(posedge clk);
+        @(negedge clk);
+        done_hold = 1'b0;
+        expect_done(j, RF_ST_OK, 0);
+      end
+    join
+    expect_done(k, RF_ST_OK, 0);
+    if (!(order[k.desc.tag] < order[32'hC400_0002]) || !(order[k.desc.tag] < order[j.desc.tag]))
+      fail("an entry overtook the ZEROIZE entry held ahead of it");
+    if (verify_waits == 0 || f_waits == 0) fail("no VERIFY or no LOAD_KEY entry waited for the completion register");
+
+    // constant writes: each marks every region for a wipe, also in the cycle a background wipe of
+    // an earlier write starts
+    for (int delay = 0; delay < 3; delay++) begin
+      @(negedge clk);
+      wipe_regions = 1'b1;
+      @(negedge clk);
+      wipe_regions = 1'b0;
+      repeat (20) @(negedge clk);
+      wipe_regions = 1'b1;
+      @(negedge clk);
+      wipe_regions = 1'b0;
+      wait (region_wipe_done[0]);
+      @(negedge clk);
+      repeat (delay) @(negedge clk);
+      wipe_regions = 1'b1;
+      @(negedge clk);
+      wipe_regions = 1'b0;
+      wait (wipe_done);
+      for (int r = 0; r < REGIONS; r++) begin
+        if (!region_is_zero(r) || u_seq.state[r] != RF_REG_EMPTY)
+          fail($sformatf("region %0d kept after constant writes", r));
+      end
+    end
+    if (wipe_restarts == 0) fail("no constant write came in the cycle a background wipe started");
+    j = make_job(RF_OP_LOAD_KEY, 4, 0, 0, 0, 32'hC400_0003);
+    send(j);
+    expect_done(j, RF_ST_OK, 0);
+    $display("completion wait and constant writes during background wipes done");
 
     repeat (20) @(posedge clk);
     if (dones.size() != 0) fail($sformatf("%0d unexpected completions", dones.size()));
