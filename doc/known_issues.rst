@@ -112,19 +112,16 @@ Targets and measurements
        cover points have no figures yet, and no functional point has a hit
        count. Every unit reached 90 % of lines and of branches in those runs.
    * - Uncovered points not yet judged
-     - Of the points not hit in those runs, the unreachable ones are listed in
-       doc/test_plan.rst and four register reads have a test. The others have
-       neither a test nor a reason yet: the fault attribution of a V-context
-       or completion-write fault (``rf_hostq.sv`` 567 and 574), the waits on a
-       ready signal in ``rf_hostq.sv`` 320 and ``rf_hostq_cpl.sv`` 135 and 142,
-       a key read that fails, a leaf check that fails and the related
-       ``rf_keyx`` and ``rf_keyx_tree`` arms, a tree walk that reaches its
-       limit, a verify-after-sign failure, the norm checks of ``rf_sign_norm``,
-       the F job cut before it starts in ``rf_seq.sv`` (399 to 402 and 633 to
-       637), the slave error during a VERIFY drain, and single arms in
-       ``rf_fft_mem``, ``rf_fft_ports``, ``rf_keccak_round``,
-       ``rf_keccak_sponge``, ``rf_sign_front``, ``rf_sign_pack``,
-       ``rf_sign_verify``, ``rf_fctx``, ``rf_tree`` and ``rf_tree_leaf``.
+     - Of the points not hit by the unit testbenches, the unreachable ones
+       are listed with their reasons in doc/test_plan.rst and the others have
+       a directed case, except these, which have neither: the waits of
+       ``rf_keyx_tree`` on the pass and leaf handshakes of its leaf steps
+       (``rf_keyx_tree.sv`` 315, 319 and 326), not reached by the LOAD_KEY
+       jobs at logn 2, 3 and 4 of ``test-fctx``, the grant of a leaf access
+       that has waited two cycles (``rf_fft_mem.sv`` 82) and the saturation
+       of that wait count (``rf_fft_ports.sv`` 221), reached by none of
+       ``test-fft``, ``test-tree-sys-p1``, ``test-tree-sys-p2`` and
+       ``test-fctx``.
    * - Function bodies are not measured
      - Verilator 5.052 counts no point inside a function body, so
        ``make coverage`` leaves them out of the figures and counts them apart.

@@ -282,8 +282,10 @@ Unit tests
        to the later write handshake and the new one after it. LOAD_KEYs held
        by a ZEROIZE of a region they overwrite while other F jobs go ahead,
        the completion writer turnaround of at most 6 cycles, and head-buffer
-       aborts entering the FIFO no earlier than ta. Run with both slaves of
-       ``test-dma``.
+       aborts entering the FIFO no earlier than ta. Completion writes whose
+       beat waits behind the write data of the F client, and bus faults on a
+       completion write, a V read and an F write, each of which must name the
+       queue and index of its owner. Run with both slaves of ``test-dma``.
      - passes
    * - ``rf_seq``
      - ``seq_unit``
@@ -298,7 +300,16 @@ Unit tests
        cycles, all four quarters of the partition cleared), a constant write
        that empties every region, reset in mid-traffic, and a bus fault during
        a VERIFY (no completion, partition cleared, sponge 1 flushed, context
-       held until reset).
+       held until reset). A ZEROIZE sent 0 to 7 cycles after the last row of
+       a LOAD_KEY's first wipe, so that one claim lands as the wipe ends and
+       cuts the job before the F flow starts. VERIFY aborts whose first
+       message beat with a slave error is held by the sponge until the abort
+       arrives and is then taken during the drain (``ABORTED``). A bus fault
+       during the first wipe of a LOAD_KEY, after which the job neither
+       starts nor completes. A VERIFY entry held behind a ZEROIZE entry that
+       the completion port does not take, and constant writes, one of them
+       in the cycle in which a background wipe of an earlier write starts,
+       after which every region is empty and zero.
      - passes
    * - ``rf_falcon``
      - ``top_smoke``
@@ -310,12 +321,19 @@ Unit tests
    * - ``rf_fctx``
      - ``test-fctx``
      - The F context with ``rf_keyx``, ``rf_sign``, ``rf_keccak``,
-       ``rf_ntt``, ``rf_dma`` and ``rf_const`` at logn 2 and 3. LOAD_KEY
-       region rows and SIGN_DET and SIGN signatures against the model, an
-       empty message, LIMIT at ``RESTART_LIMIT`` 1, a key with a wrong G,
-       aborts of LOAD_KEY and SIGN_DET, and slave errors on the message read
-       and the signature write, each followed by a clean job. Every F job
-       must leave its sponges cleared.
+       ``rf_ntt``, ``rf_dma`` and ``rf_const`` at logn 2, 3 and 4, with the
+       TRNG stalling at random. LOAD_KEY region rows and SIGN_DET and SIGN
+       signatures against the model, an empty message, LIMIT at
+       ``RESTART_LIMIT`` 1, a key with a wrong G, a key whose leaves are out
+       of range, aborts of LOAD_KEY (also during the key read) and SIGN_DET,
+       and slave errors on the key read, the message read and the signature
+       write, each followed by a clean job. Two SIGN_DET jobs run on region
+       rows that the testbench changes before the job and restores after it,
+       with the outcome the model gives for the changed key: the basis times
+       2^12 ends in LIMIT, and NTT(h) plus 6,144 at every point fails the
+       verify-after-sign. The rows are changed in the flop model of the
+       region RAM, so the test does not build with ``RF_ASAP7_MACROS``. Every
+       F job must leave its sponges cleared.
      - passes
 
 Two further targets are outside ``make test`` and have no result recorded
@@ -982,9 +1000,9 @@ every point that was not hit.
 
    * - Points
      - Reason
-   * - ``default`` arms: ``rf_const.sv`` 223, ``rf_fpu_divsqrt.sv`` 194,
-       ``rf_hostq.sv`` 331, ``rf_keccak_sponge.sv`` 384, ``rf_ntt_core.sv``
-       293, 408 and 510, ``rf_seq.sv`` 424 and 529, ``rf_seq_vctx.sv`` 151,
+   * - ``default`` arms: ``rf_const.sv`` 223, ``rf_fpu_divsqrt.sv`` 195,
+       ``rf_hostq.sv`` 336, ``rf_keccak_sponge.sv`` 384, ``rf_ntt_core.sv``
+       293, 419 and 521, ``rf_seq.sv`` 471 and 576, ``rf_seq_vctx.sv`` 151,
        ``rf_seq_verify.sv`` 283, ``rf_tree.sv`` 364, ``rf_tree_leaf.sv`` 365
        and 407
      - Each ``case`` names every value its state or step register can take
@@ -997,6 +1015,83 @@ every point that was not hit.
      - Unreachable in the engine, because ``rf_hostq`` completes an aborted
        descriptor before dispatch itself and always hands jobs over with
        ``aborted`` low. ``seq_unit`` does not send an aborted VERIFY.
+   * - ``rf_const.sv`` 220 (``else``, a window write waiting for the table
+       port)
+     - The port is busy only during a twiddle lookup, which rf_fft makes
+       for the FFT, split, merge and constant-operand passes and rf_ntt for
+       its transforms. Those run only within a job, while rf_hostq holds the
+       window locked, and the wipe after an F job issues clear passes only.
+       ``test-const`` makes its lookups with the lock held.
+   * - ``rf_const.sv`` 222 (``else``, a window read withdrawn before its
+       reply)
+     - rf_hostq holds a window read until it is taken (assertion
+       ``a_const_rd_hold`` of ``rf_hostq_lite``, also proved by
+       ``formal-lite``).
+   * - ``rf_hostq.sv`` 325 and ``rf_hostq_cpl.sv`` 135 (``else`` of the
+       command handshake of a descriptor fetch and of a completion write)
+     - The host client of rf_dma has one read and one write at a time. The
+       next command comes only after the burst of the previous one has left
+       the command splitter of rf_dma and its read buffer has taken the
+       command, so the ready is low only in the first cycle after reset,
+       when neither writer is in its command state.
+   * - ``rf_fctx.sv`` 247 (full pass owner FIFO)
+     - The FIFO holds one entry per pass open in rf_fft and is flushed with
+       it. rf_fft keeps at most 7 passes open (assertion ``a_open_bound``),
+       so the FIFO of depth 8 always has room.
+   * - ``rf_sign.sv`` 648 (``then`` arm of a walk that ends at the round
+       limit)
+     - A walk ends at the limit only when one sampler pair rejects for 64
+       rounds. The tape is SHAKE256 output of a seed hashed from the TRNG
+       words or the key and message, so no input can be chosen to make it
+       happen. ``test-tree`` reaches the limit in rf_tree with a crafted
+       tape.
+   * - ``rf_sign.sv`` 690 (``else`` of the wait for the norm pipeline)
+     - Every s2 coefficient that enters the two-stage norm pipeline is also
+       loaded into rf_ntt, and the check starts only after the registered
+       done of that load has been seen, at least three cycles after the last
+       coefficient, when the pipeline is empty.
+   * - ``rf_sign_pack.sv`` 65 (``then`` arm of the byte count after a beat)
+     - Bytes are added only while fewer than 16 are held, 8 for a salt word
+       and 2 for a coefficient, starting from zero, so the count reaches
+       exactly 16 and a beat never leaves more behind.
+   * - ``rf_seq.sv`` 665 (``then`` arm, region pending at the release of an
+       F job) and 703 (``else`` arm, ZEROIZE claim during a constant write)
+     - ``wipe_regions`` comes from a constant-window write, which rf_hostq
+       refuses while ``CTRL.DISPATCH`` is set or any context is busy
+       (``const_lock``), and rf_seq takes no job until every pending wipe
+       has started. No region is therefore pending while context F holds it,
+       and no ZEROIZE claims a region in the cycle of such a write.
+       ``seq_unit`` drives ``wipe_regions`` itself and does not do either.
+   * - ``rf_seq.sv`` 684 and 686 (a region returned by an F job cut before
+       its start)
+     - When a job is cut before its start, it holds only the regions of its
+       own key, because the end of the first wipe of a LOAD_KEY has already
+       returned the partner region of an earlier ``MAX_LOGN`` key. The
+       ZEROIZE that cuts the job takes every region of that key, so no region
+       is left to return. ``seq_unit`` cuts LOAD_KEY jobs at this point.
+   * - ``rf_keccak_round.sv`` 80 (``else`` of the round number test)
+     - A sponge requests the round only while it permutes, with its round
+       counter at 0 to 23. The counter reads 24 only after the last round,
+       when the request has dropped, so the granted round number is below 24.
+   * - ``rf_keccak_sponge.sv`` 190 (``then`` arm of the absorb byte clamp)
+     - Every caller absorbs an rf_dma beat or a word of at most 16 bytes.
+   * - ``rf_keccak_sponge.sv`` 295 and 330 (``FINAL`` to a sponge that
+       squeezes, ``SAVE`` of a sponge that squeezes)
+     - rf_sign_front and rf_seq_verify send one ``FINAL`` per hash, after an
+       ``INIT`` or a ``RESTORE`` and the absorbs. The only ``SAVE``, in
+       rf_keyx_load, follows the absorb of the key image.
+   * - ``rf_keccak_sponge.sv`` 371 (``else`` of ``HAS_TAPE``)
+     - Only rf_sign_front sends ``SQUEEZE_TAPE``, and only to sponge 0, the
+       one built with the tape.
+   * - ``rf_tree.sv`` 345 (``else`` of the leaf job handshake)
+     - The leaf engine returns to idle in the cycle it reports done, and the
+       walker offers its next leaf only after that report, so the leaf engine
+       is always ready.
+   * - ``rf_tree_leaf.sv`` 339 (``else`` of the first tb0 issue)
+     - The operands of the step are the l10 reads, issued as the leaf starts.
+       They have returned long before the first merge ends, after a sampler
+       pair of at least 78 cycles, and the merge result clears the wait, so
+       the step issues in its first cycle.
 
 
 Functional cover points
