@@ -114,14 +114,12 @@ Targets and measurements
    * - Uncovered points not yet judged
      - Of the points not hit by the unit testbenches, the unreachable ones
        are listed with their reasons in doc/test_plan.rst and the others have
-       a directed case, except these, which have neither: the waits of
-       ``rf_keyx_tree`` on the pass and leaf handshakes of its leaf steps
-       (``rf_keyx_tree.sv`` 315, 319 and 326), not reached by the LOAD_KEY
-       jobs at logn 2, 3 and 4 of ``test-fctx``, the grant of a leaf access
-       that has waited two cycles (``rf_fft_mem.sv`` 82) and the saturation
-       of that wait count (``rf_fft_ports.sv`` 221), reached by none of
-       ``test-fft``, ``test-tree-sys-p1``, ``test-tree-sys-p2`` and
-       ``test-fctx``.
+       a directed case, except two points of the rf_fft leaf port, which
+       have neither: the grant of a leaf access that has waited two cycles
+       (``rf_fft_mem.sv`` 82) and the saturation of that wait count
+       (``rf_fft_ports.sv`` 221). None of ``test-fft``, ``test-tree-sys-p1``,
+       ``test-tree-sys-p2`` and ``test-fctx`` reaches them, and no argument
+       has been found that they cannot be reached.
    * - Function bodies are not measured
      - Verilator 5.052 counts no point inside a function body, so
        ``make coverage`` leaves them out of the figures and counts them apart.

@@ -1069,6 +1069,14 @@ every point that was not hit.
        returned the partner region of an earlier ``MAX_LOGN`` key. The
        ZEROIZE that cuts the job takes every region of that key, so no region
        is left to return. ``seq_unit`` cuts LOAD_KEY jobs at this point.
+   * - ``rf_keyx_tree.sv`` 315, 319 and 326 (``else`` of the leaf write,
+       the normalization pass and the scaling passes of a leaf)
+     - The leaf write is offered only when every pass of rf_keyx has
+       written back, and during a LOAD_KEY no other flow issues passes, so
+       the work memory has no other access to grant first. The three passes
+       that follow are single-phase, and rf_fft has no pass open before the
+       first, so its two-entry command queue holds at most one of them when
+       the next is offered, and each is taken in the cycle it is offered.
    * - ``rf_keccak_round.sv`` 80 (``else`` of the round number test)
      - A sponge requests the round only while it permutes, with its round
        counter at 0 to 23. The counter reads 24 only after the last round,
