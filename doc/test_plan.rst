@@ -990,9 +990,9 @@ the register read-backs of ``test-hostq``.
 Unreachable points
 ~~~~~~~~~~~~~~~~~~
 
-The points below were not hit in those runs and cannot be reached by any
-stimulus, for the reason given. ``build/coverage/report/uncovered.txt`` lists
-every point that was not hit.
+The points below were not hit by the unit testbenches, and no directed case
+can reach them, for the reason given. ``build/coverage/report/uncovered.txt``
+lists every point that was not hit.
 
 .. list-table::
    :header-rows: 1
@@ -1033,7 +1033,8 @@ every point that was not hit.
        next command comes only after the burst of the previous one has left
        the command splitter of rf_dma and its read buffer has taken the
        command, so the ready is low only in the first cycle after reset,
-       when neither writer is in its command state.
+       when neither the fetch nor the completion writer is in its command
+       state.
    * - ``rf_fctx.sv`` 247 (full pass owner FIFO)
      - The FIFO holds one entry per pass open in rf_fft and is flushed with
        it. rf_fft keeps at most 7 passes open (assertion ``a_open_bound``),

@@ -174,9 +174,9 @@ def main():
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, failed, msg=msg, error="write", restarts=-1)
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_det.hex" % case)
 
-    # region 0 rows changed by the testbench for one job each, and put back after it: the
-    # basis times 2^12, so every norm is far over the bound, and NTT(h) plus PK_SHIFT at every
-    # point, so h gains that constant term and the s1 of the verify-after-sign is far too long
+    # region 0 rows changed by the testbench for one job each and put back after it. The basis
+    # times 2^12 puts every norm far over the bound. NTT(h) plus PK_SHIFT at every point adds that
+    # constant to h, which makes the s1 of the verify-after-sign far too long.
     region, logn, case = 0, args.logn[0], 0
     msg = bytes((37 * k + case) & 0xFF for k in range(29 + 3 * case))
     key = model.regions[(region, 0)]
@@ -199,8 +199,8 @@ def main():
     write_bytes(files(case, "det.hex"), sig + bytes(-len(sig) % 16))
     job(OP_SIGN_DET, region, logn, case, 0xFFFF, done, msg=msg, sig="case%d_det.hex" % case)
 
-    # a logn 4 key in region 0: a key read that fails, an abort in the key read, a key whose
-    # leaves are out of range, then the key itself, signed both ways
+    # a logn 4 key in region 0 after a key read that fails, an abort in the key read and a key
+    # whose leaves are out of range, then signed both ways
     region, logn = 0, 4
     case = new_case()
     deep = engine.Engine(cfg)

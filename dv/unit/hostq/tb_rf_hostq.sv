@@ -1568,7 +1568,7 @@ module tb_rf_hostq;
              bursts);
   endtask
 
-  // a bus fault names the owner of the transfer: the V or F job, or the entry being written
+  // a bus fault names the job that owns the transfer, or the entry being written
   task automatic test_owner_fault(int unsigned client, int unsigned channel);
     int unsigned index;
     int unsigned q;

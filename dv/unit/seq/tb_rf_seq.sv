@@ -1069,8 +1069,8 @@ module tb_rf_seq;
     $display("bus fault wipe done");
 
 
-    // a ZEROIZE claimed as a LOAD_KEY's first wipe ends cuts the job before it starts; the ZEROIZE
-    // is sent 0 to 7 cycles after the last wipe row, so one claim lands in the cycle the wipe ends
+    // a ZEROIZE claimed as a LOAD_KEY's first wipe ends cuts the job before it starts. It is sent
+    // 0 to 7 cycles after the last wipe row, so one claim lands in the cycle the wipe ends.
     f_load_delay = 100;
     for (int delay = 0; delay < 8; delay++) begin
       automatic int cuts_before = cuts_before_start;
@@ -1096,8 +1096,8 @@ module tb_rf_seq;
     if (cuts_before_start == 0) fail("no ZEROIZE cut a LOAD_KEY between its first wipe and its start");
     $display("LOAD_KEY cut before its start done");
 
-    // a slave error on the beat taken while an aborted VERIFY drains: the sponge holds the first
-    // error beat of the message until the abort has moved the flow to its drain
+    // a slave error on the beat taken while an aborted VERIFY drains. The sponge holds the first
+    // error beat of the message until the abort has moved the flow to its drain.
     for (int first = 0; first < 3; first++) begin
       j = make_job(RF_OP_VERIFY, 6, 0, 0, 2, 32'hD100_0000 + 32'(first));
       j.desc.key_addr = 64'h40000;
@@ -1135,8 +1135,8 @@ module tb_rf_seq;
     $display("VERIFY drain with slave errors done: %0d error beats in the drain", drain_errors);
     run_verify(4, 33, -1, -1, 1'b1, RF_ST_OK, 32'hD100_0010, 1);
 
-    // a bus fault while a LOAD_KEY wipes its region first; rf_fctx is busy from the fault on, as
-    // rf_fctx_job wipes and halts, so the job never starts and never completes
+    // a bus fault while a LOAD_KEY wipes its region first. rf_fctx stays busy from the fault on,
+    // as rf_fctx_job wipes and halts, so the job never starts and never completes.
     starts = f_starts;
     j = make_job(RF_OP_LOAD_KEY, 4, 0, 0, 0, 32'hC300_0001);
     fork
@@ -1186,8 +1186,7 @@ module tb_rf_seq;
       fail("an entry overtook the ZEROIZE entry held ahead of it");
     if (verify_waits == 0 || f_waits == 0) fail("no VERIFY or no LOAD_KEY entry waited for the completion register");
 
-    // constant writes: each marks every region for a wipe, also in the cycle a background wipe of
-    // an earlier write starts
+    // constant writes, one of them in the cycle a background wipe of an earlier one starts
     for (int delay = 0; delay < 3; delay++) begin
       @(negedge clk);
       wipe_regions = 1'b1;
