@@ -114,12 +114,10 @@ Targets and measurements
    * - Uncovered points not yet judged
      - Of the points not hit by the unit testbenches, the unreachable ones
        are listed with their reasons in doc/test_plan.rst and the others have
-       a directed case, except two points of the rf_fft leaf port, which
-       have neither: the grant of a leaf access that has waited two cycles
-       (``rf_fft_mem.sv`` 82) and the saturation of that wait count
-       (``rf_fft_ports.sv`` 221). None of ``test-fft``, ``test-tree-sys-p1``,
-       ``test-tree-sys-p2`` and ``test-fctx`` reaches them, and no argument
-       has been found that they cannot be reached.
+       a directed case, except the saturation of the wait count of the
+       rf_fft leaf port at 15 cycles (``rf_fft_ports.sv`` 221), which has
+       neither. The longest wait seen in ``test-fft-p1`` was 3 cycles, and no
+       argument has been found that the count cannot reach 15.
    * - Function bodies are not measured
      - Verilator 5.052 counts no point inside a function body, so
        ``make coverage`` leaves them out of the figures and counts them apart.

@@ -192,8 +192,11 @@ Unit tests
        FFT, inverse FFT, split and merge at logn 2 to 10, pointwise passes,
        LDL and leaf normalization at logn 1 to 9, coefficient streams, and
        key-region and constant operands. Dependent passes back to back,
-       leaf-port traffic during a logn 10 FFT, a flush in mid-pass, and a
-       cycle limit on the logn 10 FFT.
+       leaf-port traffic during a logn 10 FFT, also leaf reads back to back
+       of which some must wait long enough to be granted ahead of the pass
+       reads, a flush in mid-pass, a flush while key-region reads are
+       outstanding, whose late responses must be dropped, and a cycle limit
+       on the logn 10 FFT.
      - passes
    * - ``rf_keccak``
      - ``test-keccak``

@@ -481,6 +481,18 @@ def build(seed):
     s.check(d11, hn)
     s.check(l10, hn)
 
+    s.comment("leaf reads back to back during a butterfly pass")
+    logn = 10
+    hn = 1 << (logn - 1)
+    p = aligned(rng, logn)
+    q = aligned(rng, logn, [(p, hn)])
+    s.load(p, s.poly(hn))
+    s.load(q, s.poly(hn))
+    s.cmd("FFT", logn, a=p)
+    s.check(q, hn)
+    s.wait()
+    s.check(p, hn)
+
     s.comment("flush while key-region reads are outstanding, then the pass again")
     logn = 6
     hn = 1 << (logn - 1)

@@ -263,6 +263,8 @@ module tb_fft;
   int held_reads = 0;
   int held_leaf = 0;
   int dropped_region = 0;
+  int urgent_leaf = 0;
+  int leaf_wait_max = 0;
   always_ff @(posedge clk) begin
     if (leaf_mem_valid && leaf_mem_ready && (|pass_valid || dut.u_mem.wr_valid != '0)) leaf_during_pass++;
     if (dut.wr_valid[2]) delayed_writes++;
@@ -270,6 +272,8 @@ module tb_fft;
     if ((dut.u_front.pend_work & dut.slot_hit) != '0) held_reads++;
     if (leaf_mem_valid && leaf_mem_req.src == RF_SRC_WORK && dut.leaf_block) held_leaf++;
     if (region_rsp_valid && dut.u_ports.drop != '0) dropped_region++;
+    if (dut.u_mem.leaf_grant && dut.u_mem.leaf_urgent) urgent_leaf++;
+    if (int'(dut.u_ports.leaf_wait) > leaf_wait_max) leaf_wait_max = int'(dut.u_ports.leaf_wait);
   end
 
   // every task starts and ends at a falling edge
@@ -440,8 +444,9 @@ module tb_fft;
     $display("passes taken behind pending writes %0d, read cycles held %0d, leaf cycles held %0d",
              overlapped, held_reads, held_leaf);
     $display("region responses dropped after a flush %0d", dropped_region);
+    $display("urgent leaf grants %0d, longest leaf wait %0d cycles", urgent_leaf, leaf_wait_max);
     if (errors != 0 || checks == 0 || leaf_during_pass == 0 || delayed_writes == 0 ||
-        overlapped == 0 || held_reads == 0 || held_leaf == 0 || dropped_region == 0)
+        overlapped == 0 || held_reads == 0 || held_leaf == 0 || dropped_region == 0 || urgent_leaf == 0)
       $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
