@@ -234,7 +234,8 @@ def parse_log(log_path, returncode, test, count):
 
     name = os.path.relpath(log_path, os.path.dirname(os.path.dirname(log_path)))
     if passed is None:
-        problems.append("%s: no TEST PASSED line%s" % (name, ", exit %d" % returncode if returncode else ""))
+        problems.append("%s: no TEST PASSED line%s, so the chunk failed, was stopped or is still running" % (
+            name, ", exit %d" % returncode if returncode else ""))
     elif returncode:
         problems.append("%s: exit %d after TEST PASSED" % (name, returncode))
     problems += ["%s: %s" % (name, line) for line in errors[:4]]
@@ -255,7 +256,8 @@ def parse_log(log_path, returncode, test, count):
         label = "%s: %s at logn %d" % (name, key[0], key[1])
         fields = figures.get(key)
         if fields is None:
-            problems.append("%s: no PERF line" % label)
+            if passed is not None:
+                problems.append("%s: no PERF line" % label)
             continue
         if key not in expected or fields["count"] != expected[key]:
             problems.append("%s: %d jobs, %d expected" % (label, fields["count"], expected.get(key, 0)))
