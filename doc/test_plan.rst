@@ -1612,8 +1612,8 @@ in the ``ST_CLEAR`` step of ``rf_sign``. The flush that starts the context
 wipe cleared the sponge in the next cycle, before ``test-fctx`` looked at it
 four cycles after the completion. ``test-fctx`` now also requires sponges 0
 and 2 to hold zero in the cycle ``rf_keyx`` or ``rf_sign`` reports done, and
-M30 fails that check in each of the 13 SIGN_DET jobs of its 28 that end
-without an abort or a bus fault. The ten rows of ``rf_dma`` and
+M30 fails that check in each of the 13 SIGN_DET jobs that end without an
+abort or a bus fault. The ten rows of ``rf_dma`` and
 ``rf_sign`` (M17 to M19, M59, M60, M29, M30 and M48 to M50) were then run
 again with ``scripts/mutants.py run --scope unit --jobs 1`` at the default
 optimization, while the machine ran at a load of about 20 on eight cores. All
