@@ -57,6 +57,7 @@ module rf_formal_seq #(
   logic f_start;
   rf_f_job_t f_job;
   logic f_abort;
+  logic f_wipe;
   rf_region_owner_e [REGIONS-1:0] region_owner;
   logic [REGIONS-1:0] region_wipe_start;
   logic [REGIONS-1:0] region_wipe_busy;
@@ -113,6 +114,7 @@ module rf_formal_seq #(
     .f_done_valid(f_done_valid),
     .f_done(f_done),
     .f_abort(f_abort),
+    .f_wipe(f_wipe),
     .region_owner(region_owner),
     .region_wipe_start(region_wipe_start),
     .region_wipe_done(region_wipe_done),

@@ -43,6 +43,7 @@ module rf_seq #(
     input logic f_done_valid,
     input f_done_t f_done,
     output logic f_abort,
+    output logic f_wipe,
 
     // key regions
     output rf_pkg::rf_region_owner_e [REGIONS-1:0] region_owner,
@@ -191,12 +192,41 @@ module rf_seq #(
   logic f_abort_req;
   logic f_cut;
   logic v_idle;
+  logic v_wiping;
   logic v_done_request;
   done_t v_done_entry;
   logic z_wait_f;
   logic dispatch_open;
   logic [CONTEXTS-1:0] take;
   logic load_meets_zeroize;
+
+  // context wipes after reset, beside the key-region wipes
+  typedef enum logic [1:0] {
+    BOOT_REQUEST,
+    BOOT_START,
+    BOOT_WIPE,
+    BOOT_DONE
+  } boot_state_e;
+
+  boot_state_e boot_state;
+  logic v_wipe;
+
+  assign f_wipe = boot_state == BOOT_REQUEST;
+  assign v_wipe = boot_state == BOOT_REQUEST;
+
+  // rf_fctx registers the request, so its busy rises two cycles later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_state <= BOOT_REQUEST;
+    end else begin
+      unique case (boot_state)
+        BOOT_REQUEST: boot_state <= BOOT_START;
+        BOOT_START: if (f_busy) boot_state <= BOOT_WIPE;
+        BOOT_WIPE: if (!f_busy && v_idle) boot_state <= BOOT_DONE;
+        default: ;
+      endcase
+    end
+  end
 
   assign dispatch_open = wipe_done;
   // a context takes its next job only once the host has taken its last done, so
@@ -476,7 +506,8 @@ module rf_seq #(
   assign f_abort = (f_state == F_RUN) && (f_abort_req || f_cut);
 
   assign ctx_busy[CTX_F] = f_state != F_IDLE;
-  assign ctx_busy[CTX_V] = !v_idle;
+  // a constant-window write is refused during a job, not during the partition wipe
+  assign ctx_busy[CTX_V] = !v_idle && !v_wiping;
   assign ctx_busy[CTX_Z] = z_state != Z_IDLE;
 
   // V context
@@ -495,7 +526,9 @@ module rf_seq #(
       .rst_n(rst_n),
       .take(take[CTX_V]),
       .job(job[CTX_V]),
+      .wipe(v_wipe),
       .idle(v_idle),
+      .wiping(v_wiping),
       .abort_valid(abort_valid),
       .abort_queue(abort_queue),
       .abort_index(abort_index),
@@ -713,9 +746,10 @@ module rf_seq #(
       wipe_done <= 1'b0;
       idle <= 1'b0;
     end else begin
-      wipe_done <= pending == '0 && (region_wiping & ~f_own & ~z_mask) == '0 && !wipe_regions;
-      idle <= f_state == F_IDLE && !(f_busy && !fault) && v_idle && z_state == Z_IDLE &&
-        !done_valid && pending == '0 && region_wiping == '0;
+      wipe_done <= boot_state == BOOT_DONE && pending == '0 &&
+        (region_wiping & ~f_own & ~z_mask) == '0 && !wipe_regions;
+      idle <= boot_state == BOOT_DONE && f_state == F_IDLE && !(f_busy && !fault) && v_idle &&
+        z_state == Z_IDLE && !done_valid && pending == '0 && region_wiping == '0;
     end
   end
 
@@ -736,6 +770,9 @@ module rf_seq #(
   assert property (@(posedge clk) disable iff (!rst_n) (z_mask & f_own) == '0);
   a_no_dispatch_before_wipe :
   assert property (@(posedge clk) disable iff (!rst_n) |take |-> wipe_done);
+  a_no_job_during_boot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    boot_state != BOOT_DONE |-> !f_start && f_state == F_IDLE && z_state == Z_IDLE);
   a_f_start_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
     f_start && !f_cut |-> (f_own != '0) && ((f_own & ~owner_f) == '0));

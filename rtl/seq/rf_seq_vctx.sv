@@ -15,7 +15,9 @@ module rf_seq_vctx #(
     // dispatch and completion
     input logic take,
     input job_t job,
+    input logic wipe,
     output logic idle,
+    output logic wiping,
     input logic abort_valid,
     input logic [1:0] abort_queue,
     input logic [5:0] abort_index,
@@ -66,11 +68,12 @@ module rf_seq_vctx #(
 
   import rf_pkg::*;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     V_IDLE,
     V_CHECK,
     V_RUN,
-    V_DONE
+    V_DONE,
+    V_WIPE
   } v_state_e;
 
   v_state_e v_state;
@@ -78,6 +81,7 @@ module rf_seq_vctx #(
   rf_status_e v_status;
   logic v_abort_req;
   logic v_start;
+  logic v_wipe;
   logic v_abort;
   logic v_done_valid;
   rf_status_e v_done_status;
@@ -94,6 +98,7 @@ module rf_seq_vctx #(
   assign abort_hit = abort_valid && abort_queue == v_job_q.queue_id &&
     abort_index == v_job_q.index;
   assign idle = v_state == V_IDLE;
+  assign wiping = v_state == V_WIPE;
   assign done_request = v_state == V_DONE;
 
   always_comb begin
@@ -111,13 +116,18 @@ module rf_seq_vctx #(
       v_status <= RF_ST_OK;
       v_abort_req <= 1'b0;
       v_start <= 1'b0;
+      v_wipe  <= 1'b0;
     end else begin
       v_start <= 1'b0;
+      v_wipe <= 1'b0;
       if ((v_state == V_CHECK || v_state == V_RUN) && abort_hit) v_abort_req <= 1'b1;
 
       unique case (v_state)
         V_IDLE: begin
-          if (take) begin
+          if (wipe) begin
+            v_wipe  <= 1'b1;
+            v_state <= V_WIPE;
+          end else if (take) begin
             v_job_q <= job;
             v_abort_req <= 1'b0;
             v_state <= V_CHECK;
@@ -148,6 +158,11 @@ module rf_seq_vctx #(
           if (done_pop) v_state <= V_IDLE;
         end
 
+        // the flow reports the end of the partition clear, which forms no entry
+        V_WIPE: begin
+          if (v_done_valid) v_state <= V_IDLE;
+        end
+
         default: v_state <= V_IDLE;
       endcase
     end
@@ -167,6 +182,7 @@ module rf_seq_vctx #(
       .clk(clk),
       .rst_n(rst_n),
       .start(v_start),
+      .wipe(v_wipe),
       .desc(v_job_q.desc),
       .abort(v_abort),
       .fault(fault),
@@ -209,7 +225,7 @@ module rf_seq_vctx #(
   a_start_from_check :
   assert property (@(posedge clk) disable iff (!rst_n) v_start |-> v_state == V_RUN);
   a_take_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> v_state == V_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> v_state == V_IDLE && !wipe);
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module rf_seq_verify #(
 
     // sequencer
     input logic start,
+    input logic wipe,
     input rf_pkg::rf_desc_t desc,
     input logic abort,
     input logic fault,
@@ -425,6 +426,14 @@ module rf_seq_verify #(
             clear_part <= '0;
             clear_all <= 1'b0;
             run <= RUN_BUSY;
+          end else if (wipe) begin
+            stop <= 1'b0;
+            dma_error <= 1'b0;
+            verify_fail <= 1'b0;
+            clear_issued <= 1'b0;
+            clear_part <= '0;
+            clear_all <= 1'b1;
+            run <= RUN_CLEAN;
           end
         end
 
@@ -522,6 +531,8 @@ module rf_seq_verify #(
   a_drain_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     run == RUN_DRAIN && !cmd_held && dma_idle |=> run != RUN_DRAIN);
+  a_wipe_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe |-> run == RUN_IDLE && !start);
   a_halt_holds :
   assert property (@(posedge clk) disable iff (!rst_n) run == RUN_HALT |=> run == RUN_HALT);
   a_no_done_after_fault :

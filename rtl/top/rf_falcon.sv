@@ -247,6 +247,7 @@ module rf_falcon #(
   logic f_done_valid;
   rf_f_done_t f_done;
   logic f_abort;
+  logic f_wipe;
   rf_region_owner_e [REGIONS-1:0] region_owner;
   logic [REGIONS-1:0] region_wipe_start;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -366,6 +367,7 @@ module rf_falcon #(
       .f_done_valid(f_done_valid),
       .f_done(f_done),
       .f_abort(f_abort),
+      .f_wipe(f_wipe),
       .region_owner(region_owner),
       .region_wipe_start(region_wipe_start),
       .region_wipe_done(region_wipe_done),
@@ -435,6 +437,7 @@ module rf_falcon #(
       .done(f_done),
       .restart_limit(restart_limit),
       .fault(fault),
+      .wipe_request(f_wipe),
       .const_logn(logn_f),
       .scalars(scalars_f),
       .exp_coefs(exp_coefs),

@@ -28,6 +28,7 @@ module rf_fctx #(
     output done_t done,
     input logic [15:0] restart_limit,
     input logic fault,
+    input logic wipe_request,
 
     // rf_const
     output logic [3:0] const_logn,
@@ -179,6 +180,7 @@ module rf_fctx #(
       .fault(fault),
       .done_valid(done_valid),
       .done(done),
+      .wipe_request(wipe_request),
       .job_q(job_q),
       .tw_first(tw_first),
       .tw_re(tw_data[0].re),

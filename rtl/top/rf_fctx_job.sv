@@ -15,6 +15,7 @@ module rf_fctx_job #(
     input logic fault,
     output logic done_valid,
     output done_t done,
+    input logic wipe_request,
 
     // flows
     output job_t job_q,
@@ -78,11 +79,12 @@ module rf_fctx_job #(
   logic wipe_tape_full;
   logic wipe_end;
   logic post_wipe;
+  logic wipe_request_q;
 
   rf_status_e flow_status;
 
   assign flow_status = keyx_done_valid ? keyx_done.status : sign_done.status;
-  assign job_ready = job_state == JOB_IDLE && !fault;
+  assign job_ready = job_state == JOB_IDLE && !fault && !wipe_request_q;
   assign busy = job_state != JOB_IDLE;
   assign tw_first = tw_pipe[0];
   assign flows_on = job_state == JOB_CONST || job_state == JOB_RUN;
@@ -120,7 +122,9 @@ module rf_fctx_job #(
       wipe_tape_full <= 1'b0;
       wipe_end <= 1'b0;
       post_wipe <= 1'b0;
+      wipe_request_q <= 1'b0;
     end else begin
+      wipe_request_q <= wipe_request;
       wipe_end <= 1'b0;
       keyx_start <= 1'b0;
       sign_start <= 1'b0;
@@ -130,8 +134,13 @@ module rf_fctx_job #(
       if (flow_abort) abort_seen <= 1'b1;
 
       unique case (job_state)
+        // the wipe after reset leaves like the wipe after a completed job, without an entry
         JOB_IDLE: begin
-          if (job_valid && !fault) begin
+          if (wipe_request_q) begin
+            abort_seen <= 1'b0;
+            post_wipe  <= 1'b1;
+            job_state  <= JOB_FLUSH;
+          end else if (job_valid && !fault) begin
             job_q <= job;
             key_job <= job.desc.opcode == RF_OP_LOAD_KEY;
             tw_pipe <= {{RF_TW_LATENCY{1'b0}}, 1'b1};
@@ -245,6 +254,9 @@ module rf_fctx_job #(
   assert property (@(posedge clk) disable iff (!rst_n)
     wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && rd_clean && post_wipe |=>
       !done_valid);
+  a_wipe_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wipe_request_q |-> job_state == JOB_IDLE || halting);
   a_halt_holds :
   assert property (@(posedge clk) disable iff (!rst_n) job_state == JOB_HALT |=> job_state == JOB_HALT);
 `endif

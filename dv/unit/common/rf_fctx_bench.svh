@@ -98,6 +98,8 @@
     .done(done),
     .restart_limit(restart_limit),
     .fault(fault),
+    // the wipe after reset is run by the top-level bench
+    .wipe_request(1'b0),
     .const_logn(const_logn),
     .scalars(scalars),
     .exp_coefs(exp_coefs),

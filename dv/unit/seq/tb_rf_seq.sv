@@ -49,6 +49,7 @@ module tb_rf_seq;
   logic f_done_valid;
   rf_f_done_t f_done;
   logic f_abort;
+  logic f_wipe;
   rf_region_owner_e [REGIONS-1:0] region_owner;
   logic [REGIONS-1:0] region_wipe_start;
   logic [REGIONS-1:0] region_wipe_busy;
@@ -117,6 +118,7 @@ module tb_rf_seq;
     .f_done_valid(f_done_valid),
     .f_done(f_done),
     .f_abort(f_abort),
+    .f_wipe(f_wipe),
     .region_owner(region_owner),
     .region_wipe_start(region_wipe_start),
     .region_wipe_done(region_wipe_done),
@@ -242,8 +244,33 @@ module tb_rf_seq;
 
   always @(posedge clk) f_ready <= $urandom_range(1, 0);
 
+  logic f_run_busy;
+  logic f_boot_busy = 1'b0;
+  int f_boot_wipes = 0;
+
+  assign f_busy = f_run_busy || f_boot_busy;
+
+  // the F wipe after reset, with dispatch and WIPE_DONE held until it ends
+  always @(posedge clk) begin
+    if (rst_n && f_wipe) begin
+      f_boot_wipes++;
+      fork
+        begin
+          repeat (2) @(negedge clk);
+          f_boot_busy = 1'b1;
+          repeat (40) begin
+            @(negedge clk);
+            if (wipe_done) fail("WIPE_DONE set during the F wipe after reset");
+            if (job_ready != '0) fail("job taken during the F wipe after reset");
+          end
+          f_boot_busy = 1'b0;
+        end
+      join_none
+    end
+  end
+
   initial begin
-    f_busy = 1'b0;
+    f_run_busy = 1'b0;
     f_done_valid = 1'b0;
     f_done = '0;
     f_req_valid = 1'b0;
@@ -294,11 +321,11 @@ module tb_rf_seq;
     if (f_saw_abort) f_done.status = RF_ST_ABORTED;
     else if (fj.desc.opcode == RF_OP_LOAD_KEY) f_done.status = f_load_status;
     else f_done.status = RF_ST_OK;
-    f_busy = 1'b1;
+    f_run_busy = 1'b1;
     @(negedge clk);
     f_done_valid = 1'b0;
     repeat (5) @(negedge clk);
-    f_busy = 1'b0;
+    f_run_busy = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------
@@ -1048,6 +1075,7 @@ module tb_rf_seq;
     wait (wipe_done);
     run_verify(4, 33, -1, -1, 1'b1, RF_ST_OK, 32'hE000_0011, 1);
     $display("bus fault wipe done");
+    if (f_boot_wipes != 3) fail($sformatf("%0d F wipes after 3 resets", f_boot_wipes));
 
 
     repeat (20) @(posedge clk);
