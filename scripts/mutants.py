@@ -19,11 +19,11 @@ SCOPES = ("unit", "top")
 
 # paths between units, drawn by file and line range for the top-level run
 REGIONS = {
-    "seq_share": [("rtl/seq/rf_seq.sv", 142, 672)],
-    "fctx_arb": [("rtl/top/rf_fctx.sv", 126, 760)],
+    "seq_share": [("rtl/seq/rf_seq.sv", 143, 705)],
+    "fctx_arb": [("rtl/top/rf_fctx.sv", 127, 762)],
     "cycle_count": [("rtl/hostq/rf_hostq.sv", 445, 510), ("rtl/hostq/rf_hostq_cpl.sv", 90, 140)],
     "cpl_writer": [("rtl/hostq/rf_hostq_cpl.sv", 90, 155)],
-    "abort_wipe": [("rtl/top/rf_fctx_job.sv", 1, 237), ("rtl/keyx/rf_key_regions.sv", 58, 140)],
+    "abort_wipe": [("rtl/top/rf_fctx_job.sv", 1, 246), ("rtl/keyx/rf_key_regions.sv", 58, 140)],
     "dma_mux": [("rtl/dma/rf_dma_rd.sv", 96, 300), ("rtl/dma/rf_dma_wr.sv", 128, 420)],
     "det_seed": [("rtl/sign/rf_sign_front.sv", 140, 480)],
 }
