@@ -1,5 +1,7 @@
 import functools
 
+from gen_cases import CFG, engine
+
 
 # each F job is followed by the check of the stores once the context is idle again, and each of
 # them once more with a ZEROIZE of its region posted as its entry is written
@@ -31,7 +33,34 @@ def wipe_after_jobs(case, degrees):
         case.sign_det(0, slot, half)
         case.param("pair_%d" % first, 1)
 
+def trng_words(case):
+    return len([line for line in case.lines if line.startswith("T ")])
+
+
+def reset_wipe(case, degree):
+    logn, slot, half = degree
+    h = case.public_key(logn)
+    msg, msg_addr = case.message()
+    case.load_key(0, slot, half, logn)
+    case.sign_det(0, slot, half, msg, msg_addr)
+
+    for cut in ("sampling_cut", "wipe_cut"):
+        # the VERIFY leaves its words in the upper quarters of the V partition
+        verify_msg = bytes(case.rng.getrandbits(8) for _ in range(64))
+        case.verify(1, logn, h, verify_msg, case.model_signature(logn, verify_msg))
+        case.param("trng_%d" % case.jobs, trng_words(case))
+        case.param("%s_%d" % (cut, case.sign(0, slot, half, msg, msg_addr)), 1)
+
+        # every region is empty after the reset
+        case.model = engine.Engine(CFG)
+        case.load_key(0, slot, half, logn)
+        case.param("trng_%d" % case.jobs, trng_words(case))
+        case.sign(0, slot, half)
+
+
 TESTS = {
     "wipe_after_jobs": functools.partial(wipe_after_jobs, degrees=((3, 0, 0), (2, 1, 1))),
     "wipe_after_jobs_logn9": functools.partial(wipe_after_jobs, degrees=((9, 1, 0),)),
+    "reset_wipe": functools.partial(reset_wipe, degree=(3, 0, 0)),
+    "reset_wipe_logn9": functools.partial(reset_wipe, degree=(9, 1, 0)),
 }

@@ -1,2 +1,2 @@
-TOP_TESTS += wipe_after_jobs
-TOP_FULL_TESTS += wipe_after_jobs_logn9
+TOP_TESTS += wipe_after_jobs reset_wipe
+TOP_FULL_TESTS += wipe_after_jobs_logn9 reset_wipe_logn9
