@@ -1173,7 +1173,7 @@ module tb_rf_seq;
         wait (int'(u_seq.f_state) == 2);
         repeat (10) @(negedge clk);
         fault = 1'b1;
-        f_busy = 1'b1;
+        f_run_busy = 1'b1;
       end
     join
     repeat (ROWS + 2000) @(posedge clk);
@@ -1183,7 +1183,7 @@ module tb_rf_seq;
     @(negedge clk);
     rst_n = 1'b0;
     fault = 1'b0;
-    f_busy = 1'b0;
+    f_run_busy = 1'b0;
     dma_cmds.delete();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
