@@ -323,17 +323,19 @@ DR-13 it is planned there.
      - Medium
      - The fault wipe is now stated as the rows of the wipe table, which the
        design clears on a fault. The design sets ``STATUS.IDLE`` while the F
-       wipe after a normal completion still runs, and reset wipes only the key
-       regions, so the specification states both with a firmware workaround
-       (a ZEROIZE of the last key before a planned reset) and
-       doc/known_issues.rst lists them. Both need an RTL change: ``IDLE`` must
-       include the busy state of ``rf_fctx``, and reset must run the context
-       wipes before ``WIPE_DONE`` is set.
+       wipe after a normal completion still runs, so the specification states
+       it with a firmware workaround (a ZEROIZE of the last key before a
+       planned reset). ``IDLE`` must include the busy state of ``rf_fctx``.
+       After reset rf_seq now runs the F-context wipe and the clear of the V
+       partition and sponge 1 beside the key-region wipes, and sets
+       ``WIPE_DONE`` only when all have finished.
      - ``bus_fault_sign`` and ``bus_fault_verify`` (``make test-top``) check
        through the wipe probe that every probed store holds zero after the
-       fault bound. No test checks that ``STATUS.IDLE`` is clear during the
-       post-job wipe, and a probe of the stores after reset is not written
-       yet.
+       fault bound. ``reset_wipe`` (``make test-top``) resets the engine
+       during ffSampling of a SIGN and during the wipe after a SIGN, and
+       checks through the probe that every store reads zero once
+       ``WIPE_DONE`` is set. No test checks that ``STATUS.IDLE`` is clear
+       during the post-job wipe.
    * - DR-18
      - A SIGN with key A ends and its wipe runs. A ZEROIZE of A in another
        queue is complete in its head buffer 10 cycles later. The dispatch

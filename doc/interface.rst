@@ -448,7 +448,8 @@ Register fields
      - 1
      - ``WIPE_DONE``
      - RO
-     - Set when the wipe after reset has finished. Cleared by an accepted
+     - Set when the wipe after reset of every key region and of contexts F
+       and V has finished (see `Reset`_). Cleared by an accepted
        constant-window write and set again when the wipe of every key region
        that the write starts has finished.
    * -
@@ -1346,14 +1347,18 @@ the ring pointers of all queues and of the completion ring return to zero,
 pending aborts, the fault record and the sticky flags are cleared,
 ``CONST_VALID`` is cleared, and every key region becomes empty. Contents of the
 constant store are not reset but are unusable until firmware sets
-``CONST_VALID``. After reset the engine wipes every key region and sets
-``STATUS.WIPE_DONE`` when the wipe has finished. No job is dispatched before
-that. Reset does not wipe the stores in the table of `Stopping a job`_. Of
-those, only the registers with a reset value and the registers held at zero
-while their context has no job are zero after reset. The others, among them
-the work memory, both partitions of the NTT memory, the ffSampling stack, the
-leaf registers and the tape buffer, keep their contents until a later job of
-their context overwrites or wipes them.
+``CONST_VALID``. After reset the engine wipes every key region and the stores
+of both rows of the table of `Stopping a job`_. Context F runs the same wipe
+as after a job (see `Wipe after a job`_), and context V clears every quarter
+of its partition of the NTT memory and sponge 1. ``STATUS.WIPE_DONE`` is set
+when all of these wipes have finished, and no job is dispatched before that.
+At the default build ``WIPE_DONE`` is set 2,054 cycles after ``rst_n`` rises
+(``make test-top-reset_wipe``). The wipe of the key regions, one row of every
+region a cycle, sets that length, and contexts F and V are free again 1,046
+cycles after ``rst_n`` rises. A reset during any job or wipe therefore leaves
+none of its words in those stores once ``WIPE_DONE`` is set.
+The constant store is not wiped. After a bus fault during the wipe after
+reset, ``WIPE_DONE`` stays clear until the next reset.
 
 While ``rst_n`` is low no port accepts or starts a transfer.
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,

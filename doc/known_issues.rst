@@ -143,14 +143,13 @@ Features and behaviour
        zero only once the core is idle, so a VERIFY that runs while context
        F wipes may leave its own words there.
    * - Wipe length known at one build only
-     - The wipe after an F job took 1,042 cycles at the default build
-       (``make test-top-wipe_after_jobs``). doc/interface.rst gives only an
-       approximate formula for other builds, because the builds with
-       FP_PIPES 1 and ``MAX_LOGN`` 9 were not measured. The logn 9 form of the
-       wipe test (``make test-top-wipe_after_jobs_logn9``, in ``make
-       test-full``) has not been run. The probe flag of the rf_dma read
-       buffer was added to the abort and wipe checks last and has run only in
-       ``make ci``.
+     - The wipe after an F job took 1,042 cycles at the default build, after
+       logn 2 and 3 jobs (``make test-top-wipe_after_jobs``) and after logn 9
+       jobs (``make test-top-wipe_after_jobs_logn9``, in ``make test-full``,
+       which passed). After reset ``WIPE_DONE`` was set 2,054 cycles after
+       ``rst_n`` rose at the default build (``make test-top-reset_wipe``).
+       doc/interface.rst gives only an approximate formula for other builds,
+       because no corner build (FP_PIPES 1 or ``MAX_LOGN`` 9) was measured.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
        V partition of the NTT memory is cleared. It holds the public key, the
@@ -177,13 +176,6 @@ Features and behaviour
        seen. rf_fpu now asserts that a NaN result follows only a NaN,
        infinite or very large operand or an invalid operation, and rf_keyx that
        a NaN leaf is always rejected.
-   * - Reset wipes only the key regions
-     - After reset rf_seq wipes every key region, but the work memory, the
-       NTT memory, the ffSampling stack, the leaf registers and the tape
-       buffer have no reset and are not cleared. A reset during an F job or
-       the wipe after it leaves that job's words there until a later F job
-       overwrites or wipes them. Running the F and V context wipes before
-       ``WIPE_DONE`` is set is an RTL change that has not been made.
    * - A SIGN can take TRNG words after a bus timeout
      - rf_fctx closes ``trng_ready`` from the cycle after the fault is
        recorded, which is up to 8 cycles after the timeout count expires. A
@@ -270,6 +262,13 @@ Verification gaps
        write into the flop model of the work memory, so it depends on the
        work-memory layout and cannot run on the macro build. A change of the
        layout makes it fail, not pass.
+   * - Reset in the wipe after a job lands late at small logn
+     - ``reset_wipe`` cuts the wipe after a SIGN 2^(MAX_LOGN-1) cycles after
+       its entry leaves context F. At logn 3 the probe found every F store
+       already zero at that point and only the V partition holding words, so
+       that reset shows the V clear only. ``reset_wipe_logn9`` found the F
+       partition of the NTT memory not yet cleared at the same point. No cut
+       earlier in the wipe has been run.
    * - Aborts not combined with other events
      - An abort that meets a slave error, an abort of a logn 10 LOAD_KEY and
        the pre-wipe of a LOAD_KEY into a region being zeroized are not run at

@@ -534,9 +534,20 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        entry. Two SIGN and two SIGN_DET jobs back to back in one queue are
        compared with the model. ``wipe_after_jobs_logn9`` does the same at
        logn 9 in ``make test-full``.
-     - passed with the datapath clear held during the wipe, before the NTT
-       and sponge clears and their probe flags were added, and not rerun
-       since. ``wipe_after_jobs_logn9`` has not been run on either design.
+     - passes, and ``wipe_after_jobs_logn9`` passes (16 jobs, 1,956,540
+       cycles)
+   * - ``reset_wipe``
+     - A logn 3 SIGN cut by ``rst_n`` halfway through ffSampling, timed by
+       the ffSampling run of a SIGN_DET before it, and a SIGN whose entry is
+       written and whose wipe is then cut by ``rst_n`` 2^(MAX_LOGN-1) cycles
+       after the entry left context F. A VERIFY before each cut leaves words
+       in the V partition. At the cut the probe must find the work memory and
+       both NTT partitions not zero (the V partition only for the cut wipe),
+       and three cycles after ``WIPE_DONE`` rises every probed store must
+       read zero. A LOAD_KEY and a SIGN after each reset must match the
+       model. ``reset_wipe_logn9`` does the same at logn 9 in ``make
+       test-full``.
+     - passes, and ``reset_wipe_logn9`` passes (10 jobs, 1,168,415 cycles)
 
 The top-level tests below are planned.
 

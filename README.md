@@ -50,6 +50,10 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
   holds its datapath registers at zero during the wipe and while idle. The
   read buffer of rf_dma is not cleared (doc/known_issues.rst). A ZEROIZE of
   the key the last F job used completes only after that wipe.
+- After reset the engine wipes every key region, runs the same F-context wipe
+  and clears the V partition of the NTT memory and sponge 1 before it sets
+  `STATUS.WIPE_DONE` and dispatches a job, so a reset during a job leaves none
+  of its words behind.
 - Binary64 datapath with one rounding per operation, exact subnormals and no
   fused operations, in the order of doc/falcon_math.rst.
 - Pass chaining: rf_fft takes the next pass while earlier ones drain and holds
@@ -86,7 +90,7 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit and on the engine at the default and corner builds; waivers are in `rtl/lint.vlt`, each with its reason |
-| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, the wipe after normal F jobs, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
+| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, the wipe after normal F jobs and after reset, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
 | `make formal` | the SymbiYosys proofs at logn 2 and 3 and their cover tasks; the walker, AXI4-Lite, FIFO and skid proofs are unbounded, the others bounded at the depth each `.sby` file states |
@@ -102,7 +106,7 @@ hours:
 
 | Target | What it does | Why not in CI |
 |---|---|---|
-| `make test-full` | `make test`, then logn 9 and 10 at the top level on every build, the logn 9 abort tests, a VERIFY started during a logn 10 SIGN and LOAD_KEY, and 20 more constrained-random seeds with keys up to logn 9 and VERIFY at every logn | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
+| `make test-full` | `make test`, then logn 9 and 10 at the top level on every build, the logn 9 abort and wipe tests, a VERIFY started during a logn 10 SIGN and LOAD_KEY, and 20 more constrained-random seeds with keys up to logn 9 and VERIFY at every logn | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
 | `make perf` | SIGN of fixed-seed 48-byte messages at logn 9 and 10 with keys resident, VERIFY of each signature and LOAD_KEY at logn 10, on the default build, split over `PERF_JOBS` simulator processes (`PERF_MESSAGES` defaults to 1,000) | 1,000 messages are about 330 million simulated cycles |
 | `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
@@ -129,7 +133,8 @@ the target that printed it.
 | VERIFY during a logn 10 SIGN or LOAD_KEY | at most 8,340 cycles at logn 9 and 15,629 at logn 10 | `make test-full` (`verify_during_f_jobs`) | at most 9,000 and 18,000 |
 | LOAD_KEY logn 10 | 445,761 to 445,801 cycles over ten jobs | `make perf` (messages 0 to 299) | at most 600,000 |
 | SIGN, SIGN_DET, LOAD_KEY inside the F context | SIGN 104,293 and 206,451, SIGN_DET 103,595 and 206,288 at logn 9 and 10, LOAD_KEY 443,677 at logn 10; before pass chaining 110,617, 218,495, 109,920, 218,334 and 515,181 | `make perf-fctx` | none at this boundary |
-| F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs` | none |
+| F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, after jobs of logn 2, 3 and 9, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs`, `make test-top-wipe_after_jobs_logn9` | none |
+| Wipe after reset | `STATUS.WIPE_DONE` 2,054 cycles after `rst_n` rises at MAX_LOGN 10, set by the key-region wipe, with contexts F and V free after 1,046 | `make test-top-reset_wipe` | none |
 | Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
 | Synthesis, default build at full size | 984,000 cells, 250,902 um2, 89 macros, worst setup slack +361.7 ps (WNS 0, TNS 0) at the slow corner before placement, reset synchronizer paths left out; the tightest endpoints are the NTT memory macro inputs | `make synth` | no negative slack at 3.0 ns |
