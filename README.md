@@ -52,8 +52,7 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
   the key the last F job used completes only after that wipe.
 - After reset the engine wipes every key region, runs the same F-context wipe
   and clears the V partition of the NTT memory and sponge 1 before it sets
-  `STATUS.WIPE_DONE` and dispatches a job, so a reset during a job leaves none
-  of its words behind.
+  `STATUS.WIPE_DONE` and dispatches a job.
 - Binary64 datapath with one rounding per operation, exact subnormals and no
   fused operations, in the order of doc/falcon_math.rst.
 - Pass chaining: rf_fft takes the next pass while earlier ones drain and holds
