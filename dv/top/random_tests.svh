@@ -25,8 +25,10 @@ bit random_rotation_known;
 int random_rotation;
 
 // TRNG words are handed to SIGN jobs in completion order: 13 to one that was not stopped, to a stopped one those
-// taken before its stop
+// taken before its stop; while the place in the stream is lost, random_trng_used is its lowest value and each
+// SIGN of unknown count since may have taken up to 13 more
 int random_trng_used = 0;
+int random_trng_unknown = 0;
 
 int random_ahead[MAX_JOBS];
 int random_last[QUEUES];
@@ -212,6 +214,20 @@ function automatic longint random_queue_free(int id);
   return low;
 endfunction
 
+// a lower bound of that window that also holds for a job ahead whose last response came long before its entry,
+// as a VERIFY's does: a writer with nothing ahead raises AWVALID 4 cycles after the entry enters the FIFO, and
+// each entry written ahead delays it by no more than its write time and turnaround
+function automatic longint random_queue_busy_until(int id);
+  int prev;
+  longint low;
+  longint entered;
+  prev = random_queue_prev[id];
+  low = random_queue_free(id);
+  if (low <= 0) return low;
+  entered = longint'(cpl_aw_cycle[j_cpl_slot[prev]]) - WRITER_START - cpl_ahead_time(j_cpl_slot[prev], low);
+  return entered > low ? entered : low;
+endfunction
+
 function automatic longint random_queue_free_latest(int id);
   int prev;
   prev = random_queue_prev[id];
@@ -296,6 +312,13 @@ function automatic void random_take_bytes(int id, longint addr, int length);
   for (int k = 0; k < length; k++) out_bytes.push_back(u_mem.read_byte(addr_t'(addr) + addr_t'(k)));
 endfunction
 
+function automatic int random_words_before(longint at);
+  int count;
+  count = 0;
+  while (count < trng_cycles.size() && trng_cycles[count] < at) count++;
+  return count;
+endfunction
+
 // TRNG words the SIGN took: the next 13 of the log for one that was not stopped, for a stopped one those of
 // the next 13 taken before its stop; returns the count and the index of the first, or -1 for a count that
 // cannot be told from the ports
@@ -304,8 +327,14 @@ function automatic int random_trng_claim(int id, int status, int z, output int f
   int count;
   first = random_trng_used;
   if (j_op[id] != 2 || status == RANDOM_INVALID || random_abort_strict[id]) return 0;
+
+  // a SIGN takes its 13 words before any other step, so one with a burst took the last 13 before its first
+  if (random_first_rise[id] != 0) begin
+    first = random_words_before(random_first_rise[id]) - int'(TRNG_BLOCK);
+    return TRNG_BLOCK;
+  end
   if (status != RANDOM_ABORTED) return TRNG_BLOCK;
-  if (z >= 0 || random_abort_t0[id] == 0) return -1;
+  if (z >= 0 || random_abort_t0[id] == 0 || !random_rotation_known) return -1;
   stop = random_abort_t0[id] + 1;
 
   // a SIGN without a burst may have been completed in its head buffer while another SIGN, whose entry comes
@@ -341,8 +370,22 @@ function automatic int random_resolve_sign(int id, int slot, int status, int res
   effect = random_abort_effect(id, slot);
   z = random_zeroize_near(id, slot);
   words = random_trng_claim(id, status, z, first);
+
+  // the place in the stream, found again from the words before the first burst
+  if (j_op[id] == 2 && words == int'(TRNG_BLOCK) && random_first_rise[id] != 0) begin
+    if (random_rotation_known ? first != random_trng_used : first < random_trng_used) begin
+      fail($sformatf("job %0d (SIGN) took words %0d to %0d of the stream before its first burst at %0d, but %0d are accounted for%s",
+                     id, first, first + int'(TRNG_BLOCK) - 1, random_first_rise[id], random_trng_used,
+                     random_rotation_known ? "" : $sformatf(" with %0d SIGN jobs of unknown count", random_trng_unknown)));
+    end else if (!random_rotation_known) begin
+      random_rotation_known = 1'b1;
+      random_trng_used = first;
+      random_rotation = first % int'(TRNG_BLOCK);
+      random_trng_unknown = 0;
+    end
+  end
   first_use = random_first_rise[id];
-  if (j_op[id] == 2 && first < trng_cycles.size() && (first_use == 0 || trng_cycles[first] < first_use)) begin
+  if (j_op[id] == 2 && first >= 0 && first < trng_cycles.size() && (first_use == 0 || trng_cycles[first] < first_use)) begin
     first_use = trng_cycles[first];
   end
   order = random_zeroize_order(id, z, slot, first_use);
@@ -391,17 +434,7 @@ function automatic int random_resolve_sign(int id, int slot, int status, int res
     j_restarts[id] = int'((word >> 8) & 'hFFFF);
     if (status == RANDOM_OK) begin
       random_take_bytes(id, param($sformatf("a%0x_%0x", id, pick)), random_padded(40 + (2 << ((word >> 40) & 'hFF))));
-      if (good) begin
-        random_region[j_slot[id]][j_half[id]] = 1 << ((word >> 24) & 'hFF);
-        if (j_op[id] == 2 && !random_rotation_known) begin
-          // words of a SIGN stopped by a ZEROIZE cannot be counted at the ports, so the first SIGN after it
-          // finds the place in the stream again
-          random_rotation_known = 1'b1;
-          random_rotation = int'((word >> 32) & 'hFF);
-          while (first % int'(TRNG_BLOCK) != random_rotation) first++;
-          random_trng_used = first;
-        end
-      end
+      if (good) random_region[j_slot[id]][j_half[id]] = 1 << ((word >> 24) & 'hFF);
     end
   end
   if (status == RANDOM_VERIFY_FAIL || status == RANDOM_LIMIT) j_flags[id] |= FLAG_UNDEFINED;
@@ -417,7 +450,8 @@ function automatic int random_resolve_sign(int id, int slot, int status, int res
       random_trng_partial++;
       if (random_rotation_known) random_rotation_lost++;
       random_rotation_known = 1'b0;
-    end else if (random_rotation_known) begin
+      random_trng_unknown++;
+    end else begin
       if (words == int'(TRNG_BLOCK) && status != RANDOM_ABORTED && random_trng_used + words > trng_cycles.size()) begin
         fail($sformatf("job %0d (SIGN) completed %s after taking %0d of its 13 TRNG words", id, status_name(status),
                        trng_cycles.size() - random_trng_used));
@@ -425,7 +459,7 @@ function automatic int random_resolve_sign(int id, int slot, int status, int res
       if (words == int'(TRNG_BLOCK) && status != RANDOM_ABORTED) random_trng_full++;
       if (status == RANDOM_ABORTED && !random_abort_strict[id]) random_trng_partial++;
       random_trng_used += words;
-      random_rotation = random_trng_used % int'(TRNG_BLOCK);
+      if (random_rotation_known) random_rotation = random_trng_used % int'(TRNG_BLOCK);
     end
   end
   return accepted;
@@ -589,7 +623,7 @@ function automatic bit random_not_dispatched(int id);
   longint t0;
   t0 = random_abort_t0[id];
   if (t0 == 0) return 1'b0;
-  if (random_queue_free(id) > t0 - 1) return 1'b1;
+  if (random_queue_busy_until(id) > t0 - 1) return 1'b1;
   if (random_first_rise[id] != 0 && random_first_rise[id] < t0) return 1'b0;
   for (int other = 0; other < job_count; other++) begin
     if (other != id && j_posted[other] && context_of(j_op[other]) == context_of(j_op[id]) &&
@@ -858,6 +892,7 @@ task automatic run_random_test();
     random_queue_prev[k] = -1;
   end
   random_trng_used = trng_cycles.size();
+  random_trng_unknown = 0;
   for (int s = 0; s < 6; s++) random_seen[s] = 0;
   fork
     random_service();
@@ -908,9 +943,10 @@ task automatic run_random_test();
     fail($sformatf("%0d TRNG words taken, but %0d finished and %0d stopped SIGN jobs account for %0d", trng_cycles.size(),
                    random_trng_full, random_trng_partial, random_trng_used));
   end else if (!random_rotation_known && (trng_cycles.size() < random_trng_used ||
-                                          trng_cycles.size() > random_trng_used + TRNG_BLOCK)) begin
-    fail($sformatf("%0d TRNG words taken, expected %0d to %0d after a SIGN stopped by a ZEROIZE", trng_cycles.size(),
-                   random_trng_used, random_trng_used + TRNG_BLOCK));
+                                          trng_cycles.size() > random_trng_used + random_trng_unknown * TRNG_BLOCK)) begin
+    fail($sformatf("%0d TRNG words taken, expected %0d to %0d after %0d stopped SIGN jobs whose words the ports do not show",
+                   trng_cycles.size(), random_trng_used, random_trng_used + random_trng_unknown * TRNG_BLOCK,
+                   random_trng_unknown));
   end
   if (u_mem.write_order == AXI_W_FIRST) begin
     $display("RANDOM %s: write data ahead of its address, %0d beats, %0d address cycles held for data", test_name,
