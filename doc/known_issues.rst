@@ -216,11 +216,12 @@ Verification gaps
        accepts the outcome of either order and counts the case. It takes a
        ZEROIZE dispatched at once to be dispatched by t0 + 8, a figure that
        doc/interface.rst does not state (``ZEROIZE_DISPATCH_LATEST`` in
-       ``dv/top/random_tests.svh``). The TRNG words of a SIGN that a
-       ZEROIZE stops, or of a SIGN without a burst that may have been
-       completed in its head buffer while another SIGN ran, are not counted,
-       and the next SIGN that completes OK finds its place in the stream
-       from its salt.
+       ``dv/top/random_tests.svh``). The TRNG words of a SIGN without a
+       burst that a ZEROIZE stops, or that may have been completed in its
+       head buffer while another SIGN ran, are not counted. Each such SIGN
+       may add up to 13 words to the count at the end, and the next SIGN
+       with a burst finds the place in the stream again from the words
+       taken before its first burst.
    * - Head-buffer wait and queue release known only to a window
      - A descriptor aborted in its head buffer waits from the cycle it is
        complete there to ta. That cycle lies up to 6 cycles after the last R
@@ -230,7 +231,11 @@ Verification gaps
        either. The tests place it between the last response of that job and
        the rise of ``m_axi_awvalid`` for its entry, so ta, the waiting cycles
        and the earliest burst of the next job of the queue are checked
-       against that window only.
+       against that window only. Whether an aborted job can have been
+       dispatched by t0 - 1 is decided from a later lower bound, 4 cycles
+       before that rise less the write times of the entries written ahead,
+       because the last response of a VERIFY comes thousands of cycles
+       before its entry.
    * - Completion bounds grow by entries written after the start
      - The stop bounds grow by the entries in the completion FIFO when the
        stopped job's entry is formed. The ports do not show that cycle, so
@@ -242,26 +247,28 @@ Verification gaps
        before the abort reached it or not, and the ports do not show which.
        The random and abort tests accept ``ABORTED`` or the normal status for
        it, and require ``ABORTED`` once a response came later.
-   * - Random seed 9 fails, and seeds 13 to 23 not run
-     - Seeds 1 to 8 and 10 to 12 of the random test pass on the current
-       design. Seed 9 fails on an aborted SIGN with no burst and no TRNG word
-       whose entry came 5,677 cycles after t0 + 96, against the in-flight
-       bound of 2,240. The ports do not show whether it was dispatched. If it
-       waited in its head buffer behind the job ahead in its queue, whose
-       entry may enter the completion FIFO long after that job's last
-       response, the head-buffer rule allows the delay and the testbench
-       judged it by the wrong rule. Seed 9 also ends with 26 TRNG words taken
-       where at most 13 are accounted for after a SIGN stopped by a ZEROIZE.
-       Neither cause is found. A reading of the testbench points at its TRNG
-       bookkeeping for the second symptom. When the word count of a stopped
-       SIGN is unknown, the testbench resynchronizes on the 13-word rotation
-       of the next finished SIGN, which cannot tell a stopped SIGN that took
-       no word from one that took all 13, so it can lose one block of 13.
-       The RTL gates ``trng_ready`` with the abort from the first cycle of a
-       job, by reading. The testbench has not been changed and the seed has
-       not been run again. Seeds 13 to 23 had not finished. Seeds 14 and
-       15 failed on an earlier design and stay listed in
-       ``dv/top/known_failures.txt`` until they are run again.
+   * - Random seed 21 stops at the drain limit
+     - Seeds 4 to 23 of ``make test-full`` were run on the default build,
+       each alone with the arguments of ``make test-top-random_s<seed>``
+       (doc/test_plan.rst). Seeds 9, 14, 15 and 21 failed. Seeds 9, 14 and
+       15 failed on the TRNG bookkeeping of the testbench, and seed 9 also
+       on a SIGN aborted in its head buffer behind a VERIFY that the
+       testbench took for dispatched. Both were errors of the testbench,
+       which was fixed, and the three seeds now pass. Seed 21 posts six
+       LOAD_KEY jobs of its logn 9 key (about 214,000 cycles each) and 13
+       SIGN and SIGN_DET jobs that may run on that key (about 103,000 cycles
+       each), all in context F. Its drain allows 1,500,000 cycles after the
+       last post and ran out at cycle 1,659,989 with 53 jobs not completed
+       and no burst in flight. Descriptors were still being fetched up to
+       cycle 1,583,926, and two of the LOAD_KEY jobs at logn 9 had not
+       completed, so the engine was most likely still at work. No run with a
+       longer limit has finished, so a hang is not ruled out. The limit is a
+       threshold of the test and has not been changed.
+   * - The larger key of a random seed may never be loaded
+     - The key of logn 4 to 9 of a full seed is version 2 of slot 1 half 0,
+       and is only loaded when a LOAD_KEY of that region picks version 2.
+       In seed 6 none does, so its logn 6 key is never loaded or used. Of
+       the 20 full seeds, only seeds 12 and 18 load a key of logn 6.
    * - Limit of t0 + 16 on any burst of a stopped job
      - The random and abort tests fail a stopped job that presents any burst
        address after t0 + 16, a limit that doc/interface.rst does not state

@@ -734,19 +734,29 @@ region with two versions. The generator gives the model's outcome of every
 version a region may hold, and for a SIGN of every rotation of the repeated
 13-word TRNG block. The testbench follows which version each region holds and
 hands out TRNG words in completion order, 13 to every SIGN that was not
-stopped and to a stopped one the words taken before t0 + 1. It then requires
-the one outcome the rules give:
+stopped and to a stopped one the words taken before t0 + 1. A SIGN takes its
+words before any other step, so one with a burst took the last 13 words
+before its first burst, which gives its place in the stream. It then
+requires the one outcome the rules give:
 
-* A SIGN at its rotation of the stream, and 13 words taken before its entry.
-  After the traffic every word taken is accounted for.
+* A SIGN at its rotation of the stream, with the 13 words before its first
+  burst next in the stream and taken before its entry. After the traffic
+  every word taken is accounted for. Each stopped SIGN without a burst whose
+  words the ports do not show may add up to 13 words, until the next SIGN
+  with a burst fixes the place again.
 * ``ABORTED`` for an abort that reached the job after a later response, and
   the normal outcome for one that reached it after the entry was written.
 * For a ZEROIZE of the region of an F job, ``INVALID`` for a SIGN or SIGN_DET
   and a hold for a LOAD_KEY when the ZEROIZE was dispatched first, which also
   puts the ZEROIZE's entry first, and ``ABORTED`` when it cut off a job that
   was still receiving responses.
-* For a descriptor aborted before it arrived, the waiting cycles of its
-  ``cycles`` field and the start of its entry write, both from ta.
+* For a descriptor aborted before it arrived, or while the job ahead in its
+  queue was still in flight, the waiting cycles of its ``cycles`` field and
+  the start of its entry write, both from ta. The entry of the job ahead
+  enters the completion FIFO no earlier than its last response, and no
+  earlier than 4 cycles before the rise of ``m_axi_awvalid`` for it less the
+  write times of the entries written ahead of it. A queue whose job ahead
+  cannot have entered its entry by t0 - 1 still had a job in flight then.
 * No burst of a job until after the last response of the job ahead of it in
   its queue, whose entry cannot enter the completion FIFO earlier, entries of
   one queue written in descriptor order, and at most the stated completion
@@ -767,34 +777,201 @@ every logn from 2 to 10 is in the mix. A key of logn 10 takes both regions of
 its slot, which the region bookkeeping of the test does not follow, so
 logn 10 appears in VERIFY jobs only.
 
-The seeds were run on the default build with ``run_tests.py --strict`` and
-the arguments of ``make test-top-random-full``, on two trees that both carry
-the current random test.
+Seeds 4 to 23 were run on the default build, one or two at a time, each
+alone with ``run_tests.py --strict`` and the arguments of
+``make test-top-random_s<seed>``, first with the testbench as it stood and
+then with its TRNG and head-buffer bookkeeping fixed. The larger key is
+version 2 of slot 1 half 0. The logn columns list the LOAD_KEY and VERIFY
+descriptors of each seed that name a logn from 2 to 10. Cycles are those of
+the run with the original testbench, whose stimulus the fix does not change,
+and for seed 21 those up to the end of its failed run. Wall time is that of
+the same run, on a machine shared with other simulations and builds. Seeds
+marked not run under the fixed testbench have not been run with it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 7 9 12 22 12 20 10 8
 
-   * - Tree
-     - Seeds
-     - Result
-   * - Current tree, with the queue released as its entry enters the
-       completion FIFO
-     - 1 to 8, 10 to 12
+   * - Seed
+     - Larger key
+     - LOAD_KEY logn
+     - VERIFY logn
+     - Cycles
+     - Original testbench
+     - Fixed testbench
+     - Wall time (s)
+   * - 4
+     - 4
+     - 2, 3, 4
+     - 2, 3, 4, 5, 6, 7, 9, 10
+     - 405,433
      - pass
-   * - Current tree
+     - not run
+     - 122
+   * - 5
+     - 5
+     - 2, 3, 5
+     - 2, 3, 4, 5, 6, 7
+     - 310,572
+     - pass
+     - pass
+     - 41
+   * - 6
+     - 6
+     - 2, 3
+     - 2, 3, 4, 6, 8, 10
+     - 353,030
+     - pass
+     - not run
+     - 100
+   * - 7
+     - 7
+     - 2, 3, 7
+     - 2, 3, 4, 5, 6, 7, 10
+     - 384,081
+     - pass
+     - pass
+     - 48
+   * - 8
+     - 8
+     - 2, 3, 8
+     - 2, 3, 6, 8, 9, 10
+     - 1,207,965
+     - pass
+     - not run
+     - 280
+   * - 9
      - 9
-     - fails on the completion bound of an aborted SIGN that may have waited
-       in its head buffer, and on the TRNG word count
-   * - Current tree
-     - 13 to 23
-     - not finished in the time available
-   * - The tree before that release, which still held a queue until the
-       write response of its entry
-     - 1 to 11
-     - fail, each on the ``cycles`` field of a descriptor aborted in its
-       head buffer, which waited up to ta of the earlier rule (seed 9 also
-       on the completion bound of an aborted SIGN)
+     - 2, 3, 9
+     - 2, 3, 4, 5, 7, 9, 10
+     - 1,265,265
+     - fails on the TRNG count and on the completion bound of job 27
+     - pass
+     - 284
+   * - 10
+     - 4
+     - 2, 3, 4
+     - 2, 3, 4, 5, 6, 7, 8, 9, 10
+     - 315,300
+     - pass
+     - pass
+     - 61
+   * - 11
+     - 5
+     - 2, 5
+     - 2, 4, 5, 7, 8, 9, 10
+     - 327,950
+     - pass
+     - not run
+     - 42
+   * - 12
+     - 6
+     - 2, 3, 6
+     - 2, 3, 4, 5, 6, 7, 9, 10
+     - 346,380
+     - pass
+     - not run
+     - 48
+   * - 13
+     - 7
+     - 2, 3, 7
+     - 2, 3, 4, 5, 6, 7, 8, 9, 10
+     - 378,312
+     - pass
+     - not run
+     - 86
+   * - 14
+     - 8
+     - 2, 3, 8
+     - 2, 3, 5, 6, 7, 8, 9, 10
+     - 660,495
+     - fails on the TRNG count
+     - pass
+     - 138
+   * - 15
+     - 9
+     - 2, 3, 9
+     - 2, 3, 4, 5, 8, 9, 10
+     - 1,034,414
+     - fails on the TRNG count
+     - pass
+     - 274
+   * - 16
+     - 4
+     - 2, 3, 4
+     - 2, 3, 4, 7, 10
+     - 400,422
+     - pass
+     - not run
+     - 90
+   * - 17
+     - 5
+     - 2, 3, 5
+     - 2, 3, 5, 6, 7, 9, 10
+     - 319,265
+     - pass
+     - not run
+     - 79
+   * - 18
+     - 6
+     - 2, 3, 6
+     - 2, 3, 4, 6, 7, 9
+     - 529,736
+     - pass
+     - not run
+     - 115
+   * - 19
+     - 7
+     - 2, 3, 7
+     - 2, 3, 4, 5, 6, 7, 10
+     - 405,752
+     - pass
+     - not run
+     - 74
+   * - 20
+     - 8
+     - 2, 3, 8
+     - 2, 3, 4, 5, 6, 7, 8, 9
+     - 424,100
+     - pass
+     - not run
+     - 120
+   * - 21
+     - 9
+     - 2, 3, 9
+     - 2, 3, 8, 9
+     - 1,680,047
+     - stops at the drain limit with 53 jobs not completed
+     - not run
+     - 257
+   * - 22
+     - 4
+     - 2, 3, 4
+     - 2, 3, 4, 6, 7, 9
+     - 214,793
+     - pass
+     - not run
+     - 66
+   * - 23
+     - 5
+     - 2, 3, 5
+     - 2, 3, 5, 6, 8
+     - 354,114
+     - pass
+     - not run
+     - 51
+
+With the original testbench, seeds 9, 14 and 15 failed on the TRNG count at
+the end. While the place in the stream was lost after a stopped SIGN, the
+words of later stopped SIGN jobs were not counted (seeds 9 and 14), and the
+next SIGN that finished found its place from its rotation alone, which
+cannot tell a stopped SIGN that took no word from one that took all 13
+(seed 15). Seed 9 also failed job 27, a SIGN aborted 1,465 cycles after its
+fetch while a logn 9 VERIFY ahead of it in queue 3 still ran. The
+testbench took the queue as free from the last response of that VERIFY,
+which comes long before its entry, so it judged the SIGN as stopped in
+flight. The fixed testbench judges it by the head-buffer rule, which it
+meets. Seed 21 is described in doc/known_issues.rst.
 
 Every failing seed is listed in ``dv/top/known_failures.txt``.
 
