@@ -94,12 +94,10 @@ Targets and measurements
        to 299 of each degree, about ten processor hours short of the full
        run. Over those 300 messages the SIGN means are 103,242 cycles at
        logn 9 and 206,665 at logn 10, inside the targets, on the RTL named in
-       the README. The summary of ``make perf`` counts a job whose ``cycles``
-       differ from the interval at the ports as a failure, also when the job
-       waited in its head buffer for the wipe after the job before it, which
-       the cycle count leaves out by rule, so it reports 15 such jobs and
-       fails. The summary must take the waiting cycles into account, as the
-       testbench check of each chunk does.
+       the README. The summary printed by that run failed on 15 jobs that
+       waited in their head buffer for the wipe after the job before them.
+       ``make perf-summary PERF_MESSAGES=300`` on copies of its logs lists
+       them as waited and passes.
    * - LOAD_KEY at logn 10 is over its budget
      - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
        completion write (ten jobs). That is within the 600,000-cycle requirement but
@@ -112,19 +110,12 @@ Targets and measurements
        cover points have no figures yet, and no functional point has a hit
        count. Every unit reached 90 % of lines and of branches in those runs.
    * - Uncovered points not yet judged
-     - Of the points not hit in those runs, the unreachable ones are listed in
-       doc/test_plan.rst and four register reads have a test. The others have
-       neither a test nor a reason yet: the fault attribution of a V-context
-       or completion-write fault (``rf_hostq.sv`` 567 and 574), the waits on a
-       ready signal in ``rf_hostq.sv`` 320 and ``rf_hostq_cpl.sv`` 135 and 142,
-       a key read that fails, a leaf check that fails and the related
-       ``rf_keyx`` and ``rf_keyx_tree`` arms, a tree walk that reaches its
-       limit, a verify-after-sign failure, the norm checks of ``rf_sign_norm``,
-       the F job cut before it starts in ``rf_seq.sv`` (399 to 402 and 633 to
-       637), the slave error during a VERIFY drain, and single arms in
-       ``rf_fft_mem``, ``rf_fft_ports``, ``rf_keccak_round``,
-       ``rf_keccak_sponge``, ``rf_sign_front``, ``rf_sign_pack``,
-       ``rf_sign_verify``, ``rf_fctx``, ``rf_tree`` and ``rf_tree_leaf``.
+     - Of the points not hit by the unit testbenches, the unreachable ones
+       are listed with their reasons in doc/test_plan.rst and the others have
+       a directed case, except the saturation of the wait count of the
+       rf_fft leaf port at 15 cycles (``rf_fft_ports.sv`` 221), which has
+       neither. The longest wait seen in ``test-fft-p1`` was 3 cycles, and no
+       argument has been found that the count cannot reach 15.
    * - Function bodies are not measured
      - Verilator 5.052 counts no point inside a function body, so
        ``make coverage`` leaves them out of the figures and counts them apart.
