@@ -824,7 +824,8 @@ descriptors of each seed that name a logn from 2 to 10. Cycles are those of
 the run with the original testbench, whose stimulus the fix does not change,
 and for seed 21 those up to the end of its failed run. Wall time is that of
 the same run, on a machine shared with other simulations and builds. Seeds
-marked not run under the fixed testbench have not been run with it.
+marked not run under the fixed testbench have not finished a run with it
+(the runs of seeds 8 and 17 were stopped before the end).
 
 .. list-table::
    :header-rows: 1
@@ -844,7 +845,7 @@ marked not run under the fixed testbench have not been run with it.
      - 2, 3, 4, 5, 6, 7, 9, 10
      - 405,433
      - pass
-     - not run
+     - pass
      - 122
    * - 5
      - 5
@@ -860,7 +861,7 @@ marked not run under the fixed testbench have not been run with it.
      - 2, 3, 4, 6, 8, 10
      - 353,030
      - pass
-     - not run
+     - pass
      - 100
    * - 7
      - 7
@@ -900,7 +901,7 @@ marked not run under the fixed testbench have not been run with it.
      - 2, 4, 5, 7, 8, 9, 10
      - 327,950
      - pass
-     - not run
+     - pass
      - 42
    * - 12
      - 6
@@ -908,7 +909,7 @@ marked not run under the fixed testbench have not been run with it.
      - 2, 3, 4, 5, 6, 7, 9, 10
      - 346,380
      - pass
-     - not run
+     - pass
      - 48
    * - 13
      - 7
@@ -964,7 +965,7 @@ marked not run under the fixed testbench have not been run with it.
      - 2, 3, 4, 5, 6, 7, 10
      - 405,752
      - pass
-     - not run
+     - pass
      - 74
    * - 20
      - 8
@@ -988,7 +989,7 @@ marked not run under the fixed testbench have not been run with it.
      - 2, 3, 4, 6, 7, 9
      - 214,793
      - pass
-     - not run
+     - pass
      - 66
    * - 23
      - 5
@@ -996,7 +997,7 @@ marked not run under the fixed testbench have not been run with it.
      - 2, 3, 5, 6, 8
      - 354,114
      - pass
-     - not run
+     - pass
      - 51
 
 With the original testbench, seeds 9, 14 and 15 failed on the TRNG count at
