@@ -322,11 +322,9 @@ DR-13 it is planned there.
        registers to be zero.
      - Medium
      - The fault wipe is now stated as the rows of the wipe table, which the
-       design clears on a fault. The design sets ``STATUS.IDLE`` while the F
-       wipe after a normal completion still runs, so the specification states
-       it with a firmware workaround (a ZEROIZE of the last key before a
-       planned reset). ``IDLE`` must include the busy state of ``rf_fctx``.
-       After reset rf_seq now runs the F-context wipe and the clear of the V
+       design clears on a fault. ``STATUS.IDLE`` now stays clear while the F
+       wipe after a job runs, except after a bus fault, so a planned reset
+       that waits for ``IDLE`` cannot cut that wipe. After reset rf_seq now runs the F-context wipe and the clear of the V
        partition and sponge 1 beside the key-region wipes, and sets
        ``WIPE_DONE`` only when all have finished.
      - ``bus_fault_sign`` and ``bus_fault_verify`` (``make test-top``) check

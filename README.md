@@ -47,9 +47,10 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
   every internal store without using the master.
 - After every LOAD_KEY, SIGN and SIGN_DET the F context wipes its memories,
   sponges, sampler and datapath registers before it takes another job, and
-  holds its datapath registers at zero during the wipe and while idle. The
-  read buffer of rf_dma is not cleared (doc/known_issues.rst). A ZEROIZE of
-  the key the last F job used completes only after that wipe.
+  holds its datapath registers at zero during the wipe and while idle. The F
+  read buffer of rf_dma is cleared while context F has no flow, and
+  `STATUS.IDLE` stays low until the wipe has finished. A ZEROIZE of the key
+  the last F job used completes only after that wipe.
 - After reset the engine wipes every key region, runs the same F-context wipe
   and clears the V partition of the NTT memory and sponge 1 before it sets
   `STATUS.WIPE_DONE` and dispatches a job.
