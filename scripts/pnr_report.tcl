@@ -56,15 +56,22 @@ foreach inst [$block getInsts] {
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 
-# routed length of every signal and clock net
-set wire_length 0
-foreach net [$block getNets] {
-  if { [$net getSigType] in {POWER GROUND} } {
-    continue
+# routed length of the signal and clock nets, from the detailed router's own total,
+# because dbWire getLength comes back to Tcl as a pointer
+set wire_length 0.0
+if { $stage eq "route" } {
+  set route_log [file join $::env(LOG_DIR) 5_2_route.log]
+  set found 0
+  set log [open $route_log r]
+  while { [gets $log line] >= 0 } {
+    if { [regexp {^Total wire length = ([0-9.]+) um\.$} $line -> length] } {
+      set wire_length $length
+      set found 1
+    }
   }
-  set wire [$net getWire]
-  if { $wire ne "NULL" } {
-    incr wire_length [$wire getLength]
+  close $log
+  if { !$found } {
+    error "no total wire length in $route_log"
   }
 }
 
@@ -77,7 +84,7 @@ puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out [format "area %.1f" $area]
 puts $out [format "core_area %.1f" $core_area]
-puts $out [format "wire_length %.1f" [expr {double($wire_length) / $dbu}]]
+puts $out [format "wire_length %.1f" $wire_length]
 
 # data checks in the clock group, reset pins in the asynchronous group
 proc group_slack { group delay corner } {
