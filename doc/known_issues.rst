@@ -35,37 +35,37 @@ Targets and measurements
        30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.
        ``make pnr`` lays out rf_fp_mul, rf_ntt and rf_keyx alone. Paths
        between units are timed only by ``make synth``, before placement.
-   * - Unit layouts use the engine's port budget
-     - Every port of rf_fp_mul, rf_ntt and rf_keyx has a 900 ps maximum and a
-       100 ps minimum delay in ``syn/constraint.sdc``, the budget of the
-       engine's own ports. The arrival and required times at each unit's
-       boundary in the whole-engine synthesis are not in the constraints,
-       because no whole-engine netlist of the current RTL exists: the
-       synthesis that was to supply it stopped during technology mapping,
-       before writing its netlist. ``make pnr-boundary`` has been run only on
-       a hierarchical synthesis of rf_sampz_fmul, where it found the one
-       rf_fp_mul instance and gave back that netlist's own port delays.
-   * - No unit layout is routed
-     - ``make pnr`` ran once on each unit, on a machine shared with other
-       synthesis and simulation runs, and none finished detailed routing in
-       the time it had. rf_fp_mul was stopped at 70 % of the router's second
-       iteration, with 1,936 violations, after 3,664 at the end of the first.
-       After global
-       routing it has setup slack +708.5 ps at WC and hold slack +30.9 ps at
-       BC (``make pnr-report BLOCK=rf_fp_mul PNR_STAGE=grt``). rf_ntt was
-       stopped after the clock tree to give its place to rf_keyx. There it
-       has setup slack +7.5 ps at WC, hold +0.1 ps at BC, recovery
-       +1,556.5 ps at WC and removal +0.9 ps at BC, with parasitics estimated
-       from placement (``make pnr-report BLOCK=rf_ntt PNR_STAGE=cts``).
-       rf_keyx first stopped at pin placement, because its 4,061 ports did
-       not fit the die edge at 45 % utilization. Its second run, at 15 %, was
-       stopped in the resizing after global placement, so rf_keyx has
-       no timing figure after its reset net was buffered. The flow's own
-       floorplan report gives -1,365.1 ps, on the recovery check of the
-       unbuffered reset net, which says nothing of the data paths. The
-       rf_ntt figures are of the RTL before its registers were drained to
-       zero when idle. No figure here is
-       of a routed unit, so none meets the requirement.
+   * - rf_ntt keeps the engine's port budget
+     - ``syn/constraint.sdc`` gives rf_fp_mul and rf_keyx the arrival and
+       required times at their boundary in the whole-engine synthesis
+       (``make pnr-boundary`` on the netlist of ``make synth``). That
+       synthesis was of the RTL before the revised in-flight rule, the zero
+       hold of the F datapath during every wipe and the rf_dma read-buffer
+       clear, none of which changes either unit's ports. It flattened rf_ntt
+       into its parent, so rf_ntt has no boundary there and every one of its
+       ports keeps the 900 ps maximum and 100 ps minimum delay of the
+       engine's own ports. The rf_fp_mul and rf_keyx layouts were made under
+       that budget too and were only timed again under the boundary delays.
+   * - rf_keyx and rf_ntt are not routed
+     - ``make pnr`` has run twice on rf_keyx and on rf_ntt, both times on a
+       machine shared with simulation runs. rf_keyx first stopped at pin
+       placement and then in the resizing after global placement. Its second
+       full run was stopped at 40 % of the router's first pass with 1,234
+       violations, to free the machine. After global routing it has setup
+       slack +591.1 ps at WC, hold +26.2 ps at BC, recovery +1,489.2 ps and
+       removal +40.1 ps under the port budget it was laid out with (``make
+       pnr-report BLOCK=rf_keyx PNR_STAGE=grt``). Under the boundary delays
+       the setup slack is +212.2 ps and hold misses by 27.8 ps (TNS
+       -6,784.2 ps), because its hold repair worked to the 100 ps budget
+       while some inputs arrive 39 ps after the clock. A run made under the
+       boundary delays is needed. rf_ntt was stopped after the clock tree in
+       its first run, with setup slack +7.5 ps at WC, hold +0.1 ps at BC,
+       recovery +1,556.5 ps and removal +0.9 ps (``make pnr-report
+       BLOCK=rf_ntt PNR_STAGE=cts``), on the RTL before its registers were
+       drained to zero when idle. Its second run, on the current RTL, started
+       late and was stopped during floorplanning. The requirement of a routed
+       layout with no negative slack and no DRC violation is met by
+       rf_fp_mul only.
    * - ``make gls`` failed on the earlier rf_ntt
      - In the rf_ntt netlist after the clock tree, of the RTL before the NTT
        port, core and lane registers were drained to zero when idle and the
@@ -77,30 +77,18 @@ Targets and measurements
        cycles (``make gls BLOCK=rf_ntt GLS_CYCLES=1000`` with ``GLS_NETLIST``
        set to that netlist), matched in every compared cycle. It has not been
        laid out.
-   * - The gate-level replay is short and not on routed netlists
+   * - The gate-level replay is short and runs on one routed netlist
      - The platform's cell models run a few dozen cycles a second in Icarus,
        so ``make gls`` replays the first 10,000 cycles of each recording
        (rf_fp_mul 251,392 recorded cycles, rf_ntt 135,310, rf_keyx 80,843).
-       rf_keyx was replayed for 23,000 cycles, because the F-context test
-       leaves it idle until cycle 20,500. No unit is routed, so the replays
-       ran on earlier netlists: rf_fp_mul after global routing (``make
-       pnr-report PNR_STAGE=grt``), rf_ntt after the clock tree and rf_keyx as
-       synthesized by ``make pnr`` (``GLS_NETLIST``). The rf_fp_mul netlist
-       predates the multiplier's clear input, so the replay compared it with
-       a recording of the current multiplier without driving that input.
-       The current rf_fp_mul has not been laid out.
-   * - SIGN mean over 1,000 messages is not measured
-     - ``make perf`` with ``PERF_MESSAGES=1000`` was stopped after messages 0
-       to 299 of each degree, about ten processor hours short of the full
-       run. Over those 300 messages the SIGN means are 103,242 cycles at
-       logn 9 and 206,665 at logn 10, inside the targets, on the RTL named in
-       the README. The summary printed by that run failed on 15 jobs that
-       waited in their head buffer for the wipe after the job before them.
-       ``make perf-summary PERF_MESSAGES=300`` on copies of its logs lists
-       them as waited and passes.
+       Only rf_fp_mul is routed, and its routed netlist matched in all 9,995
+       compared cycles (``make gls BLOCK=rf_fp_mul``). rf_keyx was replayed
+       as synthesized by ``make pnr`` for 23,000 cycles, because the
+       F-context test leaves it idle until cycle 20,500, and rf_ntt after
+       the clock tree of its first layout (``GLS_NETLIST``).
    * - LOAD_KEY at logn 10 is over its budget
      - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
-       completion write (ten jobs). That is within the 600,000-cycle requirement but
+       completion write (24 jobs). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
    * - Coverage leaves out part of ``make test``
      - The figures of doc/test_plan.rst merge every top-level test of ``make

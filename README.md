@@ -127,21 +127,21 @@ the target that printed it.
 
 | Job | Figure | Target | Requirement |
 |---|---|---|---|
-| SIGN logn 9 | mean 103,242 cycles over 300 messages (101,465 to 105,327), descriptor fetch to completion write | `make perf` (messages 0 to 299) | mean at most 150,000 over 1,000 messages |
-| SIGN logn 10 | mean 206,665 cycles over 300 messages (204,686 to 208,804) | `make perf` (messages 0 to 299) | mean at most 320,000 over 1,000 messages |
-| VERIFY logn 9 | mean 7,197 cycles over 300 signatures, at most 7,247 | `make perf` (messages 0 to 299) | at most 9,000 |
-| VERIFY logn 10 | mean 14,555 cycles over 300 signatures, at most 14,608 | `make perf` (messages 0 to 299) | at most 18,000 |
+| SIGN logn 9 | mean 103,224 cycles over 1,000 messages (101,465 to 105,327), descriptor fetch to completion write | `make perf` | mean at most 150,000 over 1,000 messages |
+| SIGN logn 10 | mean 206,644 cycles over 1,000 messages (204,502 to 209,012) | `make perf` | mean at most 320,000 over 1,000 messages |
+| VERIFY logn 9 | mean 7,196 cycles over 1,000 signatures, at most 7,250 | `make perf` | at most 9,000 |
+| VERIFY logn 10 | mean 14,555 cycles over 1,000 signatures, at most 14,608 | `make perf` | at most 18,000 |
 | VERIFY during a logn 10 SIGN or LOAD_KEY | at most 8,340 cycles at logn 9 and 15,629 at logn 10 | `make test-full` (`verify_during_f_jobs`) | at most 9,000 and 18,000 |
-| LOAD_KEY logn 10 | 445,761 to 445,801 cycles over ten jobs | `make perf` (messages 0 to 299) | at most 600,000 |
+| LOAD_KEY logn 10 | 445,761 to 445,801 cycles over 24 jobs | `make perf` | at most 600,000 |
 | SIGN, SIGN_DET, LOAD_KEY inside the F context | SIGN 104,293 and 206,451, SIGN_DET 103,595 and 206,288 at logn 9 and 10, LOAD_KEY 443,677 at logn 10; before pass chaining 110,617, 218,495, 109,920, 218,334 and 515,181 | `make perf-fctx` | none at this boundary |
 | F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, after jobs of logn 2, 3 and 9, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs`, `make test-top-wipe_after_jobs_logn9` | none |
 | Wipe after reset | `STATUS.WIPE_DONE` 2,054 cycles after `rst_n` rises at MAX_LOGN 10, set by the key-region wipe, with contexts F and V free after 1,046 | `make test-top-reset_wipe` | none |
 | Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
 | Synthesis, default build at full size | 984,000 cells, 250,902 um2, 89 macros, worst setup slack +361.7 ps (WNS 0, TNS 0) at the slow corner before placement, reset synchronizer paths left out; the tightest endpoints are the NTT memory macro inputs | `make synth` | no negative slack at 3.0 ns |
-| Layout of rf_fp_mul | 21,337 cells, 45.3 % of a 6,021 um2 core. After global routing, setup slack +708.5 ps at WC (TNS 0) and hold slack +30.9 ps at BC, no reset. Detailed routing did not finish: 3,664 violations after its first iteration, 1,936 when stopped in its second | `make pnr-report BLOCK=rf_fp_mul PNR_STAGE=grt` | routed, no negative setup slack at WC, no negative hold slack at BC, no DRC violation |
+| Layout of rf_fp_mul | 22,749 cells, 45.3 % of a 6,357 um2 core, routed with no router DRC violation and 80,448 um of wire. Setup slack +585.6 ps at WC and hold slack +42.5 ps at BC under the port budget it was laid out with, +736.7 ps and +17.1 ps under the boundary delays of `syn/constraint.sdc` (`PNR_RETIME_SDC`), TNS 0 in both; no reset, so no recovery or removal check | `make pnr BLOCK=rf_fp_mul`, `make pnr-report BLOCK=rf_fp_mul` | routed, no negative setup slack at WC, no negative hold slack at BC, no DRC violation |
 | Layout of rf_ntt | 40,920 cells and 16 fakeregfile_128x64 macros, 46.5 % of a 20,424 um2 core. After the clock tree, setup slack +7.5 ps at WC, hold +0.1 ps at BC, recovery +1,556.5 ps at WC, removal +0.9 ps at BC. Not routed | `make pnr-report BLOCK=rf_ntt PNR_STAGE=cts` | as above |
-| Layout of rf_keyx | 14,163 cells at synthesis, 16 % of a core sized for its 4,061 ports. Stopped in the resizing after global placement, so no timing after the reset net is buffered | `make pnr BLOCK=rf_keyx` | as above |
+| Layout of rf_keyx | 17,812 cells, 17.5 % of an 11,386 um2 core sized for its 4,061 ports. After global routing, under the port budget it was laid out with, setup slack +591.1 ps at WC, hold +26.2 ps at BC, recovery +1,489.2 ps at WC and removal +40.1 ps at BC. Under the boundary delays of `syn/constraint.sdc`, setup +212.2 ps and hold -27.8 ps (TNS -6,784.2 ps). Detailed routing was stopped at 40 % of its first pass with 1,234 violations | `make pnr-report BLOCK=rf_keyx PNR_STAGE=grt`, with and without `PNR_RETIME_SDC` | as above |
 
 The whole engine is synthesized and timed (`make synth`) but not laid out. At
 about 930,000 cells it is beyond this machine, where about 30,000 cells route
@@ -149,46 +149,42 @@ in an hour and 60,000 cells take 18 GB of its 24 GB. The layout covers three
 units that fit and whose paths set the clock: rf_fp_mul, the densest pipeline
 of the FP pipes and sampler lanes, rf_ntt with both context ports and its
 register-file macros, and rf_keyx, the slowest unit at synthesis. Each is laid
-out alone at its default configuration by `make pnr`. No unit finished
-detailed routing in the time the runs had, so the figures above come from the
-last stage each run reached. Every unit port was constrained with the
-engine's port budget (900 ps maximum, 100 ps minimum), not with the arrival
-times at the unit's boundary. The rf_fp_mul layout is of the multiplier before
-its clear input was added, and the rf_ntt layout of the NTT before its
-registers were drained to zero when idle. The rf_keyx layout is of the current
-RTL. See doc/known_issues.rst.
+out alone at its default configuration by `make pnr`. Only rf_fp_mul has
+been routed. The rf_fp_mul and rf_keyx layouts were made with every port at the
+engine's port budget (900 ps maximum, 100 ps minimum) and then timed again
+against the arrival and required times at their boundary in the whole-engine
+synthesis, which `syn/constraint.sdc` now holds (`make pnr-boundary`). That
+synthesis flattened rf_ntt into its parent, so rf_ntt keeps the port budget.
+The rf_keyx layout misses hold under the boundary delays, because its hold
+repair worked to the 100 ps budget while some of its inputs arrive 39 ps after
+the clock. The rf_fp_mul and rf_keyx layouts are of the current RTL of those
+units. See doc/known_issues.rst.
 
-`make gls` was run on the netlist each run had reached, with recordings of the
-RTL of the time. rf_fp_mul, after global routing, passed the first 10,000
-cycles (9,995 compared, none differing), recorded from the multiplier with its
-clear input, which the older netlist does not have and the replay does not
-drive. rf_keyx, as synthesized, passed the first 23,000 cycles (22,996
-compared), which take in its first busy stretch of the F-context test, from
-cycle 20,500 to 22,724. rf_ntt after the clock tree failed, because coef_out
-of a context was unknown from reset until that context's first coefficient
-(128 of 10,000 cycles). That netlist and the rf_ntt layout figures are of the
-RTL before the NTT registers were drained to zero when idle and cleared on a
-flush. The current rf_ntt, synthesized by `make pnr`, passed its first 1,000
-cycles.
+`make gls BLOCK=rf_fp_mul` replayed the first 10,000 cycles of the FPU test's
+recording on the routed rf_fp_mul netlist from X and matched in every compared
+cycle (9,995 compared, from the sixth cycle). The other replays ran on
+netlists before routing, with recordings of the RTL of the time. rf_keyx, as
+synthesized, passed the first 23,000 cycles (22,996 compared), which take in
+its first busy stretch of the F-context test, from cycle 20,500 to 22,724.
+rf_ntt after the clock tree failed, because coef_out of a context was unknown
+from reset until that context's first coefficient (128 of 10,000 cycles). That
+netlist and the rf_ntt layout figures are of the RTL before the NTT registers
+were drained to zero when idle and cleared on a flush. The current rf_ntt,
+synthesized by `make pnr`, passed its first 1,000 cycles.
 
-`make perf` was started with `PERF_MESSAGES=1000` on six simulator
-processes and stopped once the first six chunks had finished, so the SIGN and
-VERIFY figures cover messages 0 to 299 of each degree, not 1,000. On this
-machine a chunk of 50 messages per degree is about 17 million simulated cycles
-and 31 minutes of processor time, so the full run is about ten processor
-hours. The run used the RTL of the landing that added the post-job wipe, the
-registered rf_keyx abort and the first form of the exact interface rules. It
-predates the revised in-flight rule of a queue, the zero hold of the F
-datapath during every wipe and the clear of the rf_dma read buffer, none of
-which changes the `cycles` of a job. In those chunks 15 jobs waited in their
-head buffer for the wipe after the job before them, which the cycle count
-leaves out by rule. The testbench checked each of them against its interval
-at the ports and passed every chunk. The summary printed by that run failed
-on them, because it compared every job for equality. `make perf-summary` on
-copies of the seven finished chunk logs (`PERF_MESSAGES=300`) lists the 15 jobs
-as waited and passes. The perf tests now post each job only once
-`STATUS.IDLE` is set, and a run of one message per degree and two LOAD_KEY
-jobs on the current RTL had no waiting job. The wipe lowers SIGN throughput
+`make perf` ran messages 0 to 999 of each degree with `PERF_MESSAGES=1000` in
+21 chunks on five simulator processes: 347,786,883 simulated cycles in 8,904 s
+of wall-clock time on a shared eight-core machine. It ran on the RTL before the
+wipe after reset and the hold-flag assertion of the rf_dma read buffer, which
+act before the first job and in simulation only. Its testbench posted the next
+job as soon as the previous one completed, so 43 jobs (20 SIGN at logn 9 and 23
+LOAD_KEY) waited in their head buffer for the wipe after the job before them,
+which the cycle count leaves out by rule. The testbench checked each of them
+against its interval at the ports and passed every chunk. The summary printed
+by that run failed on them, because it compared every job for equality, and
+`make perf-summary` on copies of the same logs lists them as waited and
+passes. The perf tests now post each job only once `STATUS.IDLE` is set.
+The wipe lowers SIGN throughput
 of one queue by about 1,010 cycles per job, about 1 % at logn 9 and 0.5 % at
 logn 10 (computed from the means above, not measured). The synthesis
 ran on the RTL with the registered abort and tree stack push of rf_keyx and
@@ -196,8 +192,9 @@ the post-job wipe, but before the revised in-flight rule, the zero hold of the
 F datapath during every wipe and the rf_dma read-buffer clear, which were not
 synthesized. It is timed before placement with high-fanout nets unbuffered,
 and the paths from the reset synchronizer are left out because the reset net
-is unbuffered before placement. No layout of the units has been routed, so
-timing at 333 MHz after placement is not shown. See doc/known_issues.rst.
+is unbuffered before placement. Of the units only rf_fp_mul has been routed,
+so timing at 333 MHz after placement is shown for that unit alone. See
+doc/known_issues.rst.
 
 Cells and area per unit from the same `make synth` (hierarchical instances of
 the default build; the key regions and the work memory are mostly macro area):
