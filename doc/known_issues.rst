@@ -59,11 +59,13 @@ Targets and measurements
        -6,784.2 ps), because its hold repair worked to the 100 ps budget
        while some inputs arrive 39 ps after the clock. A run made under the
        boundary delays is needed. rf_ntt was stopped after the clock tree in
-       its first run, with setup slack +7.5 ps at WC, hold +0.1 ps at BC,
-       recovery +1,556.5 ps and removal +0.9 ps (``make pnr-report
-       BLOCK=rf_ntt PNR_STAGE=cts``), on the RTL before its registers were
-       drained to zero when idle. Its second run, on the current RTL, started
-       late and was stopped during floorplanning. The requirement of a routed
+       its first run, on the RTL before its registers were drained to zero
+       when idle. Its second run, on the current RTL, was started late and
+       stopped in global routing. After its clock tree it has setup slack
+       +3.7 ps at WC, hold +0.2 ps at BC, recovery +1,593.5 ps and removal
+       +5.2 ps, with parasitics estimated from placement (``make pnr-report
+       BLOCK=rf_ntt PNR_STAGE=cts``), margins that routed wires will likely
+       consume. The requirement of a routed
        layout with no negative slack and no DRC violation is met by
        rf_fp_mul only.
    * - ``make gls`` failed on the earlier rf_ntt

@@ -98,7 +98,10 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
 `dv/requirements.txt` in a private environment) and then runs `make -j6 ci`,
-which took 24 minutes on an eight-core machine. It expects Verilator,
+on an eight-core machine shared with a performance run and two layouts.
+There lint, elaboration, documents and tests took 86 minutes and the proofs 8.
+The 59 unit mutant rows took 1,911 s with two jobs, run beside it in a
+separate clone of the same tree. It has not been timed on two cores. It expects Verilator,
 slang and Yosys with `read_slang` on the PATH.
 
 These targets run outside `make ci`, because each takes from tens of minutes to
@@ -140,7 +143,7 @@ the target that printed it.
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
 | Synthesis, default build at full size | 984,000 cells, 250,902 um2, 89 macros, worst setup slack +361.7 ps (WNS 0, TNS 0) at the slow corner before placement, reset synchronizer paths left out; the tightest endpoints are the NTT memory macro inputs | `make synth` | no negative slack at 3.0 ns |
 | Layout of rf_fp_mul | 22,749 cells, 45.3 % of a 6,357 um2 core, routed with no router DRC violation and 80,448 um of wire. Setup slack +585.6 ps at WC and hold slack +42.5 ps at BC under the port budget it was laid out with, +736.7 ps and +17.1 ps under the boundary delays of `syn/constraint.sdc` (`PNR_RETIME_SDC`), TNS 0 in both; no reset, so no recovery or removal check | `make pnr BLOCK=rf_fp_mul`, `make pnr-report BLOCK=rf_fp_mul` | routed, no negative setup slack at WC, no negative hold slack at BC, no DRC violation |
-| Layout of rf_ntt | 40,920 cells and 16 fakeregfile_128x64 macros, 46.5 % of a 20,424 um2 core. After the clock tree, setup slack +7.5 ps at WC, hold +0.1 ps at BC, recovery +1,556.5 ps at WC, removal +0.9 ps at BC. Not routed | `make pnr-report BLOCK=rf_ntt PNR_STAGE=cts` | as above |
+| Layout of rf_ntt | 40,362 cells and 16 fakeregfile_128x64 macros, 46.5 % of a 20,354 um2 core. After the clock tree, setup slack +3.7 ps at WC, hold +0.2 ps at BC, recovery +1,593.5 ps at WC, removal +5.2 ps at BC, under the port budget. Not routed | `make pnr-report BLOCK=rf_ntt PNR_STAGE=cts` | as above |
 | Layout of rf_keyx | 17,812 cells, 17.5 % of an 11,386 um2 core sized for its 4,061 ports. After global routing, under the port budget it was laid out with, setup slack +591.1 ps at WC, hold +26.2 ps at BC, recovery +1,489.2 ps at WC and removal +40.1 ps at BC. Under the boundary delays of `syn/constraint.sdc`, setup +212.2 ps and hold -27.8 ps (TNS -6,784.2 ps). Detailed routing was stopped at 40 % of its first pass with 1,234 violations | `make pnr-report BLOCK=rf_keyx PNR_STAGE=grt`, with and without `PNR_RETIME_SDC` | as above |
 
 The whole engine is synthesized and timed (`make synth`) but not laid out. At
