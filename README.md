@@ -97,9 +97,9 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | `make mutants` | applies each unit row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its unit test; the rows are deliberate test bugs. Of the 59 unit rows 57 are killed, and M31 and M32 are waived as equivalent |
 
 `.ci/run` installs what these need (apt `openssl`, and the Python packages of
-`dv/requirements.txt` in a private environment) and then runs `make -j6 ci`,
-on an eight-core machine shared with a performance run and two layouts.
-There lint, elaboration, documents and tests took 86 minutes and the proofs 8.
+`dv/requirements.txt` in a private environment) and then runs `make -j6 ci`.
+On an eight-core machine shared with a performance run and two layouts,
+lint, elaboration, documents and tests took 86 minutes and the proofs 8.
 The 59 unit mutant rows took 1,911 s with two jobs, run beside it in a
 separate clone of the same tree. It has not been timed on two cores. It expects Verilator,
 slang and Yosys with `read_slang` on the PATH.
