@@ -856,9 +856,14 @@ version 2 of slot 1 half 0. The logn columns list the LOAD_KEY and VERIFY
 descriptors of each seed that name a logn from 2 to 10. Cycles are those of
 the run with the original testbench, whose stimulus the fix does not change,
 and for seed 21 those up to the end of its failed run. Wall time is that of
-the same run, on a machine shared with other simulations and builds. Seeds
-marked not run under the fixed testbench have not finished a run with it
-(the runs of seeds 8 and 17 were stopped before the end).
+the same run, on a machine shared with other simulations and builds. Every
+seed has now been run with the fixed testbench. The last seven (8, 13, 16,
+17, 18, 20 and 21) were run on one build of the tree of commit 04307ba,
+each with ``make test-top-random_s<seed>`` once the build and the cases
+were made, at most two at a time. They printed the same cycle counts as
+their original runs. Seeds 8, 13, 16, 17, 18 and 20 passed in 128, 40, 36,
+32, 50 and 40 s of simulation, and seed 21 failed again at the drain limit
+after the same 1,680,047 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -910,7 +915,7 @@ marked not run under the fixed testbench have not finished a run with it
      - 2, 3, 6, 8, 9, 10
      - 1,207,965
      - pass
-     - not run
+     - pass
      - 280
    * - 9
      - 9
@@ -950,7 +955,7 @@ marked not run under the fixed testbench have not finished a run with it
      - 2, 3, 4, 5, 6, 7, 8, 9, 10
      - 378,312
      - pass
-     - not run
+     - pass
      - 86
    * - 14
      - 8
@@ -974,7 +979,7 @@ marked not run under the fixed testbench have not finished a run with it
      - 2, 3, 4, 7, 10
      - 400,422
      - pass
-     - not run
+     - pass
      - 90
    * - 17
      - 5
@@ -982,7 +987,7 @@ marked not run under the fixed testbench have not finished a run with it
      - 2, 3, 5, 6, 7, 9, 10
      - 319,265
      - pass
-     - not run
+     - pass
      - 79
    * - 18
      - 6
@@ -990,7 +995,7 @@ marked not run under the fixed testbench have not finished a run with it
      - 2, 3, 4, 6, 7, 9
      - 529,736
      - pass
-     - not run
+     - pass
      - 115
    * - 19
      - 7
@@ -1006,7 +1011,7 @@ marked not run under the fixed testbench have not finished a run with it
      - 2, 3, 4, 5, 6, 7, 8, 9
      - 424,100
      - pass
-     - not run
+     - pass
      - 120
    * - 21
      - 9
@@ -1014,7 +1019,7 @@ marked not run under the fixed testbench have not finished a run with it
      - 2, 3, 8, 9
      - 1,680,047
      - stops at the drain limit with 53 jobs not completed
-     - not run
+     - stops at the drain limit with 53 jobs not completed
      - 257
    * - 22
      - 4
@@ -1043,7 +1048,10 @@ fetch while a logn 9 VERIFY ahead of it in queue 3 still ran. The
 testbench took the queue as free from the last response of that VERIFY,
 which comes long before its entry, so it judged the SIGN as stopped in
 flight. The fixed testbench judges it by the head-buffer rule, which it
-meets. Seed 21 is described in doc/known_issues.rst.
+meets. Seed 21 fails the same way with the fixed testbench. With the drain
+limit raised to 6,000,000 cycles on a scratch copy of the testbench, not
+committed, it completed all 120 jobs by cycle 2,311,189 and passed every
+check, so the limit, not the engine, stops it (doc/known_issues.rst).
 
 Every failing seed is listed in ``dv/top/known_failures.txt``.
 
