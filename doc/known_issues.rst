@@ -245,9 +245,28 @@ Verification gaps
        last post and ran out at cycle 1,659,989 with 53 jobs not completed
        and no burst in flight. Descriptors were still being fetched up to
        cycle 1,583,926, and two of the LOAD_KEY jobs at logn 9 had not
-       completed, so the engine was most likely still at work. No run with a
-       longer limit has finished, so a hang is not ruled out. The limit is a
-       threshold of the test and has not been changed.
+       completed. With the fixed testbench, ``make test-top-random_s21``
+       fails the same way at the same cycles. To tell a slow drain from a
+       hang, seed 21 was run once more with the same build options, cases
+       and arguments on a scratch copy of the testbench outside the
+       repository, with the drain limit raised to 6,000,000 cycles after the
+       last post, the watchdog of the random test raised from 3,000,000 to
+       12,000,000 cycles, and a print of the jobs done after each
+       completion. Up to the old limit it followed the failed run (53 jobs
+       not completed, 67 done, last descriptor in at cycle 1,583,926). At
+       cycle 1,659,989 context F was running the logn 9 LOAD_KEY of queue 0
+       fetched at cycle 1,582,916, which completed at cycle 1,798,389. Jobs
+       kept completing, the longest stretch without a completion being one
+       logn 9 LOAD_KEY (215,200 cycles). All 120 jobs had completed at cycle
+       2,311,189, 2,151,200 cycles after the last post at cycle 159,989,
+       and the run passed every check of the final state and printed
+       ``TEST PASSED random_s21 (120 jobs, 2312137 cycles)``. The engine is
+       therefore not hung: the six logn 9 LOAD_KEY jobs (about 214,000
+       cycles each) and the logn 9 SIGN and SIGN_DET jobs (about 103,000
+       each) run one at a time in context F and need more than the drain
+       allows. The limit is a threshold of the test and has not been
+       changed, so seed 21 still fails in ``make test-full`` and stays in
+       ``dv/top/known_failures.txt``.
    * - The larger key of a random seed may never be loaded
      - The key of logn 4 to 9 of a full seed is version 2 of slot 1 half 0,
        and is only loaded when a LOAD_KEY of that region picks version 2.
