@@ -30,7 +30,7 @@ ci:
 	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory mutants
 
-.PHONY: all ci docs lint test elab model-test formal mutants coverage synth pnr model clean
+.PHONY: all ci docs lint test test-slow elab model-test formal mutants coverage synth pnr model clean
 
 # each build entry is file_list:top[:parameter overrides separated by commas]
 lint:
@@ -45,6 +45,9 @@ lint:
 	done
 
 test: model-test $(TEST_TARGETS)
+
+# too slow for make ci on two cores, so make test-full and make coverage run these
+test-slow: $(TEST_SLOW_TARGETS)
 
 model-test:
 	cd $(ROOT)/dv/model && $(PYTHON) -m rfmodel.selftest

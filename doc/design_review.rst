@@ -133,7 +133,7 @@ DR-13 it is planned there.
        logn 9 form in ``make test-full``) cuts a running SIGN_DET off, checks
        the order of the two entries and that a SIGN_DET queued behind returns
        INVALID, and ``max_logn_half_one`` (``make test-full`` and the
-       MAX_LOGN 9 builds of ``make test``) runs a SIGN and a ZEROIZE naming
+       MAX_LOGN 9 builds of ``make test-slow``) runs a SIGN and a ZEROIZE naming
        half 1 of a MAX_LOGN key. ``zeroize_during_load_key`` is not written
        yet. Formal property F2 (region exclusion) is written, result not
        recorded here.

@@ -618,7 +618,7 @@ Builds, degrees and corner cases
 The testbench takes ``SAMPLER_LANES``, ``FP_PIPES``, ``KEY_SLOTS`` and
 ``MAX_LOGN`` as module parameters and hands them to ``rf_falcon`` as its
 configuration struct. ``make test-top`` builds it at the default build.
-``make test-top-builds`` builds three more with ``-G`` overrides, each in its
+``make test-slow`` (``make test-top-builds``) builds three more with ``-G`` overrides, each in its
 own folder, and generates their cases with ``gen_cases.py --build``, so the
 model knows the slot count and ``MAX_LOGN`` of the build. A case file records
 the build it was written for, and the testbench stops when it runs on another
@@ -630,7 +630,7 @@ build. Every boot checks the ``BUILD`` register against the parameters.
 
    * - Build (lanes, pipes, slots, ``MAX_LOGN``)
      - Folder
-     - ``make test``
+     - ``make test`` (default build) or ``make test-slow``
      - ``make test-full`` adds
    * - 2, 2, 2, 10 (default)
      - ``top``

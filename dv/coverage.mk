@@ -8,13 +8,13 @@ endif
 
 .PHONY: coverage coverage-report
 
-# make test with instrumented builds, then the merged report; a failing test or report fails the target,
-# but the report is always written
+# make test and make test-slow with instrumented builds, then the merged report; a failing test or
+# report fails the target, but the report is always written
 coverage:
 	mkdir -p $(COV_BUILD)
 	rm -f $(COV_BUILD)/coverage_runs.txt
 	status=0; \
-	$(MAKE) --no-print-directory -k BUILD=$(COV_BUILD) COVERAGE=1 test || status=1; \
+	$(MAKE) --no-print-directory -k BUILD=$(COV_BUILD) COVERAGE=1 test test-slow || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 

@@ -1,4 +1,5 @@
-TEST_TARGETS += test-top test-top-builds
+TEST_TARGETS += test-top
+TEST_SLOW_TARGETS += test-top-builds
 
 TOP_BUILD := $(BUILD)/top
 TOP_BINARY := $(TOP_BUILD)/obj/Vtb_rf_falcon
@@ -14,7 +15,7 @@ TOP_JOBS ?= 2
 TOP_DEFAULT := 2-2-2-10
 TOP_VARIANTS := 1-1-1-9 4-2-3-10 4-1-4-9
 
-# test sets of make test and make test-full
+# test sets of the corner builds in make test-slow, and of make test-full
 TOP_MATRIX_TESTS := build_sign_det degree_2 degree_3
 TOP_MATRIX_TESTS_9 := max_logn_half_one
 TOP_FULL_TESTS += degree_9 degree_10 max_logn_half_one verify_during_f_jobs
@@ -50,7 +51,7 @@ TOP_RUN := $(call top_run,$(TOP_DEFAULT))
   $(addprefix test-top-,$(TOP_TESTS)) $(foreach v,$(TOP_VARIANTS),test-top-matrix-$(v) test-top-full-$(v) \
   test-top-build-$(v))
 
-test-full: test test-top-full
+test-full: test test-slow test-top-full
 
 # default build: every test, judged against the known-failure list
 test-top: test-top-cases

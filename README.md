@@ -90,7 +90,7 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit and on the engine at the default and corner builds; waivers are in `rtl/lint.vlt`, each with its reason |
-| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, the wipe after normal F jobs and after reset, and the build matrix (lanes, pipes, slots, MAX_LOGN as 2-2-2-10, 1-1-1-9, 4-2-3-10 and 4-1-4-9) at logn 2 and 3 with SIGN_DET signatures compared byte for byte across the builds |
+| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, and the wipe after normal F jobs and after reset, all at the default build |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
 | `make formal` | the SymbiYosys proofs at logn 2 and 3 and their cover tasks; the walker, AXI4-Lite, FIFO and skid proofs are unbounded, the others bounded at the depth each `.sby` file states |
@@ -109,14 +109,15 @@ hours:
 
 | Target | What it does | Why not in CI |
 |---|---|---|
-| `make test-full` | `make test`, then logn 9 and 10 at the top level on every build, the logn 9 abort and wipe tests, a VERIFY started during a logn 10 SIGN and LOAD_KEY, and 20 more constrained-random seeds with keys up to logn 9 and VERIFY at every logn | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
+| `make test-slow` | the build matrix: three more top-level builds (lanes, pipes, slots, MAX_LOGN as 1-1-1-9, 4-2-3-10 and 4-1-4-9) run the tests at logn 2 and 3, and their SIGN_DET signatures are compared byte for byte with those of the default build 2-2-2-10 | each build takes about 17 processor-minutes to compile, which would take `make ci` past 100 minutes on two cores |
+| `make test-full` | `make test` and `make test-slow`, then logn 9 and 10 at the top level on every build, the logn 9 abort and wipe tests, a VERIFY started during a logn 10 SIGN and LOAD_KEY, and 20 more constrained-random seeds with keys up to logn 9 and VERIFY at every logn | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
 | `make perf` | SIGN of fixed-seed 48-byte messages at logn 9 and 10 with keys resident, VERIFY of each signature and LOAD_KEY at logn 10, on the default build, split over `PERF_JOBS` simulator processes (`PERF_MESSAGES` defaults to 1,000) | 1,000 messages are about 330 million simulated cycles |
 | `make perf-summary` | the summary of `make perf` again from the chunk logs under `PERF_OUT` (`build/perf`), for the same `PERF_MESSAGES`, `PERF_KEYS` and `PERF_CHUNK`; fails on a chunk that has no log or no `TEST PASSED` line, an unparsed line, a missing figure or job, a cycle count that differs from the ports for a job that did not wait, or a missed target | reads logs only, but needs every chunk of the run |
 | `make test-centers-full` | the crafted-center test with logn 9 added | 15 to 20 minutes |
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
 | `make mutants-full` | applies each row of `dv/mutants/mutants.tsv` on a path between units to a copy of the tree and runs the top-level test named in its row; the rows are deliberate test bugs. In the last run all 12 rows were killed, ten by `degree_2`, M64 by `load_key_regions` and M65 by `strict_dispatch` (doc/test_plan.rst) | a top-level build per row, 11 to 16 minutes each |
-| `make coverage` | `make test` again with Verilator line, branch and user coverage in `build/coverage`, then the merged per-unit summary, the annotated sources and the hit counts of the top-level cover points (doc/test_plan.rst); fails on a failing test, a missing coverage file or a unit without points | every testbench and the four top-level builds are built again with coverage instrumentation |
+| `make coverage` | `make test` and `make test-slow` again with Verilator line, branch and user coverage in `build/coverage`, then the merged per-unit summary, the annotated sources and the hit counts of the top-level cover points (doc/test_plan.rst); fails on a failing test, a missing coverage file or a unit without points | every testbench and the four top-level builds are built again with coverage instrumentation |
 | `make sweep-lite-rw` | `lite_read_write_together` over `LITE_SWEEP_SEEDS` case and simulator seeds (100 by default), split over `LITE_SWEEP_JOBS` processes | about ten seconds per seed after the top-level build |
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 | `make pnr BLOCK=name` | the flow from synthesis through detailed routing of one unit (`rf_fp_mul`, `rf_ntt` or `rf_keyx`) with the same `syn/config.mk` and `syn/constraint.sdc`, then `make pnr-report`: cells, utilization, setup slack and TNS at WC, hold slack at BC, recovery at WC and removal at BC, router DRC count and wire length, from the routed wires; fails on a missing report or section, an unparsed line, any negative slack or any DRC violation | one to two hours per unit |
