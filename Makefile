@@ -9,9 +9,14 @@ VFLAGS := -Wall --assert --timing --x-assign unique --x-initial unique -Wno-fata
 VLINT := $(VERILATOR) --lint-only --quiet -Wall $(ROOT)/rtl/lint.vlt
 export TMPDIR ?= /tmp
 
+# compiler cache shared by every Verilator build, the mutant copies included
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(BUILD)/ccache
+
 # unit fragments add to these lists
 LINT_BUILDS :=
 TEST_TARGETS :=
+TEST_SLOW_TARGETS :=
 ELAB_TOPS :=
 FORMAL_TARGETS :=
 MUTANT_UNITS :=

@@ -1,4 +1,4 @@
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= $(shell nproc)
 
 # top-level tests for a row on a path between units, cheapest first; make stops at the first failure
 MUTANT_TOP_TESTS := degree_2 invalid_descriptors abort_cases load_key_regions zeroize_then_sign_invalid \

@@ -4,7 +4,9 @@ FORMAL_TARGETS += formal-fifo formal-lite formal-hostq formal-seq formal-tree fo
 # and sby fails a cover task on any cover statement it does not reach
 FORMAL_OUT := $(BUILD)/formal
 SBY ?= sby
-rf_sby = cd $(ROOT) && $(SBY) -f -j 2 --prefix $(FORMAL_OUT)/$(1) formal/$(1).sby $(2)
+# one task at a time per proof, so the time-outs hold on a two-core machine where make runs two proofs
+FORMAL_JOBS ?= 1
+rf_sby = cd $(ROOT) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/$(1) formal/$(1).sby $(2)
 
 .PHONY: formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz
 
