@@ -9,9 +9,14 @@ VFLAGS := -Wall --assert --timing --x-assign unique --x-initial unique -Wno-fata
 VLINT := $(VERILATOR) --lint-only --quiet -Wall $(ROOT)/rtl/lint.vlt
 export TMPDIR ?= /tmp
 
+# compiler cache shared by every Verilator build, the mutant copies included
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(BUILD)/ccache
+
 # unit fragments add to these lists
 LINT_BUILDS :=
 TEST_TARGETS :=
+TEST_SLOW_TARGETS :=
 ELAB_TOPS :=
 FORMAL_TARGETS :=
 MUTANT_UNITS :=
@@ -30,7 +35,7 @@ ci:
 	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory mutants
 
-.PHONY: all ci docs lint test elab model-test formal mutants coverage synth pnr model clean
+.PHONY: all ci docs lint test test-slow elab model-test formal mutants coverage synth pnr model clean
 
 # each build entry is file_list:top[:parameter overrides separated by commas]
 lint:
@@ -45,6 +50,9 @@ lint:
 	done
 
 test: model-test $(TEST_TARGETS)
+
+# too slow for make ci on two cores, so make test-full and make coverage run these
+test-slow: $(TEST_SLOW_TARGETS)
 
 model-test:
 	cd $(ROOT)/dv/model && $(PYTHON) -m rfmodel.selftest
