@@ -1,0 +1,1 @@
+TOP_TESTS += abort_during_f_wipe idle_during_wipe fault_during_trng_wait
