@@ -287,8 +287,16 @@ DR-13 it is planned there.
        as the design does it.
      - ``wipe_after_jobs`` (``make test-top``) posts a ZEROIZE of the region
        once each F job's entry is written, while the wipe runs, and checks
-       that the ZEROIZE's entry is written after the wipe. An abort that
-       reaches context F during the wipe is not written yet.
+       that the ZEROIZE's entry is written after the wipe.
+       ``abort_during_f_wipe`` (``make test-top``) aborts a logn 3 LOAD_KEY,
+       SIGN_DET and SIGN that ended normally, 4 and 515 cycles after context
+       F handed over the entry, with the completion write held on AW so that
+       the abort falls inside the queue window. Each entry must carry the
+       model's status, the abort must not be dropped, the context must still
+       be wiping at t0 + 2, every store of the F row must read zero through
+       the wipe probe once the context is free, and the SIGN_DET that follows
+       must match the model. An abort with t0 in the hand-over cycle itself
+       is not placed.
    * - DR-16
      - Queues 0 and 1 each hold ten VERIFY jobs under strict priority. The V
        context is free in the cycle after queue 0's entry enters the FIFO,
@@ -332,8 +340,15 @@ DR-13 it is planned there.
        fault bound. ``reset_wipe`` (``make test-top``) resets the engine
        during ffSampling of a SIGN and during the wipe after a SIGN, and
        checks through the probe that every store reads zero once
-       ``WIPE_DONE`` is set. No test checks that ``STATUS.IDLE`` is clear
-       during the post-job wipe.
+       ``WIPE_DONE`` is set. ``idle_during_wipe`` (``make test-top``) reads
+       ``STATUS`` back to back from the completion of a logn 3 LOAD_KEY, SIGN
+       and SIGN_DET until ``IDLE`` is set. It fails if a read returns ``IDLE``
+       set for a cycle in which the probe shows context F busy, if no read
+       falls inside the wipe, or if ``IDLE`` is still clear 2^MAX_LOGN cycles
+       after the context is free. The exception after a bus fault is not
+       checked, because doc/interface.rst does not say whether a job dropped
+       by the fault still counts as a job in its context while the fault
+       wipe runs.
    * - DR-18
      - A SIGN with key A ends and its wipe runs. A ZEROIZE of A in another
        queue is complete in its head buffer 10 cycles later. The dispatch
@@ -398,8 +413,14 @@ DR-13 it is planned there.
        which only an RTL change can stop.
      - The assertion ``a_quiet_after_fault`` of ``rf_fctx`` checks that
        ``trng_ready`` is low from the cycle after the fault is recorded, in
-       every top-level test. A fault that meets a SIGN still taking its words is
-       not written yet.
+       every top-level test. ``fault_during_trng_wait`` (``make test-top``)
+       holds ``trng_valid`` low while a logn 3 SIGN waits for its words,
+       stalls AW of the completion write of a ZEROIZE in another queue until
+       the bus timeout, and offers a TRNG word in every cycle from 2 cycles
+       before the count is due to expire. It fails if a word is taken after
+       the cycle in which ``irq`` rises for the fault, if the SIGN takes more
+       than 13 words or writes a completion entry, if the SIGN had all its
+       words by the fault, and on a wrong ``FAULT`` record.
    * - DR-22
      - A register write takes effect "in the cycle after" its later AW or W
        handshake at T, and a read returns the value held in the cycle after

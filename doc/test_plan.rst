@@ -550,6 +550,35 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        model. ``reset_wipe_logn9`` does the same at logn 9 in ``make
        test-full``.
      - passes, and ``reset_wipe_logn9`` passes (10 jobs, 1,168,415 cycles)
+   * - ``abort_during_f_wipe``
+     - DR-15. A logn 3 LOAD_KEY, SIGN_DET and SIGN each end normally and are
+       aborted while context F wipes after them, once 4 cycles and once 515
+       cycles after the entry is handed over. The completion write is held on
+       AW until t0 + 3, so the abort lies inside the queue window and is not
+       dropped. Each entry must carry the model's status, the context must
+       still be wiping at t0 + 2, the wipe probe must find every store of the
+       F row zero once the context is free, and a SIGN_DET after each job
+       must match the model.
+     - passes
+   * - ``idle_during_wipe``
+     - DR-17. ``STATUS`` is read back to back, about every 4 cycles, from the
+       completion of a logn 3 LOAD_KEY, SIGN and SIGN_DET until ``IDLE`` is
+       set. No read may return ``IDLE`` for a cycle in which the probe shows
+       context F busy, and ``IDLE`` must be set within 2^MAX_LOGN cycles of
+       the context becoming free. The first read with ``IDLE`` set was 2 to 4
+       cycles after that (``make test-top-idle_during_wipe``). The exception
+       after a bus fault is not checked.
+     - passes
+   * - ``fault_during_trng_wait``
+     - DR-21. A logn 3 SIGN waits for TRNG words with ``trng_valid`` low, and
+       AW of the completion write of a ZEROIZE in queue 1 stalls until the
+       bus timeout of 200 cycles. The TRNG offers a word in every cycle from
+       2 cycles before the count is due to expire. No word may be taken after
+       the cycle in which ``irq`` rises for the fault, the SIGN may take at
+       most 13 words and writes no entry, and ``FAULT`` names the completion
+       write. The SIGN took 5 words, the last in the cycle the fault was
+       recorded (``make test-top-fault_during_trng_wait``).
+     - passes
 
 The top-level tests below are planned.
 
