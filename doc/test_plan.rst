@@ -1088,6 +1088,17 @@ the F context's job handshake, because a job posted as the entry before it is
 written waits in its head buffer for the wipe after that job. For a VERIFY
 they start at the last R beat of the descriptor fetch.
 
+``abort_unknown_opcode`` posts one descriptor with an unknown opcode in each
+queue (0x00, 0x06, 0x80 and 0xFF) while ``CTRL.DISPATCH`` is clear, and
+aborts each one 40 cycles after the last R beat of its fetch. Dispatch stays
+off until all four have completed. Each must complete ``ABORTED`` with its
+own tag and make no access beyond its fetch and its entry. Its ``cycles``
+field must leave out the cycles it waited until ta, and its entry write
+must start 4 to 7 cycles after ta, as in ``abort_cases``. Four more
+descriptors with the same opcodes, posted with dispatch on, then complete
+INVALID, and a LOAD_KEY and a SIGN_DET in every queue complete with the
+model's status and signature.
+
 Coverage
 --------
 

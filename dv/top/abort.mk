@@ -1,3 +1,3 @@
 TOP_TESTS += abort_latency abort_signature_write zeroize_mid_sampling abort_mid_sampling bus_fault_sign \
-  bus_fault_verify
+  bus_fault_verify abort_unknown_opcode
 TOP_FULL_TESTS += abort_signature_write_logn9 zeroize_mid_sampling_logn9 abort_mid_sampling_logn9

@@ -2,7 +2,7 @@ function automatic bit abort_test_known(string name);
   case (name)
     "abort_latency", "abort_signature_write", "abort_signature_write_logn9", "zeroize_mid_sampling",
     "zeroize_mid_sampling_logn9", "abort_mid_sampling", "abort_mid_sampling_logn9", "bus_fault_sign",
-    "bus_fault_verify": return 1'b1;
+    "bus_fault_verify", "abort_unknown_opcode": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -602,10 +602,39 @@ task automatic run_bus_fault();
   fault_seen = 1'b0;
 endtask
 
+// unknown opcodes aborted in their head buffers while dispatch stays off, so none can reach a context
+task automatic run_unknown_opcode();
+  int after;
+  longint head_t0;
+  after = int'(param("after"));
+  hold_off();
+  for (int id = 0; id < after; id++) begin
+    step = $sformatf("abort of opcode %0h in the head buffer of queue %0d", j_op[id], j_queue[id]);
+    post(id);
+    wait_fetched(id, 20_000);
+
+    // a few waiting cycles ahead of the abort, which the count must leave out
+    wait_cycles(40);
+    if (j_entry_seen[id]) fail($sformatf("job %0d completed before its abort", id));
+    abort_write(j_queue[id], j_index[id]);
+    head_t0 = abort_t0;
+    wait_done(id, 20_000);
+    check_head_abort(id, head_t0, 0, 0);
+  end
+  reg_expect(RF_REG_STATUS, 32'h1 << RF_STATUS_ABORT_DROPPED, 32'h0, "aborts in the window not dropped");
+
+  step = "unaborted unknown opcodes and F jobs";
+  enable_dispatch();
+  run_serial(after, job_count);
+  check_heads();
+  if (trng_taken != 0) fail($sformatf("%0d TRNG words taken without a SIGN", trng_taken));
+endtask
+
 task automatic run_abort_test();
   longint budget;
   budget = test_name.substr(test_name.len() - 5, test_name.len() - 1) == "logn9" ? 12_000_000 : 4_000_000;
   if (!$test$plusargs("watchdog=")) watchdog_limit = cycle + budget;
   if (test_name == "bus_fault_sign" || test_name == "bus_fault_verify") run_bus_fault();
+  else if (test_name == "abort_unknown_opcode") run_unknown_opcode();
   else run_landed_jobs();
 endtask

@@ -4,6 +4,8 @@ import gen_cases
 from gen_cases import (ABORTED, CFG, FLAG_UNDEFINED, OK, OP_LOAD_KEY, OP_SIGN, OP_SIGN_DET, OP_VERIFY, engine,
                        padded_len, restart_message)
 
+UNKNOWN_OPCODES = (0x00, 0x06, 0x80, 0xFF)
+
 # landing points, per mille of the reference interval
 SPREAD = (200, 500, 800)
 SAMPLING_SPREAD = (300, 500, 700)
@@ -188,6 +190,24 @@ def bus_fault_verify(case):
         case.zeroize(2, 1, 1)
 
 
+# ABORT of unknown opcodes in their head buffers, one queue each, then the same opcodes unaborted and F jobs
+# on every queue
+
+def abort_unknown_opcode(case):
+    _, msg_addr = case.message()
+    sig_addr, _ = case.sig_buffer(3)
+    key_addr = case.buffer(bytes(64))
+    for queue, opcode in enumerate(UNKNOWN_OPCODES):
+        case.raw(queue, opcode, logn=2, status=ABORTED, msg_addr=msg_addr, msg_len=48, key_addr=key_addr,
+                 sig_addr=sig_addr)
+    case.param("after", case.jobs)
+    for queue, opcode in enumerate(UNKNOWN_OPCODES):
+        case.raw(queue, opcode, logn=2, msg_addr=msg_addr, msg_len=48, key_addr=key_addr, sig_addr=sig_addr)
+    case.load_key(1, 0, 0, 2)
+    for queue in range(4):
+        case.sign_det(queue, 0, 0)
+
+
 SMALL = ((3, 0, 0), (2, 1, 1))
 LARGE = ((9, 1, 0),)
 
@@ -201,4 +221,5 @@ TESTS = {
     "abort_mid_sampling_logn9": functools.partial(mid_sampling, degrees=LARGE, zeroize=False),
     "bus_fault_sign": bus_fault_sign,
     "bus_fault_verify": bus_fault_verify,
+    "abort_unknown_opcode": abort_unknown_opcode,
 }
