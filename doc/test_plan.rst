@@ -1131,18 +1131,18 @@ point are left out of the figures and counted in columns of their own:
   three-arm function called on every clock edge reads zero on every arm. The
   logic that uses a function's result is counted.
 
-The figures below come from the 45 top-level tests of ``make test-top``
-at the default build and from 19 unit runs (``test-centers`` at its six lane and pipe counts, ``test-const``, ``test-dma`` and ``test-hostq`` with both slaves, ``test-fctx``, ``test-fft`` at one and two pipes, ``fpu_p1``, ``test-tree``, ``test-keccak``, ``test-ntt`` and ``test-sampz-fp``), 64
-coverage files in all. Not every test of ``make test`` is in them
-(doc/known_issues.rst). The unit targets ``fpu_p2``, ``test-sampz``, ``seq_unit``, ``top_smoke``, ``test-ram``, ``test-tree-sys-p1`` and ``test-tree-sys-p2`` had not run when
-the report was taken. The tests of the three corner builds of ``make
-test-top-builds`` (``build_sign_det``, ``degree_2``, ``degree_3``, and
-``max_logn_half_one`` at ``MAX_LOGN`` 9) were not run with coverage, because
-an instrumented top-level build took 46 minutes on the shared machine. The run was made in steps with the
-targets and arguments of ``make coverage``: ``make test-top-build``, the
-``run_tests.py`` command of ``make test-top`` and the unit targets, each with
-``BUILD=build/coverage COVERAGE=1``, then ``make coverage-report``. Every test
-of these runs passed.
+The figures below come from one run of ``make -j4 coverage``, which took 76
+minutes on the shared machine. It merges 85 coverage files: the 47 top-level
+tests of ``make test-top`` at the default build, the 11 tests of the three
+corner builds of ``make test-top-builds`` (``build_sign_det``, ``degree_2``
+and ``degree_3`` on each, and ``max_logn_half_one`` on the two ``MAX_LOGN`` 9
+builds) and 27 unit runs. The unit runs are ``test-centers`` at its six lane
+and pipe counts, ``test-const``, ``test-dma`` and ``test-hostq`` with both
+slaves, ``test-fctx``, ``test-fft`` at one and two pipes, ``fpu_p1``,
+``fpu_p2``, ``test-keccak``, ``test-ntt``, ``test-ram`` on the macro models
+and on the flops, ``test-sampz-fp``, ``test-sampz``, ``seq_unit``,
+``top_smoke``, ``test-tree``, ``test-tree-sys-p1`` and ``test-tree-sys-p2``.
+Every test of the run passed, and the signatures of the four builds matched.
 
 .. list-table::
    :header-rows: 1
@@ -1157,7 +1157,7 @@ of these runs passed.
    * - ``rtl/hostq``
      - rf_hostq
      - 98.6 % (72 of 73)
-     - 97.3 % (144 of 148)
+     - 98.0 % (145 of 148)
      - 5
      - 10
    * - ``rtl/dma``
@@ -1181,7 +1181,7 @@ of these runs passed.
    * - ``rtl/fft``
      - rf_fft
      - 100.0 % (134 of 134)
-     - 98.9 % (178 of 180)
+     - 99.4 % (179 of 180)
      - 17
      - 17
    * - ``rtl/keyx``
@@ -1205,7 +1205,7 @@ of these runs passed.
    * - ``rtl/sign``
      - rf_sign
      - 100.0 % (112 of 112)
-     - 97.4 % (222 of 228)
+     - 98.7 % (225 of 228)
      - 5
      - 0
    * - ``rtl/ntt``
@@ -1216,8 +1216,8 @@ of these runs passed.
      - 32
    * - ``rtl/seq``
      - rf_seq
-     - 92.2 % (95 of 103)
-     - 95.0 % (211 of 222)
+     - 95.5 % (106 of 111)
+     - 97.8 % (225 of 230)
      - 0
      - 17
    * - ``rtl/const``
@@ -1228,13 +1228,13 @@ of these runs passed.
      - 29
    * - ``rtl/common``
      - shared pieces
-     - 100.0 % (21 of 21)
-     - 100.0 % (32 of 32)
+     - 100.0 % (26 of 26)
+     - 100.0 % (40 of 40)
      - 0
      - 3
    * - ``rtl/top``
      - rf_falcon, rf_fctx
-     - 100.0 % (17 of 17)
+     - 100.0 % (18 of 18)
      - 98.6 % (71 of 72)
      - 9
      - 0
@@ -1242,8 +1242,8 @@ of these runs passed.
 Unreachable points
 ~~~~~~~~~~~~~~~~~~
 
-The points below were not hit by the unit testbenches, and no directed case
-can reach them, for the reason given. ``build/coverage/report/uncovered.txt``
+The points below were not hit in the run above, and no directed case can
+reach them, for the reason given. ``build/coverage/report/uncovered.txt``
 lists every point that was not hit.
 
 .. list-table::
@@ -1254,8 +1254,8 @@ lists every point that was not hit.
      - Reason
    * - ``default`` arms: ``rf_const.sv`` 223, ``rf_fpu_divsqrt.sv`` 195,
        ``rf_hostq.sv`` 336, ``rf_keccak_sponge.sv`` 384, ``rf_ntt_core.sv``
-       293, 419 and 521, ``rf_seq.sv`` 471 and 576, ``rf_seq_vctx.sv`` 151,
-       ``rf_seq_verify.sv`` 283, ``rf_tree.sv`` 364, ``rf_tree_leaf.sv`` 365
+       293, 419 and 521, ``rf_seq.sv`` 501 and 609, ``rf_seq_vctx.sv`` 166,
+       ``rf_seq_verify.sv`` 284, ``rf_tree.sv`` 364, ``rf_tree_leaf.sv`` 365
        and 407
      - Each ``case`` names every value its state or step register can take
        after reset, so the ``default`` arm never runs.
@@ -1263,7 +1263,7 @@ lists every point that was not hit.
      - The stall counter saturates only after 2^32 - 1 stalled cycles.
    * - ``rf_hostq_cpl.sv`` 138 (``then`` arm of the cycle saturation)
      - The cycle count saturates only for a job of 2^32 or more cycles.
-   * - ``rf_seq_vctx.sv`` 128 (``aborted`` check of a VERIFY)
+   * - ``rf_seq_vctx.sv`` 138 (``aborted`` check of a VERIFY)
      - Unreachable in the engine, because ``rf_hostq`` completes an aborted
        descriptor before dispatch itself and always hands jobs over with
        ``aborted`` low. ``seq_unit`` does not send an aborted VERIFY.
@@ -1287,7 +1287,7 @@ lists every point that was not hit.
        command, so the ready is low only in the first cycle after reset,
        when neither the fetch nor the completion writer is in its command
        state.
-   * - ``rf_fctx.sv`` 247 (full pass owner FIFO)
+   * - ``rf_fctx.sv`` 249 (full pass owner FIFO)
      - The FIFO holds one entry per pass open in rf_fft and is flushed with
        it. rf_fft keeps at most 7 passes open (assertion ``a_open_bound``),
        so the FIFO of depth 8 always has room.
@@ -1307,16 +1307,16 @@ lists every point that was not hit.
      - Bytes are added only while fewer than 16 are held, 8 for a salt word
        and 2 for a coefficient, starting from zero, so the count reaches
        exactly 16 and a beat never leaves more behind.
-   * - ``rf_seq.sv`` 665 (``then`` arm, region pending at the release of an
-       F job) and 703 (``else`` arm, ZEROIZE claim during a constant write)
+   * - ``rf_seq.sv`` 698 (``then`` arm, region pending at the release of an
+       F job) and 736 (``else`` arm, ZEROIZE claim during a constant write)
      - ``wipe_regions`` comes from a constant-window write, which rf_hostq
        refuses while ``CTRL.DISPATCH`` is set or any context is busy
        (``const_lock``), and rf_seq takes no job until every pending wipe
        has started. No region is therefore pending while context F holds it,
        and no ZEROIZE claims a region in the cycle of such a write.
        ``seq_unit`` drives ``wipe_regions`` itself and does not do either.
-   * - ``rf_seq.sv`` 684 and 686 (a region returned by an F job cut before
-       its start)
+   * - ``rf_seq.sv`` 717 and both arms of 719 (a region returned by an F job
+       cut before its start)
      - When a job is cut before its start, it holds only the regions of its
        own key, because the end of the first wipe of a LOAD_KEY has already
        returned the partner region of an earlier ``MAX_LOGN`` key. The
@@ -1330,10 +1330,6 @@ lists every point that was not hit.
        that follow are single-phase, and rf_fft has no pass open before the
        first, so its two-entry command queue holds at most one of them when
        the next is offered, and each is taken in the cycle it is offered.
-   * - ``rf_keccak_round.sv`` 80 (``else`` of the round number test)
-     - A sponge requests the round only while it permutes, with its round
-       counter at 0 to 23. The counter reads 24 only after the last round,
-       when the request has dropped, so the granted round number is below 24.
    * - ``rf_keccak_sponge.sv`` 190 (``then`` arm of the absorb byte clamp)
      - Every caller absorbs an rf_dma beat or a word of at most 16 bytes.
    * - ``rf_keccak_sponge.sv`` 295 and 330 (``FINAL`` to a sponge that
@@ -1353,6 +1349,14 @@ lists every point that was not hit.
        They have returned long before the first merge ends, after a sampler
        pair of at least 78 cycles, and the merge result clears the wait, so
        the step issues in its first cycle.
+
+The ``else`` arm of the round number test of ``rf_keccak_round.sv`` (line
+80) was counted once in ``random_s2`` and once in ``random_s3``. A sponge
+requests the round only while it permutes, with its round counter at 0 to
+23, and the counter reads 24 only after the last round, when the request has
+dropped. Both tests start from random register values
+(``+verilator+rand+reset+2``), so the count most likely comes from the
+counter's value before reset. The cycle of the count has not been found.
 
 
 Functional cover points
@@ -1381,15 +1385,15 @@ SIGN_DET jobs that completed after one or more norm restarts:
    * - Bin
      - Hits
    * - ``load_key_ok``
-     - 198
+     - 242
    * - ``load_key_dma_error``
      - 1
    * - ``load_key_aborted``
      - 28
    * - ``load_key_invalid``
-     - 31
+     - 33
    * - ``sign_ok``
-     - 73
+     - 82
    * - ``sign_verify_fail``
      - 0
    * - ``sign_dma_error``
@@ -1397,11 +1401,11 @@ SIGN_DET jobs that completed after one or more norm restarts:
    * - ``sign_aborted``
      - 21
    * - ``sign_invalid``
-     - 37
+     - 39
    * - ``sign_limit``
      - 2
    * - ``sign_det_ok``
-     - 284
+     - 431
    * - ``sign_det_verify_fail``
      - 0
    * - ``sign_det_dma_error``
@@ -1409,13 +1413,13 @@ SIGN_DET jobs that completed after one or more norm restarts:
    * - ``sign_det_aborted``
      - 47
    * - ``sign_det_invalid``
-     - 127
+     - 133
    * - ``sign_det_limit``
      - 4
    * - ``verify_ok``
-     - 191
+     - 199
    * - ``verify_verify_fail``
-     - 121
+     - 127
    * - ``verify_dma_error``
      - 3
    * - ``verify_aborted``
@@ -1423,19 +1427,19 @@ SIGN_DET jobs that completed after one or more norm restarts:
    * - ``verify_invalid``
      - 10
    * - ``zeroize_ok``
-     - 73
+     - 75
    * - ``zeroize_invalid``
-     - 9
+     - 11
    * - ``unknown_aborted``
-     - 0
+     - 4
    * - ``unknown_invalid``
-     - 265
+     - 269
    * - ``failed_fetch_dma_error``
      - 2
    * - ``restarts.sign``
-     - 27
+     - 31
    * - ``restarts.sign_det``
-     - 102
+     - 110
 
 
 Jobs started by opcode and logn (``cg_degree``):
@@ -1455,18 +1459,18 @@ Jobs started by opcode and logn (``cg_degree``):
      - logn 9
      - logn 10
    * - ``load_key``
-     - 121
-     - 95
+     - 141
+     - 117
      - 7
      - 2
      - 2
      - 2
      - 2
-     - 0
+     - 2
      - 0
    * - ``sign``
-     - 49
-     - 36
+     - 52
+     - 43
      - 5
      - 1
      - 1
@@ -1475,18 +1479,18 @@ Jobs started by opcode and logn (``cg_degree``):
      - 0
      - 0
    * - ``sign_det``
-     - 181
-     - 139
+     - 255
+     - 210
      - 6
      - 2
      - 2
      - 2
      - 2
-     - 0
+     - 2
      - 0
    * - ``verify``
-     - 228
-     - 77
+     - 234
+     - 85
      - 15
      - 2
      - 2
@@ -1502,7 +1506,7 @@ Jobs started by opcode and logn (``cg_degree``):
      - 1
      - 1
      - 1
-     - 0
+     - 2
      - 0
 
 
@@ -1517,52 +1521,52 @@ Messages at dispatch by offset within a 16-byte block and by length
      - SIGN, SIGN_DET
      - VERIFY
    * - 0
-     - 33
-     - 9
+     - 38
+     - 10
    * - 1
-     - 46
+     - 51
      - 20
    * - 2
-     - 29
-     - 10
+     - 41
+     - 13
    * - 3
-     - 53
+     - 58
      - 135
    * - 4
-     - 24
+     - 34
      - 11
    * - 5
-     - 38
+     - 60
      - 11
    * - 6
-     - 26
+     - 39
      - 18
    * - 7
-     - 42
+     - 59
      - 9
    * - 8
-     - 28
+     - 38
      - 16
    * - 9
-     - 32
-     - 16
+     - 41
+     - 20
    * - 10
-     - 42
-     - 18
+     - 49
+     - 21
    * - 11
-     - 28
+     - 37
      - 11
    * - 12
-     - 44
-     - 15
+     - 49
+     - 18
    * - 13
-     - 42
+     - 57
      - 12
    * - 14
-     - 42
+     - 58
      - 18
    * - 15
-     - 43
+     - 48
      - 12
 
 .. list-table::
@@ -1573,7 +1577,7 @@ Messages at dispatch by offset within a 16-byte block and by length
      - SIGN, SIGN_DET
      - VERIFY
    * - ``zero``
-     - 26
+     - 58
      - 8
    * - ``one``
      - 15
@@ -1605,22 +1609,22 @@ priority mode:
      - Hits
    * - ``cg_sampler``
      - ``cp_rounds.one``
-     - 1,422
+     - 2,032
    * - ``cg_sampler``
      - ``cp_rounds.two``
-     - 1,498
+     - 2,155
    * - ``cg_sampler``
      - ``cp_rounds.three_or_more``
-     - 1,859
+     - 2,632
    * - ``cg_sampler``
      - ``cp_limit.limit``
      - 0
    * - ``cg_sampler``
      - ``cp_discard.speculative_trial_discarded``
-     - 4,779
+     - 6,819
    * - ``cg_abort``
      - ``cp_phase.head_buffer``
-     - 5
+     - 9
    * - ``cg_abort``
      - ``cp_phase.descriptor_fetch``
      - 15
@@ -1692,16 +1696,16 @@ priority mode:
      - 39,600
    * - ``cg_dispatch``
      - queue 0 strict, weighted
-     - 585, 131
+     - 689, 131
    * - ``cg_dispatch``
      - queue 1 strict, weighted
-     - 235, 142
+     - 284, 142
    * - ``cg_dispatch``
      - queue 2 strict, weighted
-     - 139, 95
+     - 179, 95
    * - ``cg_dispatch``
      - queue 3 strict, weighted
-     - 110, 92
+     - 150, 92
 
 
 The points below were never hit:
@@ -1712,13 +1716,16 @@ The points below were never hit:
 
    * - Points
      - Reason
-   * - ``cg_degree``: every opcode at logn 9, every opcode but VERIFY at
-       logn 10
+   * - ``cg_degree``: SIGN and VERIFY at logn 9, LOAD_KEY, SIGN, SIGN_DET
+       and ZEROIZE at logn 10
      - Jobs at these degrees run in ``make test-full`` (``degree_9``,
-       ``degree_10``, ``max_logn_half_one``, ``verify_during_f_jobs``) and, at
-       logn 9, in ``max_logn_half_one`` on the ``MAX_LOGN`` 9 corner builds.
-       None of these ran with coverage (doc/known_issues.rst). The VERIFY at
-       logn 10 comes from ``restart_during_verify``.
+       ``degree_10``, ``max_logn_half_one`` at the default build,
+       ``verify_during_f_jobs``), which ``make coverage`` does not run. In
+       ``make test`` only ``max_logn_half_one`` on the two ``MAX_LOGN`` 9
+       corner builds starts jobs at logn 9, a LOAD_KEY, a SIGN_DET and a
+       ZEROIZE on each. Its one SIGN names half 1 of a logn 9 key and
+       completes INVALID without starting. The VERIFY jobs at logn 10 come
+       from ``restart_during_verify``.
    * - ``sign_verify_fail``, ``sign_det_verify_fail``
      - The verify-after-sign fails only when the F datapath writes a wrong
        signature, which no stimulus at the ports causes in a correct design.
@@ -1727,10 +1734,6 @@ The points below were never hit:
        trial of 64 rounds. At the top level the tape comes from SHAKE256 of
        the job's seed, so no test can choose it. ``test-sampz`` reaches the
        limit with a crafted tape.
-   * - ``unknown_aborted``
-     - Reachable, but no top-level test aborts a descriptor with an unknown
-       opcode before dispatch. The random tests post both unknown opcodes and
-       aborts, and seeds 1 to 3 did not combine them (doc/known_issues.rst).
 
 Scenarios
 ~~~~~~~~~
