@@ -92,30 +92,25 @@ Targets and measurements
      - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
        completion write (24 jobs). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
-   * - Coverage leaves out part of ``make test``
-     - The figures of doc/test_plan.rst merge every top-level test of ``make
-       test-top`` at the default build and 19 unit runs. The unit
-       targets ``fpu_p2``, ``test-sampz``, ``seq_unit``, ``top_smoke``, ``test-ram``, ``test-tree-sys-p1`` and ``test-tree-sys-p2`` and the tests of the three corner builds of
-       ``make test-top-builds`` were not run with coverage, because an
-       instrumented top-level build took 46 minutes on the shared machine
-       and the whole run did not fit the time it had. Each unit still reached
-       90 % of lines and of branches without them. The arms that depend on one
-       or four lanes, one FP pipe, three or four key slots or ``MAX_LOGN`` 9
-       are counted only as far as the unit testbenches that ran reach them.
-       Jobs at logn 9 and 10 run only in ``make test-full`` and on the
-       ``MAX_LOGN`` 9 builds, so the ``cg_degree`` bins of every opcode at
-       logn 9 and of every opcode but VERIFY at logn 10 were never hit.
    * - Functional points never hit
-     - No top-level test aborts a descriptor with an unknown opcode before
-       dispatch (``unknown_aborted``), which is reachable. The VERIFY_FAIL of
-       a SIGN or SIGN_DET and a sampler pair at the 64-round limit cannot be
+     - In ``make coverage``, the ``cg_degree`` bins of SIGN and VERIFY at
+       logn 9 and of LOAD_KEY, SIGN, SIGN_DET and ZEROIZE at logn 10 were
+       never hit, because jobs at these degrees run only in ``make
+       test-full``, which ``make coverage`` does not run. The VERIFY_FAIL of a
+       SIGN or SIGN_DET and a sampler pair at the 64-round limit cannot be
        reached from the ports (doc/test_plan.rst).
+   * - A keccak round point counted without a known cause
+     - The ``else`` arm of the round number test of ``rf_keccak_round.sv``
+       (line 80), which no sponge should reach after reset, was counted once in
+       each of ``random_s2`` and ``random_s3`` of ``make coverage``. Both start
+       from random register values, and the cycle of the count has not been
+       found.
    * - Uncovered points not yet judged
-     - Of the points not hit by the unit testbenches, the unreachable ones
-       are listed with their reasons in doc/test_plan.rst and the others have
-       a directed case, except the saturation of the wait count of the
-       rf_fft leaf port at 15 cycles (``rf_fft_ports.sv`` 221), which has
-       neither. The longest wait seen in ``test-fft-p1`` was 3 cycles, and no
+     - Every point not hit in ``make coverage`` is listed in
+       doc/test_plan.rst with the reason it cannot be reached, except the
+       saturation of the wait count of the rf_fft leaf port at 15 cycles
+       (``rf_fft_ports.sv`` 221), which has neither a reason nor a directed
+       case. The longest wait seen in ``test-fft-p1`` was 3 cycles, and no
        argument has been found that the count cannot reach 15.
    * - Function bodies are not measured
      - Verilator 5.052 counts no point inside a function body, so
