@@ -1139,7 +1139,8 @@ model's status and signature.
 Coverage
 --------
 
-``make coverage`` runs ``make test`` again with every testbench built for
+``make coverage`` runs ``make test`` and ``make test-slow`` again with every
+testbench built for
 Verilator line, branch and user coverage (``--coverage-line`` and
 ``--coverage-user``) in ``build/coverage``. Toggle coverage is not collected.
 Each simulation writes its own coverage file and names it in a run list before
@@ -1153,9 +1154,8 @@ missing or cannot be read, when a unit reports no points, or when no
 functional point is found. A unit below the target is marked in the summary
 and does not fail the target. Like ``make test``, it needs the Python packages
 of ``dv/requirements.txt`` (the environment that ``.ci/run`` sets up).
-Run it without ``-j``. Under an outer ``make -j`` each Verilator build takes
-its compile jobs from the outer job slots, so two builds running together
-compile one C++ file at a time each.
+Under an outer ``make -j`` each Verilator build takes its compile jobs from
+the outer job slots.
 
 Verilator block points are counted as lines, and its ``if``/``else`` and
 ``?:`` points as branches. A point counts as hit when any instance hit it in

@@ -224,7 +224,7 @@ the default build; the key regions and the work memory are mostly macro area):
 
 Line and branch coverage per `rtl/` folder from `make coverage`, counted in
 Verilator's coverage points (a line point is one block of statements). The
-figures merge every run of `make test`: the 47 top-level tests at the default
+figures merge every run of `make test` and `make test-slow`: the 47 top-level tests at the default
 build, the 11 tests of the three corner builds and 27 unit runs, 85 coverage
 files in all. Simulation-only blocks and function bodies are left out, as
 doc/test_plan.rst describes, which also gives the hit count of every
