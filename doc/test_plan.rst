@@ -1140,9 +1140,8 @@ Coverage
 --------
 
 ``make coverage`` runs ``make test`` and ``make test-slow`` again with every
-testbench built for
-Verilator line, branch and user coverage (``--coverage-line`` and
-``--coverage-user``) in ``build/coverage``. Toggle coverage is not collected.
+testbench built for Verilator line, branch and user coverage
+(``--coverage-line`` and ``--coverage-user``) in ``build/coverage``. Toggle coverage is not collected.
 Each simulation writes its own coverage file and names it in a run list before
 it starts. ``scripts/coverage_report.py`` then merges every file with
 ``verilator_coverage`` into ``build/coverage/report/merged.dat``, writes the
