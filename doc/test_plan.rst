@@ -2100,13 +2100,13 @@ reset value, and the row now mutates that.
 Results
 ~~~~~~~
 
-The unit rows M33 to M62 were run with ``scripts/mutants.py run`` on builds
-compiled at ``-O1``, two rows at a time, while the machine ran at a load of 20
-to 29 on eight cores. These runs predate the merge that added the wipe of the F
-context, which moved 13 rows and removed none. Of M01 to M32, the rows on the
-three testbenches changed here (M04 to M08, M25 and M26) were run again and
-killed. The others were not run again, and their counts below are those
-recorded before the draw of M33 to M74.
+The unit counts below come from the ``make mutants`` step of one ``.ci/run``
+on a clean clone restricted to two cores, two rows at a time with every build
+compiled through ccache. Every one of the 59 unit rows was killed except M31
+and M32, which are waived as equivalent, in 1,176 s of wall time and 2,335 s
+of processor time. The top counts come from the ``make mutants-full`` runs
+described after the table. The paragraphs after the table also record earlier
+unit runs, in which some rows first survived or were not run.
 
 .. list-table::
    :header-rows: 1
@@ -2316,8 +2316,6 @@ the first four error lines of a failing test, and those held no
 ``TEST FAILED`` line. The script now also counts the testbench's own
 ``ERROR [cycle]`` lines, and judges the saved logs of these rows killed.
 
-The wall time of the whole ``make mutants`` was not measured. In the unit run
-above a row on ``test-fctx`` took 4.5 to 6.5 minutes of wall time and any
-other unit row 1.5 to 5.5 minutes. The rows M35, M42 to M44, M51, M52 and M54
-used 25 to 90 seconds of processor time each, by the ``times`` line that
-``scripts/mutants.py run`` prints.
+In earlier unit runs on a loaded machine, without ccache, a row on
+``test-fctx`` took 4.5 to 6.5 minutes of wall time and any other unit row 1.5
+to 5.5 minutes.

@@ -96,20 +96,33 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | `make formal` | the SymbiYosys proofs at logn 2 and 3 and their cover tasks; the walker, AXI4-Lite, FIFO and skid proofs are unbounded, the others bounded at the depth each `.sby` file states |
 | `make mutants` | applies each unit row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its unit test; the rows are deliberate test bugs. Of the 59 unit rows 57 are killed, and M31 and M32 are waived as equivalent |
 
-`.ci/run` installs what these need (apt `openssl`, and the Python packages of
-`dv/requirements.txt` in a private environment) and then runs `make -j6 ci`.
-On an eight-core machine shared with a performance run and two layouts,
-lint, elaboration, documents and tests took 86 minutes and the proofs 8.
-The 59 unit mutant rows took 1,911 s with two jobs, run beside it in a
-separate clone of the same tree. It has not been timed on two cores. It expects Verilator,
-slang and Yosys with `read_slang` on the PATH.
+`.ci/run` installs what these need (apt `openssl` and `ccache`, and the
+Python packages of `dv/requirements.txt` in a private environment) and then
+runs `make -j$(nproc) ci`. It expects Verilator, slang and Yosys with
+`read_slang` on the PATH. Every Verilator build compiles through ccache in
+`build/ccache`, so a mutant copy recompiles only the files that its change
+touches. On a clean clone restricted to two cores (`taskset -c 0,1 .ci/run`,
+empty HOME) `.ci/run` passed in 61 minutes: 32 for lint, elaboration,
+documents and tests, 9 for the proofs and 20 for the 59 unit mutant rows
+(2,335 s of processor time). That run was made before `abort_unknown_opcode`
+and the three tests of the wipe rules joined `make test`, which add about two
+minutes of simulation. The three corner builds of the top-level testbench
+were moved from `make test` to `make test-slow` before that run. In a
+`make ci` run on eight cores, made before ccache was added, their three
+builds took 63 minutes of processor time and the rest of `make ci` about 165
+(the mutant rows scaled from the 41 of 59 that had run), which on two cores
+would have passed 100 minutes. No two-core run with them has been
+made. `make test` still checks the lane and pipe counts in the unit
+testbenches (`test-centers` at six lane and pipe counts, `test-tree-sys-p1`,
+`test-tree-sys-p2`), but compares signatures across builds of the whole engine
+only in `make test-slow`.
 
 These targets run outside `make ci`, because each takes from tens of minutes to
 hours:
 
 | Target | What it does | Why not in CI |
 |---|---|---|
-| `make test-slow` | the build matrix: three more top-level builds (lanes, pipes, slots, MAX_LOGN as 1-1-1-9, 4-2-3-10 and 4-1-4-9) run the tests at logn 2 and 3, and their SIGN_DET signatures are compared byte for byte with those of the default build 2-2-2-10 | each build takes about 17 processor-minutes to compile, which would take `make ci` past 100 minutes on two cores |
+| `make test-slow` | the build matrix: three more top-level builds (lanes, pipes, slots, MAX_LOGN as 1-1-1-9, 4-2-3-10 and 4-1-4-9) run the tests at logn 2 and 3, and their SIGN_DET signatures are compared byte for byte with those of the default build 2-2-2-10 | each build takes about 17 to 21 processor-minutes to compile, too long for `make ci` on two cores |
 | `make test-full` | `make test` and `make test-slow`, then logn 9 and 10 at the top level on every build, the logn 9 abort and wipe tests, a VERIFY started during a logn 10 SIGN and LOAD_KEY, and 20 more constrained-random seeds with keys up to logn 9 and VERIFY at every logn | a logn 10 SIGN alone is over 200,000 simulated cycles per build |
 | `make perf` | SIGN of fixed-seed 48-byte messages at logn 9 and 10 with keys resident, VERIFY of each signature and LOAD_KEY at logn 10, on the default build, split over `PERF_JOBS` simulator processes (`PERF_MESSAGES` defaults to 1,000) | 1,000 messages are about 330 million simulated cycles |
 | `make perf-summary` | the summary of `make perf` again from the chunk logs under `PERF_OUT` (`build/perf`), for the same `PERF_MESSAGES`, `PERF_KEYS` and `PERF_CHUNK`; fails on a chunk that has no log or no `TEST PASSED` line, an unparsed line, a missing figure or job, a cycle count that differs from the ports for a job that did not wait, or a missed target | reads logs only, but needs every chunk of the run |
