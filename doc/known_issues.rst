@@ -105,13 +105,6 @@ Targets and measurements
        each of ``random_s2`` and ``random_s3`` of ``make coverage``. Both start
        from random register values, and the cycle of the count has not been
        found.
-   * - Uncovered points not yet judged
-     - Every point not hit in ``make coverage`` is listed in
-       doc/test_plan.rst with the reason it cannot be reached, except the
-       saturation of the wait count of the rf_fft leaf port at 15 cycles
-       (``rf_fft_ports.sv`` 221), which has neither a reason nor a directed
-       case. The longest wait seen in ``test-fft-p1`` was 3 cycles, and no
-       argument has been found that the count cannot reach 15.
    * - Function bodies are not measured
      - Verilator 5.052 counts no point inside a function body, so
        ``make coverage`` leaves them out of the figures and counts them apart.

@@ -1327,6 +1327,17 @@ lists every point that was not hit.
      - The FIFO holds one entry per pass open in rf_fft and is flushed with
        it. rf_fft keeps at most 7 passes open (assertion ``a_open_bound``),
        so the FIFO of depth 8 always has room.
+   * - ``rf_fft_ports.sv`` 221 (``else`` of the leaf wait count at 15)
+     - After two refused cycles the leaf is urgent and loses only to the write
+       ports on its bank, and the requesters hold the row while it waits
+       (assertion ``a_leaf_row_held``). Writes land a fixed 18 or 19 cycles
+       after issue at one and two pipes, and a chained phase issues its first
+       item at least five cycles after the last item of the phase before, so a
+       run of writes to one bank lies within one phase. The rows of a phase
+       keep that run to five cycles at any base, because no three rows r, r + 2
+       and r + 4 have the same bit parity and butterflies with k = 0 issue by
+       cycle parity. The count therefore stops at 7 (assertion
+       ``a_leaf_wait_bound``).
    * - ``rf_sign.sv`` 648 (``then`` arm of a walk that ends at the round
        limit)
      - A walk ends at the limit only when one sampler pair rejects for 64

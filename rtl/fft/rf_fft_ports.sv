@@ -263,6 +263,15 @@ module rf_fft_ports #(
   a_leaf_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     leaf_mem_valid && !leaf_mem_ready |=> leaf_mem_valid);
+  a_leaf_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    mem_valid && !mem_grant |=> !mem_valid || $stable(
+      mem_row
+  ));
+  // an urgent leaf loses only to pass writes, which hit one bank on at most five
+  // cycles in a row, so the count stops at URGENT_WAIT + 5
+  a_leaf_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) leaf_wait <= 4'(URGENT_WAIT + 5));
 `endif
 
 endmodule
