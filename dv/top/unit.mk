@@ -16,7 +16,7 @@ TOP_DEFAULT := 2-2-2-10
 TOP_VARIANTS := 1-1-1-9 4-2-3-10 4-1-4-9
 
 # test sets of the corner builds in make test-slow, and of make test-full
-TOP_MATRIX_TESTS := build_sign_det degree_2 degree_3
+TOP_MATRIX_TESTS := build_sign_det degree_2 degree_3 tape_flush_between_jobs
 TOP_MATRIX_TESTS_9 := max_logn_half_one
 TOP_FULL_TESTS += degree_9 degree_10 max_logn_half_one verify_during_f_jobs
 TOP_FULL_MATRIX_TESTS := degree_4 degree_5 degree_6 degree_7 degree_8 degree_9

@@ -1,0 +1,2 @@
+TOP_TESTS += tape_flush_between_jobs verify_over_bound_across_sign_end
+TOP_FULL_TESTS += verify_bound_between_degrees
