@@ -36,10 +36,15 @@ DR-13 it is planned there.
      - Top-level test ``two_degrees`` (``make test-top``) at logn 2 and 3. A
        logn 3 SIGN_DET runs while a logn 2 VERIFY is in flight, and signatures
        whose squared norms lie between the two bounds return VERIFY_FAIL at
-       logn 2 and OK at logn 3. ``test-const`` reads the rows of two logn at
-       once on the F and V sides. Coverage is partial, because the case as
-       stated, with a logn 10 key and a logn 9 VERIFY, is not run at the top
-       level (``verify_bound_between_degrees``, not written yet).
+       logn 2 and OK at logn 3. ``verify_bound_between_degrees`` (``make
+       test-full``, alone ``make test-top-verify_bound_between_degrees``) runs
+       the case as stated. With a logn 10 key and a logn 2 key resident, three
+       logn 9 VERIFY jobs run inside a logn 10 SIGN. The model signature and a
+       signature whose squared norm lies just under the logn 9 bound return
+       OK, and one whose squared norm lies above the logn 9 bound and under
+       the logn 10 bound returns VERIFY_FAIL. A logn 2 SIGN_DET posted behind
+       the SIGN must equal the model. ``test-const`` reads the rows of two
+       logn at once on the F and V sides.
    * - DR-2
      - A SIGN at four lanes ends with speculative tape records still buffered,
        and the next SIGN_DET consumes them. Its signature then depends on the
@@ -55,8 +60,15 @@ DR-13 it is planned there.
        against the model and checks that every F job leaves its sponges
        cleared. Top-level tests ``sign_trng`` and ``abort_cases`` (``make
        test-top``) run a SIGN_DET after SIGN jobs and after an aborted
-       SIGN_DET, but the top level runs only the default build of two lanes
-       (``tape_flush_between_jobs``, not written yet).
+       SIGN_DET. ``tape_flush_between_jobs`` (``make test-top``) runs at logn
+       2 and 3 a SIGN and then a SIGN_DET of the same message on the same
+       key, posted together in one queue, and a SIGN aborted halfway through
+       its ffSampling with a SIGN_DET behind it. Every SIGN_DET must return
+       the model's signature, the aborted SIGN ABORTED, and every SIGN takes
+       13 TRNG words. The test is also in the matrix of ``make test-slow``,
+       which runs it on the builds of 1 and 4 lanes and compares its SIGN_DET
+       signatures across builds with ``run_tests.py --compare``. It passes on
+       the default build and has not yet run on the builds of 1 and 4 lanes.
    * - DR-3
      - A LOAD_KEY of f with a zero NTT coefficient, of an all-zero image, or of
        a wrong F and G completes OK. A SIGN on that key restarts forever or
@@ -67,17 +79,24 @@ DR-13 it is planned there.
        sigma_max], and returns INVALID with the region wiped otherwise. A SIGN
        ends with LIMIT at the restart limit or at 64 rounds in one pair. A
        failed verify-after-sign returns VERIFY_FAIL and releases nothing.
-     - Top-level tests ``bad_key_invalid`` and ``restart_limit_one`` (``make
-       test-top``). The first loads f with a zero NTT coefficient, a wrong F,
-       swapped F and G, and all-zero images at logn 2 and 3. Each returns
-       INVALID, and a later SIGN or SIGN_DET on the region returns INVALID. The
-       second returns LIMIT at ``RESTART_LIMIT`` 0, 1 and 2 and writes no
-       signature. ``test-fctx`` repeats a wrong-G key and the LIMIT case,
-       ``test-sampz`` reaches the 64-round limit and ``test-tree`` ends a walk
-       there. A key with a leaf outside [sigma_min, sigma_max] is not covered
-       (``load_key_bad_keys``, not written yet), and no test reaches a failed
-       verify-after-sign. Formal property F3 (bounded walk in ``rf_tree``)
-       passes (``make formal-tree``).
+     - Top-level tests ``bad_key_invalid``, ``leaf_out_of_range`` and
+       ``restart_limit_one`` (``make test-top``). The first loads f with a
+       zero NTT coefficient, a wrong F, swapped F and G, and all-zero images at
+       logn 2 and 3. Each returns INVALID, and a later SIGN or SIGN_DET on the
+       region returns INVALID. ``leaf_out_of_range`` loads at logn 2 and 3 two
+       keys that pass the inverse and NTRU checks in the model and fail only
+       on their leaves. Every normalized leaf of the key scaled by 2 fails
+       ``mul(leaf, sigma_min) <= 1.0``, and of f = 1, g = 0, F = 0, G = q half
+       the leaves fail that test and half fail ``mul(leaf, sigma_max) >=
+       1.0``. Each LOAD_KEY returns INVALID, a SIGN_DET on the region then
+       returns INVALID, and a good key loads and signs as the model does. That
+       test does not check the wipe of the region, and no test loads a key
+       with a leaf that is not finite or not positive. ``restart_limit_one``
+       returns LIMIT at ``RESTART_LIMIT`` 0, 1 and 2 and writes no signature.
+       ``test-fctx`` repeats a wrong-G key and the LIMIT case, ``test-sampz``
+       reaches the 64-round limit and ``test-tree`` ends a walk there. No test
+       reaches a failed verify-after-sign. Formal property F3 (bounded walk in
+       ``rf_tree``) passes (``make formal-tree``).
    * - DR-4
      - A slave stops answering a signature write after its address. AXI still
        owes the remaining beats, so the completion write behind them never
@@ -380,8 +399,16 @@ DR-13 it is planned there.
        doc/interface.rst and doc/architecture.rst say so, as the design does
        it.
      - The ``norm_zero`` probe of ``wipe_after_jobs`` (``make test-top``)
-       reads the accumulator of ``rf_sign``. A VERIFY of an over-bound
-       signature whose norm pass spans the end of a SIGN is not written yet.
+       reads the accumulator of ``rf_sign``.
+       ``verify_over_bound_across_sign_end`` (``make test-top``) runs at logn
+       3 and 2 streams of eight VERIFY jobs of a signature whose squared norm
+       lies 4 to 5 percent above the bound, each stream in one queue and
+       posted as the ffSampling of a SIGN ends. The first VERIFY of a stream
+       must end before the SIGN hands over its entry, the last after the F
+       wipe has ended and at least one during the wipe, and every VERIFY must
+       return VERIFY_FAIL. The norm pass is not visible at the ports, so the
+       test places the completion writes of the VERIFY jobs, which follow
+       their norm passes, and not the passes themselves.
    * - DR-21
      - A SIGN still waits for TRNG words (``trng_valid`` low) when the
        completion write of another queue times out. The SIGN is dropped

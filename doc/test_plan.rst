@@ -550,6 +550,31 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        model. ``reset_wipe_logn9`` does the same at logn 9 in ``make
        test-full``.
      - passes, and ``reset_wipe_logn9`` passes (10 jobs, 1,168,415 cycles)
+   * - ``tape_flush_between_jobs``
+     - DR-2. At logn 2 and 3, a SIGN_DET, then a SIGN and a SIGN_DET of the
+       same message posted together in one queue, then a SIGN aborted
+       halfway through its ffSampling with a SIGN_DET behind it. The abort is
+       timed by the ffSampling run of the job before, and ffSampling must
+       still run at t0 + 2. Every SIGN_DET must equal the model, the aborted
+       SIGN must return ABORTED, and 13 TRNG words are taken per SIGN. The
+       corner builds of ``make test-slow`` run it too and compare its
+       SIGN_DET signatures (see `Builds, degrees and corner cases`_).
+     - passes at the default build (12 jobs, 92,802 cycles, ``make
+       test-top-tape_flush_between_jobs``), not yet run on the corner builds
+   * - ``verify_over_bound_across_sign_end``
+     - DR-20. At logn 3 and 2, a SIGN and an over-bound VERIFY each timed
+       alone, then twice a SIGN whose TRNG words need no norm restart, with
+       eight VERIFY jobs posted in another queue. The VERIFY signature has
+       a squared norm 4 to 5 percent above the bound. The stream is posted
+       from the end of ffSampling so that its first VERIFY writes its entry
+       before the SIGN hands its entry over, its last after the F wipe has
+       ended, and at least one during the wipe. Every VERIFY must return
+       VERIFY_FAIL, and a model signature then returns OK.
+     - passes (44 jobs, 86,470 cycles, ``make
+       test-top-verify_over_bound_across_sign_end``). The completion writes
+       of the four streams fell from 429 cycles before the SIGN's handover
+       to 3,276 after it, with two or three of each stream during the wipe
+       of 1,042 cycles.
 
 The top-level tests below are planned.
 
@@ -568,15 +593,6 @@ The top-level tests below are planned.
      - planned
    * - ``message_alignment``
      - Every message offset from 0 to 15.
-     - planned
-   * - ``verify_bound_between_degrees``
-     - DR-1. Keys of logn 2 and 10 resident, and a logn 9 VERIFY of a
-       signature whose squared norm lies between the logn 9 and logn 10
-       bounds returns VERIFY_FAIL.
-     - planned
-   * - ``tape_flush_between_jobs``
-     - DR-2. SIGN then SIGN_DET of one message at one, two and four lanes,
-       all equal to the model's SIGN_DET.
      - planned
    * - ``zeroize_during_load_key``
      - DR-6. ZEROIZE of a region while a LOAD_KEY expands it, and a ZEROIZE
@@ -636,31 +652,33 @@ build. Every boot checks the ``BUILD`` register against the parameters.
      - ``top``
      - every test of ``make test-top``
      - ``degree_9``, ``degree_10``, ``max_logn_half_one``,
-       ``verify_during_f_jobs``
+       ``verify_during_f_jobs``, ``verify_bound_between_degrees``
    * - 1, 1, 1, 9
      - ``top-1-1-1-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
-       ``max_logn_half_one``
+       ``tape_flush_between_jobs``, ``max_logn_half_one``
      - ``degree_4`` to ``degree_9``
    * - 4, 2, 3, 10
      - ``top-4-2-3-10``
-     - ``build_sign_det``, ``degree_2``, ``degree_3``
+     - ``build_sign_det``, ``degree_2``, ``degree_3``,
+       ``tape_flush_between_jobs``
      - ``degree_4`` to ``degree_10``
    * - 4, 1, 4, 9
      - ``top-4-1-4-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
-       ``max_logn_half_one``
+       ``tape_flush_between_jobs``, ``max_logn_half_one``
      - ``degree_4`` to ``degree_9``
 
-Each SIGN_DET of ``build_sign_det`` and of the degree tests carries a name
-made of its key and message. A test that passes writes the signature bytes
-that the engine wrote, one line per job, to ``<test>.sig`` in its build
-folder. After the runs, ``run_tests.py --compare`` reads the files of every
+Each SIGN_DET of ``build_sign_det``, of the degree tests and of
+``tape_flush_between_jobs`` carries a name made of its key and message. A
+test that passes writes the signature bytes that the engine wrote, one line
+per job, to ``<test>.sig`` in its build folder. After the runs, ``run_tests.py --compare`` reads the files of every
 build and fails on a missing or empty file, on a name that one build lacks,
 and on two signatures of one name that differ, whatever their build, slot,
 half or queue. ``make test-top-builds`` compares ``build_sign_det``,
-``degree_2`` and ``degree_3`` over the four builds, and ``make test-full``
-compares ``degree_4`` to ``degree_10`` over the builds that run them.
+``degree_2``, ``degree_3`` and ``tape_flush_between_jobs`` over the four
+builds, and ``make test-full`` compares ``degree_4`` to ``degree_10`` over
+the builds that run them.
 
 The degree and build tests below also run through ``make test-top`` at the
 default build, ``degree_9`` and ``degree_10`` through ``make test-full``.
@@ -706,6 +724,15 @@ where the table names ``make test-full``.
        the ports, and each F job must hold at least one VERIFY of each
        degree from start to end.
      - passes in ``make test-full``
+   * - ``verify_bound_between_degrees``
+     - DR-1. A logn 10 key and a logn 2 key resident, and three logn 9
+       VERIFY jobs posted once a logn 10 SIGN reads its message, each ending
+       before the SIGN does. The model signature and one whose squared norm
+       lies just under the logn 9 bound return OK, and one whose squared norm
+       lies above the logn 9 bound and under the logn 10 bound returns
+       VERIFY_FAIL. A logn 2 SIGN_DET behind the SIGN equals the model.
+     - passes in ``make test-top-verify_bound_between_degrees`` (7 jobs,
+       705,170 cycles), not yet run through ``make test-full``
    * - ``restart_during_verify``
      - Two SIGN_DET jobs whose messages need a norm restart and a SIGN whose
        TRNG words need one, each started while a logn 10 VERIFY from another
