@@ -5,6 +5,7 @@
 `include "perf_tests.svh"
 `include "wipe_tests.svh"
 `include "wiperule_tests.svh"
+`include "degree_rules_tests.svh"
 
 task automatic run_group_test(output bit found);
   found = 1'b1;
@@ -15,5 +16,6 @@ task automatic run_group_test(output bit found);
   else if (perf_test_known(test_name)) run_perf_test();
   else if (wipe_test_known(test_name)) run_wipe_test();
   else if (wiperule_test_known(test_name)) run_wiperule_test();
+  else if (degree_rules_test_known(test_name)) run_degree_rules_test();
   else found = 1'b0;
 endtask
