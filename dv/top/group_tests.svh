@@ -4,6 +4,7 @@
 `include "abort_tests.svh"
 `include "perf_tests.svh"
 `include "wipe_tests.svh"
+`include "zeroize_tests.svh"
 
 task automatic run_group_test(output bit found);
   found = 1'b1;
@@ -13,5 +14,6 @@ task automatic run_group_test(output bit found);
   else if (abort_test_known(test_name)) run_abort_test();
   else if (perf_test_known(test_name)) run_perf_test();
   else if (wipe_test_known(test_name)) run_wipe_test();
+  else if (zeroize_test_known(test_name)) run_zeroize_test();
   else found = 1'b0;
 endtask

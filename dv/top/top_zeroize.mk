@@ -1,0 +1,2 @@
+TOP_TESTS += zeroize_during_load_key zeroize_after_rejected_key zeroize_during_f_wipe
+TOP_FULL_TESTS += zeroize_max_logn_key
