@@ -134,9 +134,20 @@ DR-13 it is planned there.
        the order of the two entries and that a SIGN_DET queued behind returns
        INVALID, and ``max_logn_half_one`` (``make test-full`` and the
        MAX_LOGN 9 builds of ``make test-slow``) runs a SIGN and a ZEROIZE naming
-       half 1 of a MAX_LOGN key. ``zeroize_during_load_key`` is not written
-       yet. Formal property F2 (region exclusion) is written, result not
-       recorded here.
+       half 1 of a MAX_LOGN key. ``zeroize_during_load_key`` (``make
+       test``) dispatches a ZEROIZE of the region of a logn 2 and a logn 3
+       LOAD_KEY in its first wipe and at 20, 50 and 80 % of its expansion,
+       and of half 0 of a logn 10 LOAD_KEY in its first wipe. Every LOAD_KEY
+       must complete ABORTED within the stop bounds, with every F store zero
+       at its entry and that entry written before the OK entry of the
+       ZEROIZE, and a SIGN_DET and a SIGN on the region must then return
+       INVALID. After the logn 10 cut, half 1, which held a logn 2 key, must
+       be empty too. A ZEROIZE of another region dispatched in the first
+       wipe of a LOAD_KEY must complete OK beside it. ``zeroize_max_logn_key``
+       (``make test-full``) loads a logn 10 key, and a ZEROIZE naming half 0
+       must take both regions, so that a ZEROIZE naming half 1 returns OK
+       instead of INVALID. Formal property F2 (region exclusion) is written,
+       result not recorded here.
    * - DR-7
      - An abort that names only a ring index arrives while its descriptor is
        being fetched and matches nothing, or arrives in the cycle its job
@@ -351,9 +362,17 @@ DR-13 it is planned there.
        a waiting cycle, and the hold of a LOAD_KEY starts at the ZEROIZE's
        dispatch.
      - ``wipe_after_jobs`` (``make test-top``) checks that such a ZEROIZE's
-       entry is written after the wipe. Its ``cycles`` field is checked only
-       within the port interval, and the start of the LOAD_KEY hold is not
-       checked (``zeroize_during_f_wipe``, not written yet).
+       entry is written after the wipe. ``zeroize_during_f_wipe`` (``make
+       test``) posts a ZEROIZE of the key of a logn 2 and a logn 3 SIGN from
+       another queue as the SIGN's entry is written, and a LOAD_KEY of that
+       region from a third queue once the ZEROIZE has arrived. The ZEROIZE's
+       entry must be written after the wipe with every F store zero, and its
+       ``cycles`` must equal the interval at the ports. The ``cycles`` field
+       of the LOAD_KEY must place its dispatch no earlier than the forming of
+       the ZEROIZE's entry, and its entry must follow that of the ZEROIZE.
+       At the default build the region wipe of the ZEROIZE itself outlasts
+       the F wipe, so the order of its entry and the end of the wipe does
+       not show the wait (doc/known_issues.rst).
    * - DR-19
      - A LOAD_KEY into slot 0 half 0 fails its key checks, returns
        ``INVALID`` with the region empty, and starts its wipe while the work
@@ -366,7 +385,15 @@ DR-13 it is planned there.
        last F job named, whatever the state of the region and the status of
        the job. doc/interface.rst states this in the section on key slots, as
        the design does it.
-     - Not written yet (``zeroize_after_rejected_key``).
+     - ``zeroize_after_rejected_key`` (``make test``) loads keys that fail
+       the check on f, the NTRU equation and the leaf range, at logn 2 and
+       3, and posts a ZEROIZE of the region from another queue as context F
+       hands over the INVALID entry, so that the ZEROIZE arrives during the
+       F wipe. The ZEROIZE must complete OK with its entry written after the
+       wipe and every F store zero through the wipe probe at that entry, and
+       a SIGN_DET and a SIGN on the region must then return INVALID. As for
+       DR-18, the order of the entry and the end of the wipe does not show
+       the wait at the default build.
    * - DR-20
      - The F row names "the squared-norm accumulator", and
        doc/architecture.rst places the only one it names in ``rf_ntt``, which

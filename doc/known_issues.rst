@@ -175,6 +175,22 @@ Features and behaviour
        seen. rf_fpu now asserts that a NaN result follows only a NaN,
        infinite or very large operand or an invalid operation, and rf_keyx that
        a NaN leaf is always rejected.
+   * - The entry of a rejected LOAD_KEY waits for its region wipe
+     - A LOAD_KEY whose key fails its checks hands its INVALID entry over
+       and starts the F wipe, and with nothing queued behind it the entry is
+       written 2,057 cycles after the hand-over, once its region is
+       wiped (``make test-top-zeroize_after_rejected_key``). doc/interface.rst
+       says that the wipe starts as the entry is handed on to the completion
+       FIFO, with ``m_axi_awvalid`` rising 4 cycles after the entry enters
+       it when the writer is idle. When a ZEROIZE of the region is
+       dispatched 43 to 55 cycles into the wipe, the entry is written 57 to
+       69 cycles after the hand-over and the LOAD_KEY still completes
+       INVALID. A ZEROIZE dispatched before the hand-over cuts the job off,
+       so taking the hand-over as the start of the wipe gives INVALID and
+       taking it as the entry's arrival in the FIFO gives ABORTED.
+       ``zeroize_after_rejected_key`` follows the first reading and does not
+       check when the INVALID entry is written. Firmware that waits for the
+       INVALID entry before it posts a ZEROIZE finds the F wipe over.
    * - A SIGN can take TRNG words after a bus timeout
      - rf_fctx closes ``trng_ready`` from the cycle after the fault is
        recorded, which is up to 8 cycles after the timeout count expires. A
@@ -206,6 +222,30 @@ Verification gaps
        may add up to 13 words to the count at the end, and the next SIGN
        with a burst finds the place in the stream again from the words
        taken before its first burst.
+   * - The wait of a ZEROIZE for the F wipe is not seen at the ports
+     - A ZEROIZE of an empty region took 2,064 cycles from the arrival of
+       its descriptor to the rise of ``m_axi_awvalid`` for its entry
+       (``make test-top-zeroize_after_rejected_key``), because it wipes
+       2^(MAX_LOGN+1) rows at one a cycle, while the F wipe after a job takes
+       1,042 cycles. A ZEROIZE dispatched during that wipe would therefore
+       write its entry after the wipe even without waiting for it, and the F
+       stores that the probe reads at its entry are zero by then.
+       ``wipe_after_jobs``, ``zeroize_after_rejected_key`` and
+       ``zeroize_during_f_wipe`` cannot tell whether the ZEROIZE waited.
+       doc/interface.rst gives the F wipe as about max(2^MAX_LOGN + 18,
+       2^MAX_LOGN / FP_PIPES + c) cycles, so the region wipe is the longer at
+       the other builds too unless c exceeds 2^MAX_LOGN, which has not been
+       measured.
+   * - Dispatch of a held LOAD_KEY taken from its cycles field
+     - The ports do not show when a LOAD_KEY held by a ZEROIZE is
+       dispatched, and ``rf_fctx`` takes the job only after the first wipe of
+       its region. ``zeroize_during_f_wipe`` derives the dispatch from the
+       LOAD_KEY's ``cycles`` field to within the 6 cycles the descriptor may
+       take to be complete in its head buffer, and takes the ZEROIZE's entry
+       as formed 4 cycles before ``m_axi_awvalid`` rises for it, the writer
+       latency that doc/interface.rst states for an entry completed in its
+       head buffer. The dispatch came 4 to 10 cycles before that rise, so the
+       check holds only with the whole 6-cycle allowance.
    * - Head-buffer wait and queue release known only to a window
      - A descriptor aborted in its head buffer waits from the cycle it is
        complete there to ta. That cycle lies up to 6 cycles after the last R

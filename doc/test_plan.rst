@@ -550,6 +550,50 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        model. ``reset_wipe_logn9`` does the same at logn 9 in ``make
        test-full``.
      - passes, and ``reset_wipe_logn9`` passes (10 jobs, 1,168,415 cycles)
+   * - ``zeroize_during_load_key``
+     - DR-6. A ZEROIZE of the region of a logn 2 and a logn 3 LOAD_KEY from
+       another queue, timed from the LOAD_KEY's arrival to land in its first
+       wipe and from the cycle ``rf_fctx`` takes it to land at 20, 50 and
+       80 % of its expansion (the expansion of a reference LOAD_KEY). The
+       LOAD_KEY must complete ABORTED within the stop bounds of a LOAD_KEY
+       cut by a ZEROIZE, with every F store zero at its entry, which must be
+       written before the ZEROIZE's OK entry. A SIGN_DET queued behind the
+       ZEROIZE and a SIGN after it return INVALID. The same in the first wipe
+       of a logn 10 LOAD_KEY into half 0 of a slot whose half 1 held a logn 2
+       key, after which half 1 must be empty (ZEROIZE OK, SIGN_DET and SIGN
+       INVALID). A ZEROIZE of another region dispatched in the first wipe of
+       a LOAD_KEY completes OK, and the LOAD_KEY loads a key that signs.
+     - passes (75 jobs, 262,214 cycles)
+   * - ``zeroize_after_rejected_key``
+     - DR-19. LOAD_KEY of keys that fail the check on f, the NTRU equation
+       and the leaf range, at logn 2 and 3, each followed by a ZEROIZE of its
+       region from another queue, posted as context F hands over the INVALID
+       entry so that it arrives during the F wipe. The ZEROIZE must complete
+       OK with its entry written after context F has left its wipe and every
+       F store zero at that entry, and a SIGN_DET and a SIGN on the region
+       return INVALID. A rejected key and a ZEROIZE of an empty region are
+       then run alone, and the test prints their lengths.
+     - passes (20 jobs, 120,711 cycles)
+   * - ``zeroize_during_f_wipe``
+     - DR-18. A logn 2 and a logn 3 SIGN, a ZEROIZE of its key from a second
+       queue posted as the SIGN's entry is written, and a LOAD_KEY of a new
+       key into that region from a third queue posted once the ZEROIZE has
+       arrived. The ZEROIZE must arrive at least 100 cycles before the wipe
+       ends, its entry must be written after it with every F store zero, and
+       its ``cycles`` must equal the interval at the ports. The LOAD_KEY's
+       ``cycles`` must place its dispatch, within the 6 cycles the descriptor
+       may take to be complete in its head buffer, no earlier than 4 cycles
+       before ``m_axi_awvalid`` rises for the ZEROIZE's entry, and its entry
+       must follow. A SIGN_DET then signs with the new key, and each SIGN
+       takes 13 TRNG words.
+     - passes (10 jobs, 89,697 cycles)
+   * - ``zeroize_max_logn_key``
+     - DR-6. A logn 2 key in half 1, then a logn 10 key into half 0 of the
+       same slot. A ZEROIZE naming half 1 returns INVALID, one naming half 0
+       OK, and then one naming half 1 OK, because both regions are empty.
+       SIGN_DET on either half returns INVALID, and a logn 2 key then loads
+       into half 1 and signs. Runs in ``make test-full``.
+     - passes (9 jobs, 507,150 cycles)
 
 The top-level tests below are planned.
 
@@ -577,10 +621,6 @@ The top-level tests below are planned.
    * - ``tape_flush_between_jobs``
      - DR-2. SIGN then SIGN_DET of one message at one, two and four lanes,
        all equal to the model's SIGN_DET.
-     - planned
-   * - ``zeroize_during_load_key``
-     - DR-6. ZEROIZE of a region while a LOAD_KEY expands it, and a ZEROIZE
-       of another region completing while a LOAD_KEY pre-wipes its own.
      - planned
    * - ``cycle_count_queued``
      - DR-9. VERIFY jobs waiting in two queues, each ``cycles`` field equal
