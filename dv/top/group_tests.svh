@@ -6,6 +6,7 @@
 `include "wipe_tests.svh"
 `include "wiperule_tests.svh"
 `include "degree_rules_tests.svh"
+`include "zeroize_tests.svh"
 
 task automatic run_group_test(output bit found);
   found = 1'b1;
@@ -17,5 +18,6 @@ task automatic run_group_test(output bit found);
   else if (wipe_test_known(test_name)) run_wipe_test();
   else if (wiperule_test_known(test_name)) run_wiperule_test();
   else if (degree_rules_test_known(test_name)) run_degree_rules_test();
+  else if (zeroize_test_known(test_name)) run_zeroize_test();
   else found = 1'b0;
 endtask
