@@ -90,7 +90,7 @@ The test command is `make ci`. It runs lint, elaboration, the document check and
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit and on the engine at the default and corner builds; waivers are in `rtl/lint.vlt`, each with its reason |
-| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, and the wipe after normal F jobs and after reset, all at the default build |
+| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on every lane and pipe count, and the top-level tests: the directed and corner tests, LOAD_KEY, SIGN_DET, SIGN and VERIFY at logn 2 to 8, three constrained-random seeds from random initial state, the abort and bus-fault tests, the wipe after normal F jobs and after reset, and the cases of doc/design_review.rst, all at the default build |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
 | `make formal` | the SymbiYosys proofs at logn 2 and 3 and their cover tasks; the walker, AXI4-Lite, FIFO and skid proofs are unbounded, the others bounded at the depth each `.sby` file states |
