@@ -105,8 +105,9 @@ touches. On a clean clone restricted to two cores (`taskset -c 0,1 .ci/run`,
 empty HOME) `.ci/run` passed in 61 minutes: 32 for lint, elaboration,
 documents and tests, 9 for the proofs and 20 for the 59 unit mutant rows
 (2,335 s of processor time). That run was made before `abort_unknown_opcode`
-and the three tests of the wipe rules joined `make test`, which add about two
-minutes of simulation. The three corner builds of the top-level testbench
+and eight tests of the design-review cases joined `make test`. In a later run
+of `.ci/run` on eight cores those nine tests took 87 s of processor time in
+all. The three corner builds of the top-level testbench
 were moved from `make test` to `make test-slow` before that run. In a
 `make ci` run on eight cores, made before ccache was added, their three
 builds took 63 minutes of processor time and the rest of `make ci` about 165
