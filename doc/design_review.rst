@@ -68,7 +68,9 @@ DR-13 it is planned there.
        13 TRNG words. The test is also in the matrix of ``make test-slow``,
        which runs it on the builds of 1 and 4 lanes and compares its SIGN_DET
        signatures across builds with ``run_tests.py --compare``. It passes on
-       the default build and has not yet run on the builds of 1 and 4 lanes.
+       the default build and on the three corner builds, and its SIGN_DET
+       signatures were identical over the four builds in one run of ``make
+       test-slow``.
    * - DR-3
      - A LOAD_KEY of f with a zero NTT coefficient, of an all-zero image, or of
        a wrong F and G completes OK. A SIGN on that key restarts forever or

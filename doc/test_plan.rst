@@ -589,7 +589,9 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        corner builds of ``make test-slow`` run it too and compare its
        SIGN_DET signatures (see `Builds, degrees and corner cases`_).
      - passes at the default build (12 jobs, 92,802 cycles, ``make
-       test-top-tape_flush_between_jobs``), not yet run on the corner builds
+       test-top-tape_flush_between_jobs``) and on the three corner builds,
+       with its 24 SIGN_DET signatures identical over the four builds
+       (``make test-slow``)
    * - ``verify_over_bound_across_sign_end``
      - DR-20. At logn 3 and 2, a SIGN and an over-bound VERIFY each timed
        alone, then twice a SIGN whose TRNG words need no norm restart, with
