@@ -13,12 +13,20 @@ BLOCK_LIST = $(patsubst $(BLOCK):%,%,$(filter $(BLOCK):%,$(BLOCK_LISTS)))
 
 ifeq ($(BLOCK),)
 
-# default build at full size
+# whole engine at full size, SYNTH_BUILD as lanes-pipes-slots-max_logn (the default build unless set)
+SYNTH_BUILD ?= 2-2-2-10
+export SYNTH_BUILD
+SYNTH_BUILD_WORDS = $(subst -, ,$(SYNTH_BUILD))
 export DESIGN_NAME  = rf_falcon_build
 export DESIGN_NICKNAME = rf_falcon
 export VERILOG_FILES = $(shell $(RTL_ROOT)/scripts/flist.sh $(RTL_ROOT)/rtl/rf_falcon.f $(RTL_ROOT)) $(RAM_WRAPPERS)
-export VERILOG_TOP_PARAMS = LANES 2 PIPES 2 SLOTS 2 MAX_LOGN 10
+export VERILOG_TOP_PARAMS = LANES $(word 1,$(SYNTH_BUILD_WORDS)) PIPES $(word 2,$(SYNTH_BUILD_WORDS)) \
+  SLOTS $(word 3,$(SYNTH_BUILD_WORDS)) MAX_LOGN $(word 4,$(SYNTH_BUILD_WORDS))
 export SYNTH_HIERARCHICAL = 1
+
+# rf_ntt falls under the size at which the flow keeps a module, and make pnr-boundary
+# needs its boundary, so it is kept by name (slang names a module after its instance)
+export SYNTH_KEEP_MODULES = rf_ntt$$rf_falcon_build.u_falcon.u_ntt
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
@@ -37,10 +45,17 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 
 # rf_keyx has 4,061 ports on 14,000 cells, and at 45 % the die edge holds only 2,588
-# pins, so its core is sized for the pins
+# pins, so its core is sized for the pins. Two tracks between pins need about 4,100 of
+# the 5,000 slots of the four edges, so the pins spread over all of them instead of
+# crowding the edges nearest the logic.
 ifeq ($(BLOCK),rf_keyx)
-export CORE_UTILIZATION = 15
+export CORE_UTILIZATION = 12
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
+
+# the input minimum delays at the boundary are as low as 40 ps, so hold is repaired
+# with a small margin for the routed wires
+export HOLD_SLACK_MARGIN = 5
 
 # the unit's clock is missed by far in early placement, so the incremental
 # repair is skipped, it leaves the router with DRT-9419
