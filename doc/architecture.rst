@@ -387,6 +387,10 @@ restored from a key region.
 ``rf_ntt`` computes with two butterflies per cycle and a modular multiplier of
 at most three stages. ``LOAD_KEY`` inverts f by Montgomery's batch trick with a
 single exponentiation, which keeps each of its grants of ``rf_ntt`` short.
+Each bank of the NTT memory registers its read and write requests after the
+owner, port and bank selection, so the macro inputs come from flops. A read
+returns its word two cycles after the request, and since reads and writes take
+the same register, a read still sees every write requested before it.
 
 ``rf_dma`` does not back-pressure the R channel. A read burst is issued only
 when the client's buffer can take all of it, and every AXI channel has a skid

@@ -1191,8 +1191,8 @@ hold zero:
      - Stores wiped
    * - F
      - The work memory, the F partition of the NTT memory (all 4 x 2^MAX_LOGN
-       coefficients and the read registers of its banks), the load and norm
-       registers of the F NTT port and the F registers of the NTT core,
+       coefficients and the input and read registers of its banks), the load
+       and norm registers of the F NTT port and the F registers of the NTT core,
        sponges 0 and 2 with their output FIFOs and reduction stages, the
        ffSampling stack and leaf registers, the sampler, lane and tape
        registers, the FP pipes and the divider, the row buffers and
@@ -1282,7 +1282,9 @@ completion FIFO, so it adds nothing to the job's ``cycles``. The datapath
 registers of the context are held at zero from the first cycle of every wipe
 until the next job starts. The operand and lane registers of the NTT core,
 which context V shares, take a word only from a read the core issued and hold
-zero a few cycles after the core goes idle.
+zero a few cycles after the core goes idle. The input register of each NTT
+memory bank takes a word only with a write and holds zero from the cycle after
+the bank's last write.
 
 The wipe after a completion runs from the cycle after the F context hands
 over the entry until the context is free again. It takes about

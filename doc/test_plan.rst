@@ -103,12 +103,12 @@ probe reads the flop model of the RAM wrappers and does not build with
      - Every row of every bank of the rf_fft work memory is zero.
    * - ``ntt_f_zero``
      - All 4 x 2^MAX_LOGN coefficients of the F partition of the NTT memory,
-       the read registers of its four banks, the load and norm registers of
-       the F port, the done record of context F, the F accumulator, norm,
-       chain and power registers of the NTT core, and the operand and lane
-       registers that the core shares with context V are zero. The shared
-       registers are zero only while the core is idle, so the flag is read
-       where no VERIFY runs.
+       the input and read registers of its four banks, the load and norm
+       registers of the F port, the done record of context F, the F
+       accumulator, norm, chain and power registers of the NTT core, and the
+       operand and lane registers that the core shares with context V are
+       zero. The shared registers are zero only while the core is idle, so
+       the flag is read where no VERIFY runs.
    * - ``ntt_v_zero``
      - All 4 x 2^MAX_LOGN coefficients of the V partition are zero.
    * - ``sponge0_zero``, ``sponge1_zero``, ``sponge2_zero``

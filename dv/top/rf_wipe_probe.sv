@@ -98,7 +98,8 @@ module rf_wipe_probe #(
     end
   end
 
-  // bank read registers, the F port and the shared core, whose registers drain once it is idle
+  // bank input and read registers, the F port and the shared core, whose registers drain once
+  // it is idle
   logic [1:0] ntt_read_zero;
   logic ntt_port_zero = 1'b0;
   logic ntt_core_zero = 1'b0;
@@ -109,6 +110,7 @@ module rf_wipe_probe #(
         automatic logic zero = 1'b1;
         for (int k = 0; k < 4; k++) begin
           if (u_ntt.g_ctx[c].u_mem.bank_rdata[k] != '0) zero = 1'b0;
+          if (u_ntt.g_ctx[c].u_mem.bank_wdata_q[k] != '0) zero = 1'b0;
         end
         ntt_read_zero[c] <= zero;
       end

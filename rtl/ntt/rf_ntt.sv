@@ -138,11 +138,12 @@ module rf_ntt #(
   logic [CTX-1:0][3:0] port_wr_valid;
   logic [CTX-1:0][3:0][ADDR_W-1:0] port_wr_addr;
   logic [CTX-1:0][3:0][C_W-1:0] port_wr_data;
-  logic core_owner_q;
+  logic [1:0] core_owner_q;
 
-  always_ff @(posedge clk) core_owner_q <= core_owner;
+  // the partitions answer two cycles after the request
+  always_ff @(posedge clk) core_owner_q <= {core_owner_q[0], core_owner};
 
-  assign core_rd_data = part_rd_data[core_owner_q];
+  assign core_rd_data = part_rd_data[core_owner_q[1]];
 
   for (genvar c = 0; c < CTX; c++) begin : g_ctx
     logic mine;

@@ -311,21 +311,31 @@ module rf_ntt_core #(
 
   // operand registers
 
+  logic [3:0] read_sent;
   logic [3:0] read_issued;
   logic [3:0][C_W-1:0] read_q;
   logic [3:0][C_W-1:0] held;
+  logic [1:0][15:0] twiddle_q;
   logic [1:0][15:0] twiddle_held;
 
+  // the memory answers two cycles after the request
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_issued <= '0;
-    else read_issued <= rd_valid;
+    if (!rst_n) begin
+      read_sent   <= '0;
+      read_issued <= '0;
+    end else begin
+      read_sent   <= rd_valid;
+      read_issued <= read_sent;
+    end
   end
 
-  // a word is taken only from a read this core issued, so an idle core holds no coefficient
+  // a word is taken only from a read this core issued, so an idle core holds no coefficient;
+  // the twiddles come two cycles after the request and wait one more for the operands
   always_ff @(posedge clk) begin
     for (int unsigned p = 0; p < 4; p++) read_q[p] <= read_issued[p] ? rd_data[p] : '0;
     held <= read_q;
-    twiddle_held <= tw_data;
+    twiddle_q <= tw_data;
+    twiddle_held <= twiddle_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -37,7 +37,9 @@ module rf_ntt_mem #(
   logic [3:0][1:0] rd_bank;
   logic [3:0][1:0] wr_bank;
   logic [3:0][1:0] rd_bank_q;
+  logic [3:0][1:0] rd_bank_qq;
   logic [BANKS-1:0][C_W-1:0] bank_rdata;
+  logic [BANKS-1:0][C_W-1:0] bank_wdata_q;
 
   always_comb begin
     for (int unsigned p = 0; p < 4; p++) begin
@@ -46,12 +48,19 @@ module rf_ntt_mem #(
     end
   end
 
+  // every request is registered per bank after the bank decode and before the macro, so a
+  // macro input pin sees only flops and the wrapper's row and lane decode; reads and writes
+  // take the same one cycle, which keeps their order at the macro the order of the requests
   for (genvar k = 0; k < BANKS; k++) begin : g_bank
     logic read;
     logic write;
     logic [ROW_W-1:0] raddr;
     logic [ROW_W-1:0] waddr;
     logic [C_W-1:0] wdata;
+    logic read_q;
+    logic write_q;
+    logic [ROW_W-1:0] raddr_q;
+    logic [ROW_W-1:0] waddr_q;
 
     always_comb begin
       read  = 1'b0;
@@ -72,24 +81,45 @@ module rf_ntt_mem #(
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q  <= 1'b0;
+        write_q <= 1'b0;
+        raddr_q <= '0;
+        waddr_q <= '0;
+      end else begin
+        read_q  <= read;
+        write_q <= write;
+        if (read) raddr_q <= raddr;
+        if (write) waddr_q <= waddr;
+      end
+    end
+
+    // the write word is taken only with a write, so the register drains to zero a cycle later
+    always_ff @(posedge clk) bank_wdata_q[k] <= write ? wdata : '0;
+
     rf_ram_1r1w #(
         .WIDTH(C_W),
         .DEPTH(COEFS / BANKS)
     ) u_bank (
         .clk  (clk),
-        .write(write),
-        .waddr(waddr),
-        .wdata(wdata),
-        .read (read),
-        .raddr(raddr),
+        .write(write_q),
+        .waddr(waddr_q),
+        .wdata(bank_wdata_q[k]),
+        .read (read_q),
+        .raddr(raddr_q),
         .rdata(bank_rdata[k])
     );
   end
 
-  always_ff @(posedge clk) rd_bank_q <= rd_bank;
+  // read data two cycles after the request: the input register, then the bank's read register
+  always_ff @(posedge clk) begin
+    rd_bank_q  <= rd_bank;
+    rd_bank_qq <= rd_bank_q;
+  end
 
   always_comb begin
-    for (int unsigned p = 0; p < 4; p++) rd_data[p] = bank_rdata[rd_bank_q[p]];
+    for (int unsigned p = 0; p < 4; p++) rd_data[p] = bank_rdata[rd_bank_qq[p]];
   end
 
 `ifndef SYNTHESIS
@@ -102,6 +132,26 @@ module rf_ntt_mem #(
       assert property (@(posedge clk) disable iff (!rst_n)
         wr_valid[p] && wr_valid[o] |-> wr_bank[p] != wr_bank[o]);
     end
+  end
+
+  // the input register delays reads and writes alike, so a read requested in the cycle after
+  // a write of its address returns the written word, as without the register
+  for (genvar p = 0; p < 4; p++) begin : g_raw
+    for (genvar o = 0; o < 4; o++) begin : g_port
+      a_read_after_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid[o] ##1 rd_valid[p] && rd_addr[p] == $past(wr_addr[o]) |->
+        ##2 rd_data[p] == $past(wr_data[o], 3));
+    end
+  end
+  for (genvar k = 0; k < BANKS; k++) begin : g_stage
+    a_stage_read :
+    assert property (@(posedge clk) disable iff (!rst_n) g_bank[k].read |=> g_bank[k].read_q);
+    a_stage_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_bank[k].write |=> g_bank[k].write_q && bank_wdata_q[k] == $past(g_bank[k].wdata));
+    a_stage_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) !g_bank[k].write |=> bank_wdata_q[k] == '0);
   end
 `endif
 

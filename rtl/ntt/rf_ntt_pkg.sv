@@ -24,8 +24,9 @@ package rf_ntt_pkg;
     PASS_BACK
   } pass_e;
 
-  // lane input to write-back, and memory read to lane input
+  // lane input to write-back, and memory read to lane input (the request register in front
+  // of the memory banks, the bank read register, the core's operand and held registers)
   localparam int unsigned LANE_LATENCY = 5;
-  localparam int unsigned READ_LATENCY = 3;
+  localparam int unsigned READ_LATENCY = 4;
 
 endpackage

@@ -118,22 +118,31 @@ module rf_ntt_port #(
     norm_value <= accept ? 32'(magnitude) * 32'(magnitude) : '0;
   end
 
-  // store: reads run ahead of the output fifo by at most its depth
+  // store: reads run ahead of the output fifo by at most its depth, and the memory answers
+  // two cycles after the request
 
   logic read_now;
+  logic read_sent;
   logic read_back;
   logic out_push_ready;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   logic out_pop;
 
   assign read_now = (state == PORT_STORE) && (issued != total) &&
-    (32'(out_count) + 32'(read_back) < OUT_DEPTH);
+    (32'(out_count) + 32'(read_sent) + 32'(read_back) < OUT_DEPTH);
   assign out_pop = coef_out_valid && coef_out_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_back <= 1'b0;
-    else if (flush) read_back <= 1'b0;
-    else read_back <= read_now;
+    if (!rst_n) begin
+      read_sent <= 1'b0;
+      read_back <= 1'b0;
+    end else if (flush) begin
+      read_sent <= 1'b0;
+      read_back <= 1'b0;
+    end else begin
+      read_sent <= read_now;
+      read_back <= read_sent;
+    end
   end
 
   rf_fifo #(
