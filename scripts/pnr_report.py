@@ -5,7 +5,9 @@ import sys
 
 SECTIONS = ["summary", "timing", "end"]
 SUMMARY_KEYS = ["design", "period", "retimed", "stage", "cells", "macros", "area", "core_area", "wire_length"]
-TIMING_KEYS = ["setup_wc", "setup_tns_wc", "hold_bc", "hold_tns_bc", "recovery_wc", "removal_bc"]
+CORNERS = ["wc", "bc"]
+TIMING_KEYS = [f"{check}_{corner}" for corner in CORNERS
+               for check in ("setup", "setup_tns", "hold", "hold_tns", "recovery", "removal")]
 
 
 class ReportError(Exception):
@@ -85,14 +87,14 @@ def main():
         area = number(args.report, summary, "area")
         core_area = number(args.report, summary, "core_area")
         wire_length = number(args.report, summary, "wire_length")
-        setup = number(args.report, timing, "setup_wc")
-        setup_tns = number(args.report, timing, "setup_tns_wc")
-        hold = number(args.report, timing, "hold_bc")
-        hold_tns = number(args.report, timing, "hold_tns_bc")
-        recovery = number(args.report, timing, "recovery_wc", allow_none=True)
-        removal = number(args.report, timing, "removal_bc", allow_none=True)
-        if (recovery is None) != (removal is None):
-            raise ReportError(f"{args.report}: recovery and removal must both be given or both be none")
+        checks = {}
+        for corner in CORNERS:
+            for key in ("setup", "setup_tns", "hold", "hold_tns"):
+                checks[key, corner] = number(args.report, timing, f"{key}_{corner}")
+            for key in ("recovery", "removal"):
+                checks[key, corner] = number(args.report, timing, f"{key}_{corner}", allow_none=True)
+            if (checks["recovery", corner] is None) != (checks["removal", corner] is None):
+                raise ReportError(f"{args.report}: recovery and removal must both be given or both be none")
         if summary["stage"] not in ("route", "grt", "cts"):
             raise ReportError(f"{args.report}: stage is {summary['stage']!r}")
         if summary["retimed"] not in ("0", "1"):
@@ -109,12 +111,17 @@ def main():
     if summary["retimed"] == "1":
         print("timed against the current constraint.sdc, not the port delays the layout was made with")
     print(f"cells {cells} (macros {macros}), utilization {100 * area / core_area:.1f}% of {core_area:.1f} um2")
-    print(f"setup WC: worst slack {setup:.1f} ps, WNS {min(setup, 0):.1f} ps, TNS {setup_tns:.1f} ps")
-    print(f"hold BC: worst slack {hold:.1f} ps, WNS {min(hold, 0):.1f} ps, TNS {hold_tns:.1f} ps")
-    if recovery is None:
-        print("recovery and removal: no reset input")
-    else:
-        print(f"recovery WC: worst slack {recovery:.1f} ps, removal BC: worst slack {removal:.1f} ps")
+    for corner in CORNERS:
+        name = corner.upper()
+        setup, setup_tns = checks["setup", corner], checks["setup_tns", corner]
+        hold, hold_tns = checks["hold", corner], checks["hold_tns", corner]
+        print(f"setup {name}: worst slack {setup:.1f} ps, WNS {min(setup, 0):.1f} ps, TNS {setup_tns:.1f} ps")
+        print(f"hold {name}: worst slack {hold:.1f} ps, WNS {min(hold, 0):.1f} ps, TNS {hold_tns:.1f} ps")
+        if checks["recovery", corner] is None:
+            print(f"recovery and removal {name}: no reset input")
+        else:
+            print(f"recovery {name}: worst slack {checks['recovery', corner]:.1f} ps, "
+                  f"removal {name}: worst slack {checks['removal', corner]:.1f} ps")
     if not routed:
         source = "global routes" if summary["stage"] == "grt" else "placement"
         print(f"stage {summary['stage']}, parasitics estimated from {source}: not routed, so no DRC count or wire length")
@@ -123,7 +130,11 @@ def main():
     print(f"router DRC violations {drc}")
     print(f"wire length {wire_length:.1f} um")
 
-    met = setup >= 0 and hold >= 0 and drc == 0 and (recovery is None or (recovery >= 0 and removal >= 0))
+    negative = [f"{key} {corner.upper()}" for (key, corner), value in checks.items()
+                if key not in ("setup_tns", "hold_tns") and value is not None and value < 0]
+    if negative:
+        print("negative slack: " + ", ".join(negative))
+    met = not negative and drc == 0
     print("pnr: " + ("met" if met else "NOT MET"))
     return 0 if met else 1
 

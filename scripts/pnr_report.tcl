@@ -107,20 +107,23 @@ proc group_slack { group delay corner } {
 }
 
 puts $out "section timing"
-lassign [group_slack clk max WC] setup_worst setup_tns
-lassign [group_slack clk min BC] hold_worst hold_tns
-puts $out [format "setup_wc %.1f" $setup_worst]
-puts $out [format "setup_tns_wc %.1f" $setup_tns]
-puts $out [format "hold_bc %.1f" $hold_worst]
-puts $out [format "hold_tns_bc %.1f" $hold_tns]
-if { [llength [get_ports -quiet rst_n]] } {
-  lassign [group_slack asynchronous max WC] recovery_worst recovery_tns
-  lassign [group_slack asynchronous min BC] removal_worst removal_tns
-  puts $out [format "recovery_wc %.1f" $recovery_worst]
-  puts $out [format "removal_bc %.1f" $removal_worst]
-} else {
-  puts $out "recovery_wc none"
-  puts $out "removal_bc none"
+foreach corner {WC BC} {
+  set suffix [string tolower $corner]
+  lassign [group_slack clk max $corner] setup_worst setup_tns
+  lassign [group_slack clk min $corner] hold_worst hold_tns
+  puts $out [format "setup_$suffix %.1f" $setup_worst]
+  puts $out [format "setup_tns_$suffix %.1f" $setup_tns]
+  puts $out [format "hold_$suffix %.1f" $hold_worst]
+  puts $out [format "hold_tns_$suffix %.1f" $hold_tns]
+  if { [llength [get_ports -quiet rst_n]] } {
+    lassign [group_slack asynchronous max $corner] recovery_worst recovery_tns
+    lassign [group_slack asynchronous min $corner] removal_worst removal_tns
+    puts $out [format "recovery_$suffix %.1f" $recovery_worst]
+    puts $out [format "removal_$suffix %.1f" $removal_worst]
+  } else {
+    puts $out "recovery_$suffix none"
+    puts $out "removal_$suffix none"
+  }
 }
 puts $out "section end"
 close $out
