@@ -45,9 +45,8 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 
 # rf_keyx has 4,061 ports on 14,000 cells, and at 45 % the die edge holds only 2,588
-# pins, so its core is sized for the pins. Two tracks between pins need about 4,100 of
-# the 5,000 slots of the four edges, so the pins spread over all of them instead of
-# crowding the edges nearest the logic.
+# pins, so its core is sized for the pins. Two tracks between pins keep them from
+# crowding the edges nearest the logic, and the pins then take all four edges.
 ifeq ($(BLOCK),rf_keyx)
 export CORE_UTILIZATION = 12
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
