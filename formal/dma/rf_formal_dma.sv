@@ -195,6 +195,11 @@ module rf_formal_dma #(
     end
   end
 
+  // The timers count at most one a cycle from reset, so in a run shorter than
+  // 64 cycles a limit of 64 or more never expires, as with a limit of 0. The
+  // limit is kept below 64 and still changes freely from cycle to cycle.
+  always_comb assume (timeout[31:6] == '0);
+
   // client commands are held until taken, writes cover whole beats
   logic [RD-1:0] rd_cmd_waiting;
   logic [WR-1:0] wr_cmd_waiting;
@@ -471,9 +476,26 @@ module rf_formal_dma #(
 
 `endif
 
+  // bursts of the command each write client is splitting
+  logic [4:0] wr_split_bursts[WR];
+
+  for (genvar c = 0; c < WR; c++) begin : g_wr_split
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) wr_split_bursts[c] <= '0;
+      else if (wr_cmd_valid[c] && wr_cmd_ready[c]) wr_split_bursts[c] <= '0;
+      else if (u_dma.u_wr.split_valid[c] && u_dma.u_wr.split_ready[c] && wr_split_bursts[c] != '1)
+        wr_split_bursts[c] <= wr_split_bursts[c] + 1'b1;
+    end
+  end
+
   // covers
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
+      cover (u_dma.u_wr.split_valid[0] && wr_outstanding == 5'd8);
+      cover (u_dma.u_wr.split_valid[0] && u_dma.u_wr.split_ready[0] && wr_split_bursts[0] == 5'd8);
+      cover (fault_valid);
+      cover (fault_valid && fault_channel == RF_CH_R);
+      cover (fault_valid && fault_channel == RF_CH_B);
       cover (ar_fire && m_axi_araddr[11:0] == 12'hF00 && m_axi_arlen == 8'd15);
       cover (aw_fire && m_axi_awaddr[11:0] == 12'hFF0 && m_axi_awlen == 8'd0);
       cover (rd_outstanding == 5'd8);

@@ -29,11 +29,11 @@ formal-seq:
 
 formal-tree:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,tree,logn2 logn3 stack4 cover2 cover3 cover4)
+	$(call rf_sby,tree,logn2 logn3 stack4 open5 cover2 cover3 cover4 cover5)
 
 formal-dma:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,dma,prove cancel cover)
+	$(call rf_sby,dma,prove cancel cover bus)
 
 formal-sampz:
 	mkdir -p $(FORMAL_OUT)
