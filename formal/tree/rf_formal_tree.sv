@@ -18,6 +18,8 @@ module rf_formal_tree #(
 
   localparam int unsigned FRAMES = rf_stack_frames(CFG);
   localparam int unsigned WAIT_W = 8;
+  // rf_fft holds fewer than 8 passes open (a_open_bound)
+  localparam logic [2:0] OPEN_LIMIT = 3'd7;
   localparam logic [2:0] WALK_IDLE = 3'd0;
   localparam logic [2:0] WALK_PASS = 3'd2;
   localparam logic [2:0] WALK_LEAF = 3'd4;
@@ -94,8 +96,10 @@ module rf_formal_tree #(
     if (cmd_valid) assume (cmd.logn == 4'(LOGN));
   end
 
-  // pass engine: takes passes back to back and answers them in order, each
-  // within ANSWER cycles of the one before, with the tag of the oldest
+  // pass engine: answers passes in order, each within ANSWER cycles of the one
+  // before, with the tag of the oldest. It takes a pass within ANSWER cycles
+  // only while fewer than OPEN_LIMIT are open, because a full rf_fft holds the
+  // pass until an answer frees a place.
   logic [2:0] passes_open;
   logic [7:0] oldest_tag;
   logic [WAIT_W-1:0] take_wait;
@@ -126,8 +130,8 @@ module rf_formal_tree #(
 
   always_comb begin
     if (pass_done_valid) assume (passes_open != '0 && !flush);
-    if (passes_open == '1) assume (!pass_ready);
-    if (pass_valid && take_wait >= WAIT_W'(ANSWER)) assume (pass_ready);
+    if (passes_open == OPEN_LIMIT) assume (!pass_ready);
+    if (pass_valid && take_wait >= WAIT_W'(ANSWER) && passes_open != OPEN_LIMIT) assume (pass_ready);
     if (passes_open != '0 && answer_wait >= WAIT_W'(ANSWER)) assume (pass_done_valid);
   end
 
@@ -177,6 +181,8 @@ module rf_formal_tree #(
       assert (32'(u_tree.depth) + 3 <= DEEPEST);
       if (walking) assert (32'(walk_cycles) < BOUND);
       if (done_valid) assert (walking);
+      // an answer frees a place before a pass waits ANSWER cycles at the limit
+      if (pass_valid && passes_open == OPEN_LIMIT) assert (take_wait < WAIT_W'(ANSWER));
     end
   end
 
@@ -213,6 +219,13 @@ module rf_formal_tree #(
     always_ff @(posedge clk) begin
       if (started && rst_n) cover (32'(u_tree.depth) + 3 == LOGN && u_tree.state == WALK_LEAF);
       if (started && rst_n) cover (passes_open == 3'd2);
+    end
+  end
+
+  // a pass waiting at a full rf_fft, reached from logn 5 on
+  if (LOGN > 4) begin : g_open_cover
+    always_ff @(posedge clk) begin
+      if (started && rst_n) cover (pass_valid && passes_open == OPEN_LIMIT);
     end
   end
 

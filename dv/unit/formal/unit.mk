@@ -4,7 +4,9 @@ FORMAL_TARGETS += formal-fifo formal-lite formal-hostq formal-seq formal-tree fo
 # and sby fails a cover task on any cover statement it does not reach
 FORMAL_OUT := $(BUILD)/formal
 SBY ?= sby
-# one task at a time per proof, so the time-outs hold on a two-core machine where make runs two proofs
+# one task at a time per proof, so the time-outs hold on a two-core machine where make runs two proofs.
+# The time-out of sby runs from the start of the call for every task it names, also while a
+# task waits for its turn, so the longer targets are split into calls of their own.
 FORMAL_JOBS ?= 1
 rf_sby = cd $(ROOT) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/$(1) formal/$(1).sby $(2)
 
@@ -21,7 +23,9 @@ formal-lite:
 
 formal-hostq:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,hostq,prove queues wrap)
+	$(call rf_sby,hostq,prove)
+	$(call rf_sby,hostq,queues)
+	$(call rf_sby,hostq,wrap)
 
 formal-seq:
 	mkdir -p $(FORMAL_OUT)
@@ -29,12 +33,16 @@ formal-seq:
 
 formal-tree:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,tree,logn2 logn3 stack4 open5 cover2 cover3 cover4 cover5)
+	$(call rf_sby,tree,logn2 logn3)
+	$(call rf_sby,tree,stack4 cover2 cover3 cover4)
+	$(call rf_sby,tree,open5 cover5)
 
 formal-dma:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,dma,prove cancel cover bus)
+	$(call rf_sby,dma,prove)
+	$(call rf_sby,dma,cancel cover bus)
 
 formal-sampz:
 	mkdir -p $(FORMAL_OUT)
 	$(call rf_sby,sampz,prove cover)
+	$(call rf_sby,sampz,full)
