@@ -1,28 +1,33 @@
-# prove: smtbmc bitwuzla, bounded at 100 cycles. k-induction did not close (doc/test_plan.rst).
-# A check at cycle 100 covers the trials started in the first 22 cycles, so a trial is
-# checked beside the later trials of a full lane but beside at most one earlier trial.
-# The last of six trials started one interval apart returns at cycle 144, so 100 is not
-# enough to reach every state of the property.
+# prove: smtbmc bitwuzla, k-induction at depth 4, unbounded. The induction rests on the
+# pipeline invariants of the harness, which tie every stage to the start history.
 # cover: smtbmc bitwuzla to 84 cycles, a trial accepted, one rejected, five in flight
+# full: smtbmc bitwuzla to 150 cycles, with a trial started wherever the grid allows.
+# The sixth trial of a full lane returns at cycle 145 at the earliest (cover reached there).
 
 [tasks]
 prove
 cover
+full
 
 [options]
-prove: mode bmc
-prove: depth 100
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 84
+full: mode cover
+full: depth 150
 # the cover traces are long, so only the witness files are written
 cover: vcd off
+full: vcd off
 timeout 900
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -f rtl/sampz.f formal/sampz/rf_formal_sampz.sv --top rf_formal_sampz
+prove: read_slang -D SYNTHESIS -f rtl/sampz.f formal/sampz/rf_formal_sampz.sv --top rf_formal_sampz
+cover: read_slang -D SYNTHESIS -f rtl/sampz.f formal/sampz/rf_formal_sampz.sv --top rf_formal_sampz
+full: read_slang -D SYNTHESIS -D RF_FORMAL_FULL_LANE -f rtl/sampz.f formal/sampz/rf_formal_sampz.sv --top rf_formal_sampz
 hierarchy -top rf_formal_sampz
 proc
 # the lane datapath is cut, the valid, tag and pass pipelines stay

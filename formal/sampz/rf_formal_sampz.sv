@@ -95,12 +95,171 @@ module rf_formal_sampz
     end
   end
 
+  // induction invariants
+  // Every valid bit of the adder, multiplier and Horner pipelines is tied to
+  // the start history, so an operation with no started trial cannot sit in
+  // the induction state. A trial started k + 1 cycles ago is history[k], and
+  // an operation issued o cycles after its start is in pipeline stage s when
+  // history[s + o] is set.
+  localparam int unsigned ADD_OPS = 4;
+  localparam int unsigned MUL_OPS = 7;
+  localparam int unsigned ADD_AT[ADD_OPS] = '{0, 4, 18, 33};
+  localparam trial_op_e ADD_OP[ADD_OPS] = '{OP_R, OP_D, OP_X, OP_RR};
+  localparam int unsigned MUL_AT[MUL_OPS] = '{1, 3, 4, 8, 13, 22, 28};
+  localparam trial_op_e MUL_OP[MUL_OPS] = '{OP_CCS, OP_SQR_SIGMA, OP_TAIL, OP_DD, OP_DDS, OP_SCALE, OP_SILN2};
+  localparam int unsigned HORNER_BASE = ADD_AT[ADD_OPS-1] + FADD_LATENCY + 1;
+  localparam int unsigned SLOT_SPAN = HORNER_BASE;
+
+  // slot of the trial at each history position, counted back from the next slot
+  logic [SLOT_W-1:0] slot_of[SLOT_SPAN];
+  logic [$clog2(LATENCY+1)-1:0] trials;
+
+  always_comb begin
+    logic [SLOT_W-1:0] seen;
+    seen = '0;
+    for (int k = 0; k < SLOT_SPAN; k++) begin
+      seen = seen + SLOT_W'(history[k]);
+      slot_of[k] = u_lane.slot_next - seen;
+    end
+    trials = '0;
+    for (int k = 0; k < LATENCY; k++) trials = trials + $bits(trials)'(history[k]);
+  end
+
+  // start grid, phase and trial count
+  always_comb begin
+    if (started && rst_n) begin
+      assert (u_lane.start_delay == history[3:0]);
+      assert (32'(u_lane.in_flight) == 32'(trials));
+      for (int d = 1; d < LATENCY; d++) begin
+        if (d % TRIAL_INTERVAL != 0) assert ((history & (history >> d)) == '0);
+      end
+      for (int k = 0; k < LATENCY; k++) begin
+        if (history[k] && (k == 0 || (history & ((LATENCY'(1) << k) - 1'b1)) == '0))
+          assert (32'(u_lane.phase) == (k + 1) % TRIAL_INTERVAL);
+      end
+    end
+  end
+
+  // slot of each trial and its call until the Horner loop takes it
+  always_comb begin
+    if (started && rst_n) begin
+      for (int k = 0; k < 4; k++) begin
+        if (history[k]) assert (u_lane.start_slot_q == slot_of[k]);
+      end
+      for (int k = 0; k < SLOT_SPAN; k++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (history[k] && slot_of[k] == SLOT_W'(slot)) assert (u_lane.slot_info[slot].call == call_history[k]);
+        end
+      end
+    end
+  end
+
+  // adder and multiplier stages
+  for (genvar s = 0; s < FADD_LATENCY; s++) begin : g_add_stage
+    logic busy;
+
+    always_comb begin
+      busy = 1'b0;
+      for (int i = 0; i < ADD_OPS; i++) busy = busy | history[s+ADD_AT[i]];
+      if (started && rst_n) begin
+        assert (u_lane.u_fadd.valid_q[s] == busy);
+        for (int i = 0; i < ADD_OPS; i++) begin
+          if (history[s+ADD_AT[i]]) assert (u_lane.u_fadd.tag_q[s] == op_tag_t'{op: ADD_OP[i], slot: slot_of[s+ADD_AT[i]]});
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < FMUL_LATENCY; s++) begin : g_mul_stage
+    logic busy;
+
+    always_comb begin
+      busy = 1'b0;
+      for (int i = 0; i < MUL_OPS; i++) busy = busy | history[s+MUL_AT[i]];
+      if (started && rst_n) begin
+        assert (u_lane.u_fmul.valid_q[s] == busy);
+        for (int i = 0; i < MUL_OPS; i++) begin
+          if (history[s+MUL_AT[i]]) assert (u_lane.u_fmul.tag_q[s] == op_tag_t'{op: MUL_OP[i], slot: slot_of[s+MUL_AT[i]]});
+        end
+      end
+    end
+  end
+
+  // handoffs between the pipelines, after the scale product and the last sum
+  localparam int unsigned TRUNC_AT = MUL_AT[5] + FMUL_LATENCY + 1;
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert (u_lane.trunc_valid == history[TRUNC_AT-1]);
+      if (history[TRUNC_AT-1]) assert (u_lane.trunc_slot_q == slot_of[TRUNC_AT-1]);
+      assert (u_lane.horner_valid == history[HORNER_BASE-1]);
+      if (history[HORNER_BASE-1]) assert (u_lane.horner_slot_q == slot_of[HORNER_BASE-1]);
+    end
+  end
+
+  // Horner loop, pass p enters at HORNER_BASE + 3 (p - 1) and takes three cycles a pass
+  always_comb begin
+    logic a_busy;
+    logic b_busy;
+    logic loop_busy;
+    a_busy = 1'b0;
+    b_busy = 1'b0;
+    loop_busy = 1'b0;
+    for (int p = 1; p <= HORNER_STEPS + 1; p++) begin
+      a_busy = a_busy | history[HORNER_BASE+3*p-3];
+      b_busy = b_busy | history[HORNER_BASE+3*p-2];
+      loop_busy = loop_busy | history[HORNER_BASE+3*p-1];
+    end
+    if (started && rst_n) begin
+      assert (u_lane.u_horner.a_valid == a_busy);
+      assert (u_lane.u_horner.b_valid == b_busy);
+      assert (u_lane.u_horner.loop_valid == loop_busy);
+      for (int p = 1; p <= HORNER_STEPS + 1; p++) begin
+        if (history[HORNER_BASE+3*p-3]) begin
+          assert (u_lane.u_horner.a_ctx.pass == 4'(p));
+          assert (u_lane.u_horner.a_ctx.info.call == call_history[HORNER_BASE+3*p-3]);
+        end
+        if (history[HORNER_BASE+3*p-2]) begin
+          assert (u_lane.u_horner.b_ctx.pass == 4'(p));
+          assert (u_lane.u_horner.b_ctx.info.call == call_history[HORNER_BASE+3*p-2]);
+        end
+        if (history[HORNER_BASE+3*p-1]) begin
+          assert (u_lane.u_horner.loop_ctx.pass == 4'(p));
+          assert (u_lane.u_horner.loop_ctx.info.call == call_history[HORNER_BASE+3*p-1]);
+        end
+      end
+    end
+  end
+
+  // The full task starts a trial wherever the grid allows and never kills the
+  // lane, which shortens the search for the sixth trial of a full lane.
+`ifdef RF_FORMAL_FULL_LANE
+  always_comb begin
+    if (started && rst_n) begin
+      assume (!kill);
+      assume (start == can_start);
+    end
+  end
+`endif
+
+  // trials started beside five others, which fill the lane
+  logic [LATENCY-1:0] sixth_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sixth_history <= '0;
+    else if (kill) sixth_history <= '0;
+    else sixth_history <= {sixth_history[LATENCY-2:0], start && trials == 5 && !history[LATENCY-1]};
+  end
+
   // covers
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       cover (result_valid && result_accept);
       cover (result_valid && !result_accept);
       cover (result_valid && $countones(history) >= 5);
+`ifdef RF_FORMAL_FULL_LANE
+      cover (result_valid && sixth_history[LATENCY-1]);
+`endif
     end
   end
 
