@@ -344,23 +344,21 @@ Verification gaps
        52,000 cycles more (``verify_during_f_jobs``). No requirement bounds
        either.
    * - Bounded proofs short of every state
-     - k-induction and abc pdr did not close F1, F2, F4 (the AXI4 master)
-       and F5, which stay bounded model checks from reset
+     - k-induction and abc pdr did not close F1, F2 and F4 (the AXI4
+       master), which stay bounded model checks from reset
        (doc/test_plan.rst). ``formal-hostq`` at 28 cycles reaches neither a
        ring index past 63 nor a full completion FIFO with ring writes.
        ``formal-seq`` at 32 cycles holds a LOAD_KEY, a SIGN and a ZEROIZE
        of one region but not every order of several jobs per context.
-       ``formal-dma`` at 24 cycles reaches neither a command split into more
-       than 8 bursts nor a bus timeout. ``formal-sampz`` at 100 cycles checks
-       the trials started in the first 22 cycles, so a trial is never
-       checked beside more than one earlier trial, while a full lane holds
-       six and its last returns at cycle 144.
-   * - Tree proof harness rules may conflict
-     - The harness of ``formal-tree`` lets at most seven passes be open and
-       also requires every pass to be taken within 4 cycles. Where the two
-       meet, the solver may drop the paths that would break one of them, so
-       the proof can miss states where the walker issues more passes. This
-       was found by reading the harness and has not been checked.
+       ``formal-dma`` at 24 cycles splits a write command into more than 8
+       bursts and records a bus timeout, but a read command of more than 8
+       bursts needs about 100 beats through the read buffer and is not
+       reached.
+   * - Full rf_fft only in a bounded tree proof
+     - A walk at logn 3 issues five passes, so the unbounded proofs of
+       ``formal-tree`` at logn 2 and 3 never fill rf_fft. A pass waits with
+       seven open only from logn 5 on (cycle 59), where the walker is checked
+       by a bounded proof of 64 cycles, shorter than a whole walk.
    * - Stack at logn 4 and the logn + 1 cover
      - The stack of the walker never exceeds logn - 2 frames, because leaves
        sit at logn 2, so no cover can reach logn + 1 frames. The covers reach

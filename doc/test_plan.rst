@@ -1948,10 +1948,13 @@ in doc/known_issues.rst.
      - ``rf_tree``
      - The stack stays within logn + 1 frames (and within logn - 2, since
        leaves sit at logn 2), and a walk completes within its bound when the
-       passes and the leaf engine answer in time.
+       passes and the leaf engine answer in time. The harness holds a pass
+       back while seven are open, the most rf_fft holds, and an answer always
+       frees a place before that pass has waited 4 cycles, so the limit never
+       meets the rule that takes a pass within 4 cycles.
      - ``formal-tree``, unbounded at logn 2 (abc pdr, bound 24) and logn 3
        (k-induction at 72, bound 80), the stack alone at logn 4 bounded to 40
-       cycles
+       cycles, logn 5 bounded to 64 cycles
      - passes
    * - F4
      - ``rf_dma``, ``rf_hostq_lite``
@@ -1968,7 +1971,7 @@ in doc/known_issues.rst.
      - ``rf_sampz``
      - Each trial returns its result exactly the fixed latency after its
        start, with its own call. The lane datapath is cut.
-     - ``formal-sampz``, bounded, 100 cycles
+     - ``formal-sampz``, unbounded (k-induction at 4)
      - passes
    * - F6
      - ``rf_fifo``, ``rf_skid``
@@ -2022,10 +2025,18 @@ task reached them.
      - A leaf under the deepest stack of logn 4 (one saved frame), and two
        passes open
      - ``cover4``, cycles 9 and 8
+   * - F3
+     - A leaf under the deepest stack of logn 5 (two saved frames), two
+       passes open, and a pass waiting while seven are open
+     - ``cover5``, cycles 12, 8 and 59
    * - F4
      - A 16-beat read ending at a page boundary, a one-beat write in the last
        block of a page, 8 reads outstanding, a write response
      - ``dma`` ``cover``, cycles 5, 5, 13 and 9
+   * - F4
+     - A write command split into a ninth burst, a write burst waiting with
+       8 writes outstanding, and a timeout fault, also on R and on B
+     - ``dma`` ``cover`` and ``bus``, cycles 12, 13, 7, 8 and 9
    * - F4
      - A cancelled read and write still completing on the bus, and a new
        read after a cancel has drained
@@ -2039,6 +2050,10 @@ task reached them.
      - A trial accepted, a trial rejected, and a result with five trials in
        flight
      - ``sampz`` ``cover``, cycle 80
+   * - F5
+     - The sixth trial of a full lane returns, started while five trials
+       were in flight
+     - ``sampz`` ``full``, cycle 145
    * - F6
      - A full FIFO popped after a wrap, a full skid buffer popped
      - ``fifo`` and ``skid`` ``cover``, cycles 7 and 4
@@ -2055,13 +2070,30 @@ Induction was tried on every property at logn 2 and 3. These did not close:
   holds.
 * F4. abc pdr proved 12 of the 15 assertions of the master task within four
   minutes and was stopped undecided on the rest. Induction was not tried.
-* F5. k-induction at depth 84 failed twice, the second time with invariants
-  on the trial count, the trial spacing and the phase. Operations of trials
-  that never started can sit in the adder and multiplier pipelines of the
-  induction state and collide with a real trial. The invariant that ties
-  every pipeline stage to the start history has not been written. The three
-  invariants are not kept, because they did not close the proof and they
-  lengthen the bounded run.
+
+F5 closes by k-induction at depth 4. Without invariants, operations of trials
+that never started sat in the adder and multiplier pipelines of the induction
+state and collided with a real trial. The harness now ties every stage to the
+start history, with the offsets below from the start of a trial. A trial
+started k + 1 cycles ago is bit k of the history, so an operation issued o
+cycles after the start sits in stage s when bit s + o is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stage
+     - Issue offsets in cycles
+   * - Adder
+     - 0, 4, 18 and 33
+   * - Multiplier
+     - 1, 3, 4, 8, 13, 22 and 28
+   * - Horner loop entry
+     - 38, then one pass every 3 cycles up to pass 13 at 74
+
+The same invariants fix the slot of each trial, the call held for it until
+the Horner loop takes it, the trial count, the phase and the 13-cycle spacing
+of the trials in flight.
 
 Depths of the bounded proofs:
 
@@ -2074,17 +2106,24 @@ Depths of the bounded proofs:
   region, but not every order of several jobs per context, so it is not shown
   to be enough.
 * F4 at 24 cycles, the cancel rules at 13. Eight reads are outstanding at
-  cycle 13. A command split into more than 8 bursts and a bus timeout
-  are not reached, so the depth is not enough.
-* F5 at 100 cycles. A result comes 78 cycles after its start, so only trials
-  started in the first 22 cycles are checked. A full lane holds six trials,
-  and the last of six started one trial interval apart returns at cycle 144,
-  so the depth is not enough.
+  cycle 13, a write command is split into a ninth burst at cycle 12 and a
+  timeout fault is recorded at cycle 7, also without cancel (``bus``). The
+  harness keeps the timeout below 64 cycles. The timers count at most one a
+  cycle, so in a shorter run a larger limit never expires, as with 0, and
+  nothing is lost. A read command of more than 8 bursts needs about 100 beats
+  through the 32-beat read buffer and is not reached, so the depth is not
+  enough.
 * F3 at logn 4, the stack alone, at 40 cycles. The deepest stack is reached
   at cycle 9, but the depth is not shown to reach every stack state.
+* F3 at logn 5 at 64 cycles. A pass first waits with seven passes open at
+  cycle 59, so the depth holds the open limit of rf_fft against the take and
+  answer rules of the harness. A whole walk is longer, so the walk bound is
+  not checked at logn 5.
 
-Wall time of each target on the eight-core machine shared with other runs,
-with ``sby -j 2``:
+Wall time of each target on the eight-core machine shared with other runs.
+The first three rows were timed with ``sby -j 2``. ``formal-tree``,
+``formal-dma`` and ``formal-sampz`` were timed with ``sby -j 1`` at a load
+average near 30.
 
 .. list-table::
    :header-rows: 1
@@ -2099,11 +2138,13 @@ with ``sby -j 2``:
    * - ``formal-seq``
      - 7 min 11 s
    * - ``formal-tree``
-     - 6 min 7 s (``logn3`` 287 s, ``stack4`` 112 s, ``cover3`` 93 s)
+     - about 11 min (``logn2`` 15 s, ``logn3`` 185 s, ``stack4`` and
+       ``cover2`` to ``cover4`` 75 s together, ``open5`` 111 s, ``cover5``
+       271 s)
    * - ``formal-dma``
-     - about 9 min (``prove`` 544 s, ``cancel`` 227 s, ``cover`` 39 s)
+     - 6 min 50 s for the four tasks in one call (``prove`` done after 253 s)
    * - ``formal-sampz``
-     - 4 min 7 s (``prove`` 236 s, ``cover`` 177 s)
+     - about 5 min (``prove`` 23 s, ``cover`` 59 s, ``full`` 243 s)
 
 Mutants
 -------
