@@ -9,6 +9,13 @@ VFLAGS := -Wall --assert --timing --x-assign unique --x-initial unique -Wno-fata
 VLINT := $(VERILATOR) --lint-only --quiet -Wall $(ROOT)/rtl/lint.vlt
 export TMPDIR ?= /tmp
 
+# C++ compiles of a Verilator build: the model code is grouped into VBUILD_GROUPS files, compiled VBUILD_JOBS at
+# a time when make runs without -j. Under make -jN (make ci) each build takes its compiles from make's N job
+# slots instead, so no build adds processes beyond them
+VBUILD_JOBS ?= $(shell nproc)
+VBUILD_GROUPS ?= $(shell nproc)
+VBUILD := --build-jobs $(VBUILD_JOBS) --output-groups $(VBUILD_GROUPS)
+
 # compiler cache shared by every Verilator build, the mutant copies included
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(BUILD)/ccache

@@ -8,16 +8,18 @@
 `include "degree_rules_tests.svh"
 `include "zeroize_tests.svh"
 
+// a fork branch per group, as in run_test: verilator compiles each branch as its own coroutine, and the groups
+// inlined into one function took the compiler about half an hour
 task automatic run_group_test(output bit found);
   found = 1'b1;
-  if (random_test_known(test_name)) run_random_test();
-  else if (degree_test_known(test_name)) run_degree_test();
-  else if (corner_test_known(test_name)) run_corner_test();
-  else if (abort_test_known(test_name)) run_abort_test();
-  else if (perf_test_known(test_name)) run_perf_test();
-  else if (wipe_test_known(test_name)) run_wipe_test();
-  else if (wiperule_test_known(test_name)) run_wiperule_test();
-  else if (degree_rules_test_known(test_name)) run_degree_rules_test();
-  else if (zeroize_test_known(test_name)) run_zeroize_test();
+  if (random_test_known(test_name)) fork run_random_test(); join
+  else if (degree_test_known(test_name)) fork run_degree_test(); join
+  else if (corner_test_known(test_name)) fork run_corner_test(); join
+  else if (abort_test_known(test_name)) fork run_abort_test(); join
+  else if (perf_test_known(test_name)) fork run_perf_test(); join
+  else if (wipe_test_known(test_name)) fork run_wipe_test(); join
+  else if (wiperule_test_known(test_name)) fork run_wiperule_test(); join
+  else if (degree_rules_test_known(test_name)) fork run_degree_rules_test(); join
+  else if (zeroize_test_known(test_name)) fork run_zeroize_test(); join
   else found = 1'b0;
 endtask

@@ -64,7 +64,7 @@ test-top-cases:
 
 test-top-build:
 	mkdir -p $(TOP_BUILD)
-	$(VERILATOR) $(VFLAGS) --binary -j 2 --quiet -Mdir $(TOP_BUILD)/obj --top-module tb_rf_falcon \
+	$(VERILATOR) $(VFLAGS) --binary $(VBUILD) --quiet -Mdir $(TOP_BUILD)/obj --top-module tb_rf_falcon \
 	  $(ROOT)/rtl/lint.vlt $(TOP_TB) >$(TOP_BUILD)/build.log 2>&1 || (tail -40 $(TOP_BUILD)/build.log; echo BUILD FAILED; exit 1)
 
 # one test on its own, where any failure counts
@@ -79,7 +79,7 @@ test-top-signatures: test-top $(addprefix test-top-matrix-,$(TOP_VARIANTS))
 
 $(addprefix test-top-build-,$(TOP_VARIANTS)): test-top-build-%:
 	mkdir -p $(BUILD)/top-$*
-	$(VERILATOR) $(VFLAGS) --binary -j 2 --quiet -Mdir $(BUILD)/top-$*/obj --top-module tb_rf_falcon \
+	$(VERILATOR) $(VFLAGS) --binary $(VBUILD) --quiet -Mdir $(BUILD)/top-$*/obj --top-module tb_rf_falcon \
 	  $(call top_params,$*) $(ROOT)/rtl/lint.vlt $(TOP_TB) >$(BUILD)/top-$*/build.log 2>&1 || \
 	  (tail -40 $(BUILD)/top-$*/build.log; echo BUILD FAILED; exit 1)
 

@@ -34,5 +34,5 @@ SWEEP_JOBS ?= 2
 sweep-loadkey:
 	mkdir -p $(BUILD)/sweep
 	$(PYTHON) $(ROOT)/dv/unit/fctx/gen_sweep.py --out $(BUILD)/sweep/vectors --keys $(SWEEP_KEYS)
-	$(VERILATOR) $(VFLAGS) --binary -j 2 --quiet -Mdir $(BUILD)/sweep/obj --top-module tb_rf_fctx $(ROOT)/rtl/lint.vlt -f $(ROOT)/dv/unit/fctx/tb.f >$(BUILD)/sweep/build.log 2>&1 || (tail -40 $(BUILD)/sweep/build.log; echo BUILD FAILED; exit 1)
+	$(VERILATOR) $(VFLAGS) --binary $(VBUILD) --quiet -Mdir $(BUILD)/sweep/obj --top-module tb_rf_fctx $(ROOT)/rtl/lint.vlt -f $(ROOT)/dv/unit/fctx/tb.f >$(BUILD)/sweep/build.log 2>&1 || (tail -40 $(BUILD)/sweep/build.log; echo BUILD FAILED; exit 1)
 	$(PYTHON) $(ROOT)/dv/unit/fctx/run_sweep.py --bin $(BUILD)/sweep/obj/Vtb_rf_fctx --vectors $(BUILD)/sweep/vectors --logs $(BUILD)/sweep/logs --first $(SWEEP_FIRST) --seeds $(SWEEP_SEEDS) --keys $(SWEEP_KEYS) --jobs $(SWEEP_JOBS) | tee $(BUILD)/sweep/summary.log
