@@ -132,6 +132,21 @@ package rf_pkg;
     rf_opcode_e   opcode;
   } rf_desc_t;
 
+  typedef logic [RF_REGION_LIMIT-1:0] rf_region_mask_t;
+
+  // key regions of a job: the named region, and its partner when the named region
+  // holds a key of logn max_logn or a LOAD_KEY brings one. Index bits above the
+  // build's region count are dropped, as the region tables drop them.
+  function automatic rf_region_mask_t rf_job_regions(rf_cfg_t cfg, rf_desc_t desc,
+                                                     rf_region_mask_t max_key);
+    logic [2:0] named;
+    logic pair;
+    named = {desc.slot[1:0], desc.half[0]} & 3'((1 << $clog2(rf_regions(cfg))) - 1);
+    pair = max_key[named] || (desc.opcode == RF_OP_LOAD_KEY && desc.logn == 8'(cfg.max_logn));
+    if (pair) return (rf_region_mask_t'(1) << named) | (rf_region_mask_t'(1) << (named ^ 3'd1));
+    return rf_region_mask_t'(1) << named;
+  endfunction
+
   // 16-byte completion entry, byte 0 in the low bits
   typedef struct packed {
     logic [31:0] tag;

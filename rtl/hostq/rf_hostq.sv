@@ -367,24 +367,7 @@ module rf_hostq #(
   end
 
   // LOAD_KEY held while a ZEROIZE holds one of the regions it overwrites
-  localparam int unsigned REGION_INDEX_W = $clog2(REGIONS);
   typedef logic [REGIONS-1:0] region_mask_t;
-
-  function automatic region_mask_t region_bit(logic [REGION_INDEX_W-1:0] region);
-    return region_mask_t'(1) << region;
-  endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  // the regions follow from the slot, half and logn fields only
-  function automatic region_mask_t load_regions(rf_desc_t desc, region_mask_t max_key);
-    logic [REGION_INDEX_W-1:0] named;
-    named = REGION_INDEX_W'({desc.slot[1:0], desc.half[0]});
-    if (desc.logn == 8'(CFG.max_logn) || max_key[named]) begin
-      return region_bit(named) | region_bit(named ^ REGION_INDEX_W'(1));
-    end
-    return region_bit(named);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   logic [QUEUES-1:0] load_held;
 
@@ -392,7 +375,8 @@ module rf_hostq #(
     rf_desc_t held_desc;
     assign held_desc = rf_desc_t'(head_desc[q]);
     assign load_held[q] = held_desc.opcode == RF_OP_LOAD_KEY &&
-      (load_regions(held_desc, region_max_key) & zeroize_hold) != '0;
+      (region_mask_t'(rf_job_regions(CFG, held_desc, rf_region_mask_t'(region_max_key))) &
+        zeroize_hold) != '0;
   end
 
   function automatic int unsigned context_of(rf_opcode_e opcode);

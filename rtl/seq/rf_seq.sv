@@ -298,29 +298,24 @@ module rf_seq #(
   end
 
   // a LOAD_KEY offered with a ZEROIZE of one of its regions waits, so it never starts beside it
-  region_index_t offer_f_named;
   region_index_t offer_z_named;
   region_mask_t offer_load_mask;
   region_mask_t offer_zeroize_mask;
 
   always_comb begin
-    offer_f_named = named_region(job[CTX_F].desc);
     offer_z_named = named_region(job[CTX_Z].desc);
-    offer_load_mask = region_bit(offer_f_named);
-    if (job[CTX_F].desc.logn == 8'(MAX_LOGN) || max_key[offer_f_named]) begin
-      offer_load_mask = offer_load_mask | region_bit(partner_region(offer_f_named));
-    end
-    offer_zeroize_mask = max_key[offer_z_named] ?
-        (region_bit(offer_z_named) | region_bit(partner_region(offer_z_named))) :
-        region_bit(offer_z_named);
+    offer_load_mask =
+        region_mask_t'(rf_job_regions(CFG, job[CTX_F].desc, rf_region_mask_t'(max_key)));
+    offer_zeroize_mask =
+        region_mask_t'(rf_job_regions(CFG, job[CTX_Z].desc, rf_region_mask_t'(max_key)));
     if (static_invalid(job[CTX_Z].desc, RF_CTX_Z) ||
         (max_key[offer_z_named] && job[CTX_Z].desc.half[0])) begin
       offer_zeroize_mask = '0;
     end
-    if (job[CTX_F].desc.opcode != RF_OP_LOAD_KEY || !take[CTX_Z]) offer_load_mask = '0;
   end
 
-  assign load_meets_zeroize = (offer_load_mask & offer_zeroize_mask) != '0;
+  assign load_meets_zeroize = take[CTX_Z] && job[CTX_F].desc.opcode == RF_OP_LOAD_KEY &&
+    (offer_load_mask & offer_zeroize_mask) != '0;
 
   // background wipes after reset and constant writes
   region_mask_t f_claim_mask;
