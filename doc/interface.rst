@@ -406,6 +406,22 @@ Register fields
      - Field
      - Access
      - Description
+   * - ``ID``
+     - 7:0
+     - ``MINOR``
+     - RO
+     - Minor version, 0.
+   * -
+     - 15:8
+     - ``MAJOR``
+     - RO
+     - Major version, 1.
+   * -
+     - 31:16
+     - ``NAME``
+     - RO
+     - ``0x5246``, ASCII ``R`` in bits 31:24 and ``F`` in bits 23:16. Version
+       1.0 reads ``0x52460100``.
    * - ``BUILD``
      - 7:0
      - ``LANES``

@@ -203,7 +203,12 @@ package rf_pkg;
   localparam logic [15:0] RF_REG_CPL_HEAD = 16'h0208;
   localparam logic [15:0] RF_REG_CPL_TAIL = 16'h020C;
   localparam logic [15:0] RF_REG_CONST_WINDOW = 16'h8000;
-  localparam logic [31:0] RF_ID_VALUE = 32'h5246_0100;
+
+  // ID register, "RF" and version 1.0
+  localparam logic [15:0] RF_ID_NAME = 16'h5246;
+  localparam logic [7:0] RF_ID_MAJOR = 8'd1;
+  localparam logic [7:0] RF_ID_MINOR = 8'd0;
+  localparam logic [31:0] RF_ID_VALUE = {RF_ID_NAME, RF_ID_MAJOR, RF_ID_MINOR};
 
   // bit positions
   localparam int unsigned RF_CTRL_DISPATCH = 0;

@@ -43,6 +43,12 @@
 #define RF_DMA_TIMEOUT_RESET 0x00010000u
 #define RF_WEIGHTS_RESET 0x01010101u
 
+/* ID */
+#define RF_ID_NAME(v) (((v) >> 16) & 0xFFFFu)
+#define RF_ID_MAJOR(v) (((v) >> 8) & 0xFFu)
+#define RF_ID_MINOR(v) ((v) & 0xFFu)
+#define RF_ID_NAME_RF 0x5246u
+
 /* BUILD */
 #define RF_BUILD_LANES(v) ((v) & 0xFFu)
 #define RF_BUILD_PIPES(v) (((v) >> 8) & 0xFFu)
