@@ -260,7 +260,9 @@ Unit tests
        bytes, ``SLVERR`` and ``DECERR`` ranges on reads and writes, and 8 write
        bursts in flight. A hang on each of AR, R, AW, W and B raises the fault
        within 100 to 112 cycles of a 100-cycle timeout with its channel,
-       address and client, and nothing is issued afterwards. Write cancels
+       address and client, and nothing is issued afterwards. The fault
+       warning ``fault_due`` must rise exactly one cycle before ``fault_valid``,
+       stay high until reset and never rise in the error-free traffic. Write cancels
        with sparse client data and behind a stalled WREADY, where every beat
        first presented a cycle or more after the cancel must be zero. A
        command in the first cycle after reset. Run once with a slave that holds WREADY until

@@ -51,6 +51,7 @@ module rf_formal_dma #(
   logic [WR-1:0] wr_addr_issued;
   logic [RD-1:0] rd_idle;
   logic [WR-1:0] wr_idle;
+  logic fault_due;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [ADDR_W-1:0] fault_addr;
@@ -120,6 +121,7 @@ module rf_formal_dma #(
     .wr_idle(wr_idle),
     .rd_addr_issued(rd_addr_issued),
     .wr_addr_issued(wr_addr_issued),
+    .fault_due(fault_due),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),

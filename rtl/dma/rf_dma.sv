@@ -50,7 +50,8 @@ module rf_dma #(
     output logic [RD-1:0] rd_addr_issued,
     output logic [WR-1:0] wr_addr_issued,
 
-    // bus fault
+    // bus fault, warned from the cycle a timeout count can expire in
+    output logic fault_due,
     output logic fault_valid,
     output rf_pkg::rf_axi_ch_e fault_channel,
     output logic [ADDR_W-1:0] fault_addr,
@@ -230,6 +231,7 @@ module rf_dma #(
       .b_valid(b_valid),
       .b_addr(b_addr),
       .halted(halted),
+      .fault_due(fault_due),
       .fault_valid(fault_valid),
       .fault_channel(fault_channel),
       .fault_addr(fault_addr),

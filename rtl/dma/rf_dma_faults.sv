@@ -26,8 +26,9 @@ module rf_dma_faults #(
     input logic b_valid,
     input logic [ADDR_W-1:0] b_addr[WR],
 
-    // first fault
+    // first fault, and a warning from the cycle a count can expire in
     output logic halted,
+    output logic fault_due,
     output logic fault_valid,
     output rf_pkg::rf_axi_ch_e fault_channel,
     output logic [ADDR_W-1:0] fault_addr,
@@ -43,12 +44,20 @@ module rf_dma_faults #(
   logic [WR-1:0] b_expired;
   logic r_all_expired;
   logic b_all_expired;
+  logic ar_due;
+  logic aw_due;
+  logic w_due;
+  logic [RD-1:0] r_due;
+  logic [WR-1:0] b_due;
+  logic r_all_due;
+  logic b_all_due;
 
   rf_dma_timer u_ar_timer (
       .clk(clk),
       .rst_n(rst_n),
       .stall(ar_stall),
       .limit(timeout),
+      .due(ar_due),
       .expired(ar_expired)
   );
 
@@ -57,6 +66,7 @@ module rf_dma_faults #(
       .rst_n(rst_n),
       .stall(aw_stall),
       .limit(timeout),
+      .due(aw_due),
       .expired(aw_expired)
   );
 
@@ -65,6 +75,7 @@ module rf_dma_faults #(
       .rst_n(rst_n),
       .stall(w_stall),
       .limit(timeout),
+      .due(w_due),
       .expired(w_expired)
   );
 
@@ -74,6 +85,7 @@ module rf_dma_faults #(
       .rst_n(rst_n),
       .stall((r_owed != '0) && !r_valid),
       .limit(timeout),
+      .due(r_all_due),
       .expired(r_all_expired)
   );
 
@@ -82,6 +94,7 @@ module rf_dma_faults #(
       .rst_n(rst_n),
       .stall((b_owed != '0) && !b_valid),
       .limit(timeout),
+      .due(b_all_due),
       .expired(b_all_expired)
   );
 
@@ -91,6 +104,7 @@ module rf_dma_faults #(
         .rst_n(rst_n),
         .stall(r_owed[c] && !r_seen[c]),
         .limit(timeout),
+        .due(r_due[c]),
         .expired(r_expired[c])
     );
   end
@@ -101,9 +115,14 @@ module rf_dma_faults #(
         .rst_n(rst_n),
         .stall(b_owed[c] && !b_seen[c]),
         .limit(timeout),
+        .due(b_due[c]),
         .expired(b_expired[c])
     );
   end
+
+  // every term is a register, so the warning reaches the TRNG port of rf_fctx without the timer compare
+  assign fault_due = halted || ar_due || aw_due || w_due || (r_all_due && (r_due != '0)) ||
+    (b_all_due && (b_due != '0));
 
   // first fault wins and stops issue
   logic fault_found;
@@ -172,6 +191,8 @@ module rf_dma_faults #(
   assert property (@(posedge clk) disable iff (!rst_n) r_all_expired |-> r_expired != '0);
   a_b_fault_named :
   assert property (@(posedge clk) disable iff (!rst_n) b_all_expired |-> b_expired != '0);
+  a_fault_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_found |-> fault_due);
   a_fault_once :
   assert property (@(posedge clk) disable iff (!rst_n) fault_valid |=> !fault_valid);
 `endif

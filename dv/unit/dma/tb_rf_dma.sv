@@ -49,6 +49,7 @@ module tb_rf_dma;
   logic [WR-1:0] wr_idle;
   logic [RD-1:0] rd_addr_issued;
   logic [WR-1:0] wr_addr_issued;
+  logic fault_due;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [63:0] fault_addr;
@@ -114,6 +115,7 @@ module tb_rf_dma;
     .wr_idle(wr_idle),
     .rd_addr_issued(rd_addr_issued),
     .wr_addr_issued(wr_addr_issued),
+    .fault_due(fault_due),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),
@@ -247,6 +249,7 @@ module tb_rf_dma;
   int unsigned zero_beats[WR];
   int unsigned beats_after_fault;
   bit fault_seen;
+  bit due_seen;
 
   // a beat first presented a cycle or more after its client's cancel rose carries zero
   logic w_waiting;
@@ -598,6 +601,9 @@ module tb_rf_dma;
       fail($sformatf("hang on %s: fault after %0d cycles, timeout 100", channel.name(), latency));
     @(posedge clk);
     if (fault_valid) fail("fault_valid held for more than one cycle");
+    if (due_rise + 1 != fault_at)
+      fail($sformatf("hang on %s: fault_due rose in cycle %0d, fault_valid in cycle %0d", channel.name(), due_rise,
+                     fault_at));
 
     // nothing new goes out after the fault
     ar_before = ar_count[0];
@@ -715,6 +721,7 @@ module tb_rf_dma;
     reset_all();
     timeout = 32'd5000;
     fault_seen = 1'b0;
+    due_seen = 1'b0;
     fork
       g_reader[0].run(READS_PER_CLIENT);
       g_reader[1].run(READS_PER_CLIENT);
@@ -725,6 +732,7 @@ module tb_rf_dma;
     wait_idle(RD * READS_PER_CLIENT, WR * WRITES_PER_CLIENT, 200000);
     repeat (20) @(posedge clk);
     if (fault_seen) fail("fault during error-free traffic");
+    if (due_seen) fail("fault_due during error-free traffic");
     foreach (write_shadow[a]) begin
       if (u_mem.read_byte(a) !== write_shadow[a]) begin
         fail($sformatf("memory at %h is %h, expected %h", a, u_mem.read_byte(a), write_shadow[a]));
@@ -791,6 +799,29 @@ module tb_rf_dma;
   end
 
   always @(posedge clk) if (rst_n && fault_valid && timeout == 32'd5000) fault_seen <= 1'b1;
+  always @(posedge clk) if (rst_n && fault_due && timeout == 32'd5000) due_seen <= 1'b1;
+
+  // the fault warning rises in the expiry cycle at the latest and stays up until reset
+  longint unsigned due_rise = 0;
+  longint unsigned fault_at = 0;
+  logic due_before;
+  logic faulted;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      due_before <= 1'b0;
+      faulted <= 1'b0;
+    end else begin
+      due_before <= fault_due;
+      if (fault_due && !due_before) due_rise <= cycle;
+      if (fault_valid) begin
+        fault_at <= cycle;
+        faulted <= 1'b1;
+        if (!due_before) fail("fault_valid without fault_due in the cycle before");
+      end
+      if ((faulted || fault_valid) && !fault_due) fail("fault_due dropped after the fault");
+    end
+  end
   always @(posedge clk) fault_seen_any <= rst_n && (fault_seen_any || fault_valid);
 
   initial begin

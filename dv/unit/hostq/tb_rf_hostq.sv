@@ -99,6 +99,7 @@ module tb_rf_hostq;
   rf_dma_wresp_t wr_resp[WR];
   logic [RD-1:0] rd_addr_issued;
   logic [WR-1:0] wr_addr_issued;
+  logic fault_due;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [63:0] fault_addr;
@@ -257,6 +258,7 @@ module tb_rf_hostq;
     .wr_resp(wr_resp),
     .rd_addr_issued(rd_addr_issued),
     .wr_addr_issued(wr_addr_issued),
+    .fault_due(fault_due),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),
