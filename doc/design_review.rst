@@ -461,22 +461,22 @@ DR-13 it is planned there.
        fault, while the rules for a bus fault stop the job. A TRNG model
        cannot tell whether ``trng_ready`` stays high until reset.
      - Low
-     - The design takes no TRNG word from the cycle after the fault is
-       recorded until reset. A SIGN dropped by the fault can take words up to
-       and including that cycle, and they are discarded. The rule of exactly
-       13 words no longer covers it. doc/interface.rst states this, and
-       doc/known_issues.rst lists the words taken after the count expires,
-       which only an RTL change can stop.
-     - The assertion ``a_quiet_after_fault`` of ``rf_fctx`` checks that
-       ``trng_ready`` is low from the cycle after the fault is recorded, in
-       every top-level test. ``fault_during_trng_wait`` (``make test-top``)
-       holds ``trng_valid`` low while a logn 3 SIGN waits for its words,
-       stalls AW of the completion write of a ZEROIZE in another queue until
-       the bus timeout, and offers a TRNG word in every cycle from 2 cycles
-       before the count is due to expire. It fails if a word is taken after
-       the cycle in which ``irq`` rises for the fault, if the SIGN takes more
-       than 13 words or writes a completion entry, if the SIGN had all its
-       words by the fault, and on a wrong ``FAULT`` record.
+     - The design takes no TRNG word from the cycle in which the timeout
+       count expires until reset. rf_dma raises a registered warning in any
+       cycle in which a count can expire and holds it from the fault on, and
+       rf_fctx closes ``trng_ready`` on it. Words that a SIGN dropped by the
+       fault took before the expiry are discarded, and the rule of exactly 13
+       words does not cover it. doc/interface.rst states this.
+     - The assertions ``a_no_trng_when_warned`` and ``a_quiet_after_fault``
+       of ``rf_fctx`` check that ``trng_ready`` is low under the warning and
+       from the cycle after the fault is recorded, in every top-level test.
+       ``fault_during_trng_wait`` (``make test-top``) holds ``trng_valid`` low
+       while a logn 3 SIGN waits for its words, stalls AW of the completion
+       write of a ZEROIZE in another queue until the bus timeout, and offers
+       a TRNG word in every cycle from 2 cycles before the count is due to
+       expire. It fails if a word is taken in or after the expiry cycle, if
+       none is taken in the cycle before it, if the SIGN takes more than 13
+       words or writes a completion entry, and on a wrong ``FAULT`` record.
    * - DR-22
      - A register write takes effect "in the cycle after" its later AW or W
        handshake at T, and a read returns the value held in the cycle after

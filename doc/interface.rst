@@ -967,12 +967,12 @@ words, no TRNG handshake of that ``SIGN`` occurs from t0 + 1 on (t0 as in
 `Stopping a job`_). The words already taken are discarded and never reused,
 and the next ``SIGN`` takes the next words of the stream.
 
-After a bus fault no TRNG handshake occurs from the cycle after the fault is
-recorded (the first cycle with ``STATUS.FAULT`` set, in which ``irq`` is high
-when ``IRQ_ENABLE.FAULT`` is set) until reset. A ``SIGN`` dropped by the fault
-can still take words up to and including that cycle, which lies up to 8 cycles
-after the timeout count expires (see `Bus timeout`_), and those words are
-discarded.
+No TRNG handshake occurs from the cycle in which a timeout count expires (see
+`Bus timeout`_) until reset. The words that a ``SIGN`` dropped by the fault
+took before that cycle are discarded. ``trng_ready`` is also low in a cycle
+that follows exactly ``DMA_TIMEOUT`` waiting cycles of a channel but is not a
+waiting cycle itself. No count expires then, and the ``SIGN`` takes its word in
+a later cycle.
 
 A ``SIGN_DET`` uses the fixed salt of deterministic Falcon: byte 0 is the
 version 0, byte 1 is logn, bytes 2 to 11 are the ASCII string ``FALCON_DET``
@@ -1264,12 +1264,22 @@ FIFO, the contexts stall once it is full, and only a reset restarts the ring.
 Bus timeout
 ~~~~~~~~~~~
 
-The timeout counts cycles without progress on the master. A fault is raised
-when ``m_axi_arvalid``, ``m_axi_awvalid`` or ``m_axi_wvalid`` has been high for
-``DMA_TIMEOUT`` cycles without a handshake, when read bursts are outstanding and
-no R beat has arrived for ``DMA_TIMEOUT`` cycles, or when write bursts await
-their response and no B response has arrived for ``DMA_TIMEOUT`` cycles. The
-fault is recorded within 8 cycles after the count expires.
+The timeout counts cycles without progress on the master, with one count per
+channel. A cycle is a waiting cycle of the AR, AW or W channel when its VALID is
+high and its READY is low. Cycle c + 1 is a waiting cycle of the R channel when
+at the end of cycle c a read burst has had its AR handshake but not its last R
+beat, and no R beat arrived in cycle c. Cycle c + 1 is a waiting cycle of the B
+channel when at the end of cycle c a write burst has had its AW handshake and
+its last W beat but no B response, and no B response arrived in cycle c.
+
+A count is 0 in the first waiting cycle of a run, grows by one in each further
+waiting cycle and returns to 0 in a cycle that is not a waiting cycle. The count
+expires in the waiting cycle in which it equals ``DMA_TIMEOUT``. A channel that
+waits in every cycle from cycle T on therefore expires in cycle T +
+``DMA_TIMEOUT``, which raises a bus fault. The fault is recorded within 8 cycles
+after the count expires. Each count is compared with the value that
+``DMA_TIMEOUT`` held in the previous cycle, so a new value applies from the
+cycle after the register holds it. A ``DMA_TIMEOUT`` of 0 disables every count.
 
 Because an AXI transfer cannot be abandoned, a fault is terminal until reset.
 The engine records the channel, the queue and index of the descriptor that owns

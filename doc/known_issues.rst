@@ -179,13 +179,6 @@ Features and behaviour
        ``zeroize_after_rejected_key`` follows the first reading and does not
        check when the INVALID entry is written. Firmware that waits for the
        INVALID entry before it posts a ZEROIZE finds the F wipe over.
-   * - A SIGN can take TRNG words after a bus timeout
-     - rf_fctx closes ``trng_ready`` from the cycle after the fault is
-       recorded, which is up to 8 cycles after the timeout count expires. A
-       SIGN that is taking its words when the count expires can take one
-       word in each of those cycles. The words are discarded with the dropped
-       SIGN. Closing the handshake at the expiry needs the timeout detection
-       of rf_dma to reach rf_fctx, an RTL change that has not been made.
 
 Verification gaps
 -----------------

@@ -575,11 +575,14 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
      - DR-21. A logn 3 SIGN waits for TRNG words with ``trng_valid`` low, and
        AW of the completion write of a ZEROIZE in queue 1 stalls until the
        bus timeout of 200 cycles. The TRNG offers a word in every cycle from
-       2 cycles before the count is due to expire. No word may be taken after
-       the cycle in which ``irq`` rises for the fault, the SIGN may take at
-       most 13 words and writes no entry, and ``FAULT`` names the completion
-       write. The SIGN took 5 words, the last in the cycle the fault was
-       recorded (``make test-top-fault_during_trng_wait``).
+       2 cycles before the count is due to expire. The expiry is taken as the
+       first cycle of ``m_axi_awvalid`` for the write plus ``DMA_TIMEOUT``,
+       with AW waiting from then up to the fault. No word may be taken in or
+       after the expiry cycle, and one must be taken in the cycle before it.
+       The SIGN may take at most 13 words and writes no entry, and ``FAULT``
+       names the completion write. The SIGN took 2 words, the last in the
+       cycle before the expiry, and ``irq`` rose 2 cycles after the expiry
+       (``make test-top-fault_during_trng_wait``).
      - passes
    * - ``tape_flush_between_jobs``
      - DR-2. At logn 2 and 3, a SIGN_DET, then a SIGN and a SIGN_DET of the

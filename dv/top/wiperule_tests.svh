@@ -191,8 +191,11 @@ task automatic wiperule_fault_test();
   int late;
   addr_t slot_addr;
   longint aw_rise;
+  longint expiry;
   longint recorded;
   longint give_up;
+  int early;
+  int prior;
   timeout = int'(param("timeout"));
   waiting = int'(param("waiting"));
   stalled = int'(param("stalled"));
@@ -250,6 +253,14 @@ task automatic wiperule_fault_test();
   fault_seen = 1'b1;
   fault_cycle = recorded;
 
+  // the AW count starts at 0 in the first cycle of the wait, so it expires DMA_TIMEOUT cycles later
+  expiry = aw_rise + longint'(timeout);
+  if (!(m_axi_awvalid && !m_axi_awready && aw_first_cycle == aw_rise)) begin
+    fail($sformatf("the completion write did not wait from cycle %0d up to the fault", aw_rise));
+  end
+  if (recorded <= expiry) fail($sformatf("fault interrupt in cycle %0d, not after the expiry in cycle %0d",
+                                         recorded, expiry));
+
   // the TRNG offers words well past the fault wipe
   step = "after the fault";
   wait_until(recorded + 2 * FAULT_WIPE_BOUND);
@@ -263,19 +274,30 @@ task automatic wiperule_fault_test();
 
   taken = trng_cycles.size() - first_word;
   late = 0;
+  early = 0;
+  prior = 0;
   for (int k = first_word; k < trng_cycles.size(); k++) begin
     if (trng_cycles[k] > recorded) begin
       if (late == 0) fail($sformatf("TRNG word taken in cycle %0d, after the fault was recorded in cycle %0d",
                                     trng_cycles[k], recorded));
       late++;
+    end else if (trng_cycles[k] >= expiry) begin
+      if (early == 0) fail($sformatf("TRNG word taken in cycle %0d, at or after the expiry in cycle %0d",
+                                     trng_cycles[k], expiry));
+      early++;
     end
+    if (trng_cycles[k] == expiry - 1) prior++;
   end
   if (late != 0) fail($sformatf("%0d TRNG words taken after the fault was recorded", late));
+  if (early != 0) fail($sformatf("%0d TRNG words taken from the expiry up to the fault record", early));
+  // a word in the cycle before the expiry shows that the TRNG was open up to it
+  if (prior == 0) fail($sformatf("no TRNG word taken in cycle %0d, before the expiry, so the case was not exercised",
+                                  expiry - 1));
   if (taken > TRNG_BLOCK) fail($sformatf("the SIGN took %0d TRNG words, more than %0d", taken, TRNG_BLOCK));
-  if (taken - late >= TRNG_BLOCK) fail("the SIGN had all its words by the fault, so the case was not exercised");
+  if (taken - late - early >= TRNG_BLOCK) fail("the SIGN had all its words by the expiry, so the case was not exercised");
   if (j_entry_seen[waiting]) fail("the SIGN dropped by the fault wrote a completion entry");
-  $display("fault_during_trng_wait: completion write presented in cycle %0d, fault recorded in cycle %0d (count of %0d), %0d TRNG words taken, the last in cycle %0d",
-           aw_rise, recorded, timeout, taken, taken != 0 ? trng_cycles[trng_cycles.size() - 1] : 0);
+  $display("fault_during_trng_wait: completion write presented in cycle %0d, count expired in cycle %0d, fault recorded in cycle %0d (count of %0d), %0d TRNG words taken, the last in cycle %0d",
+           aw_rise, expiry, recorded, timeout, taken, taken != 0 ? trng_cycles[trng_cycles.size() - 1] : 0);
 
   j_dropped[waiting] = 1'b1;
   j_dropped[stalled] = 1'b1;

@@ -190,6 +190,7 @@ module rf_falcon #(
   rf_dma_wresp_t wr_resp[WR];
   logic [RD-1:0] rd_addr_issued;
   logic [WR-1:0] wr_addr_issued;
+  logic fault_due;
   logic fault_valid;
   rf_axi_ch_e fault_channel;
   logic [ADDR_W-1:0] fault_addr;
@@ -448,6 +449,7 @@ module rf_falcon #(
       .trng_valid(trng_valid),
       .trng_ready(core_trng_ready),
       .trng_data(trng_data),
+      .fault_due(fault_due),
       .rd_cmd_valid(rd_cmd_valid[RF_DMA_F]),
       .rd_cmd_ready(rd_cmd_ready[RF_DMA_F]),
       .rd_cmd(rd_cmd[RF_DMA_F]),
@@ -655,6 +657,7 @@ module rf_falcon #(
       .wr_idle(wr_idle),
       .rd_addr_issued(rd_addr_issued),
       .wr_addr_issued(wr_addr_issued),
+      .fault_due(fault_due),
       .fault_valid(fault_valid),
       .fault_channel(fault_channel),
       .fault_addr(fault_addr),

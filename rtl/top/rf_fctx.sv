@@ -39,10 +39,11 @@ module rf_fctx #(
     output logic [P-1:0][10:0] tw_index,
     input rf_pkg::rf_cplx_t [P-1:0] tw_data,
 
-    // TRNG
+    // TRNG, closed while rf_dma warns of a bus fault
     input logic trng_valid,
     output logic trng_ready,
     input logic [63:0] trng_data,
+    input logic fault_due,
 
     // DMA read and write clients
     output logic rd_cmd_valid,
@@ -523,6 +524,7 @@ module rf_fctx #(
   logic keyx_absorb_valid;
   byte_beat_t keyx_absorb;
   logic sign_s_flush;
+  logic trng_open;
   logic sign_trng_ready;
   logic sign_wr_cmd_valid;
   logic sign_wr_beat_valid;
@@ -636,7 +638,7 @@ module rf_fctx #(
       .done(sign_done),
       .scalars(scalars),
       .restart_limit(restart_limit),
-      .trng_valid(trng_valid),
+      .trng_valid(trng_valid && trng_open),
       .trng_ready(sign_trng_ready),
       .trng_data(trng_data),
       .rd_cmd_valid(sign_rd_cmd_valid),
@@ -718,12 +720,16 @@ module rf_fctx #(
     wipe_ntt_cmd.a = RF_NADDR_W'(wipe_part) << $clog2(MAX_N);
   end
 
+  // a warning that passes without a fault closes the TRNG for one cycle, and rf_sign
+  // sees no word in that cycle
+  assign trng_open = flows_on && !flow_abort && !fault_due;
+
   assign rd_cmd_valid = (keyx_busy ? keyx_rd_cmd_valid : sign_rd_cmd_valid) && flows_on;
   assign rd_cmd = keyx_busy ? keyx_rd_cmd : sign_rd_cmd;
   assign rd_beat_ready = (keyx_busy ? keyx_rd_beat_ready : sign_rd_beat_ready) || !flows_on;
   assign wr_cmd_valid = sign_wr_cmd_valid && flows_on;
   assign wr_beat_valid = sign_wr_beat_valid && flows_on;
-  assign trng_ready = sign_trng_ready && flows_on && !flow_abort;
+  assign trng_ready = sign_trng_ready && trng_open;
   assign t_flush = sign_t_flush || unit_flush;
   assign t_cmd_valid = sign_t_cmd_valid && flows_on;
   assign t_absorb_valid = sign_t_absorb_valid && flows_on;
@@ -760,6 +766,8 @@ module rf_fctx #(
   a_wipe_owns_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
     wiping |-> !(fft_cmd_valid && !pass_pick[3]) && !t_cmd_valid && !s_cmd_valid);
+  a_no_trng_when_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_due |-> !trng_ready);
   a_no_trng_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) flow_abort |-> !trng_ready);
   a_quiet_after_fault :

@@ -32,6 +32,7 @@
   logic wr_resp_valid;
   rf_dma_wresp_t wr_resp;
   logic fault;
+  logic fault_due;
   logic rd_cancel;
   logic wr_cancel;
   logic rd_idle;
@@ -110,6 +111,7 @@
     .trng_valid(trng_valid),
     .trng_ready(trng_ready),
     .trng_data(trng_data),
+    .fault_due(fault_due),
     .rd_cmd_valid(rd_cmd_valid),
     .rd_cmd_ready(rd_cmd_ready),
     .rd_cmd(rd_cmd),
@@ -470,6 +472,7 @@
     .wr_idle(dma_wr_idle),
     .rd_addr_issued(dma_rd_addr_issued),
     .wr_addr_issued(dma_wr_addr_issued),
+    .fault_due(fault_due),
     .fault_valid(fault_valid),
     .fault_channel(fault_channel),
     .fault_addr(fault_addr),
