@@ -315,6 +315,14 @@ Verification gaps
        that reset shows the V clear only. ``reset_wipe_logn9`` found the F
        partition of the NTT memory not yet cleared at the same point. No cut
        earlier in the wipe has been run.
+   * - Timeout edge cases not run
+     - ``fault_during_trng_wait`` checks the expiry cycle on a stalled AW
+       only. The expiry of the R and B counts, the one cycle of low
+       ``trng_ready`` when a wait ends just as its count reaches
+       ``DMA_TIMEOUT``, and a ``DMA_TIMEOUT`` write while a count runs follow
+       doc/interface.rst from a reading of rf_dma and are not run by any test.
+       ``test-dma`` places the R and B faults within 100 to 112 cycles of a
+       100-cycle timeout only.
    * - Aborts not combined with other events
      - An abort that meets a slave error, an abort of a logn 10 LOAD_KEY and
        the pre-wipe of a LOAD_KEY into a region being zeroized are not run at

@@ -582,7 +582,9 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        The SIGN may take at most 13 words and writes no entry, and ``FAULT``
        names the completion write. The SIGN took 2 words, the last in the
        cycle before the expiry, and ``irq`` rose 2 cycles after the expiry
-       (``make test-top-fault_during_trng_wait``).
+       (``make test-top-fault_during_trng_wait``). On a scratch copy whose
+       rf_fctx ignored the fault warning, the test failed on 3 words taken
+       from the expiry cycle to the cycle ``irq`` rose.
      - passes
    * - ``tape_flush_between_jobs``
      - DR-2. At logn 2 and 3, a SIGN_DET, then a SIGN and a SIGN_DET of the
@@ -2361,6 +2363,12 @@ M42 and M43 first ran into the wall-clock limit of 900 seconds, because
 ``seq_unit`` ended a hung run only after 20 ms of simulated time, about
 2,000 million cycles. Its watchdog now stops the run after 2,000,000 cycles,
 against about 35,000 for the whole test, and both rows now end on it.
+
+M59 left the table when ``rf_dma_timer`` came to register its compare with
+``DMA_TIMEOUT``, because its line is gone. After that change, the fault warning
+of ``rf_dma`` and the move of the LOAD_KEY and ZEROIZE region rule into
+``rf_pkg``, M16 to M19, M26, M42 and M60 were run again with
+``scripts/mutants.py run --scope unit --jobs 1``, and all seven were killed.
 
 The top rows were run with ``scripts/mutants.py run`` and the arguments of
 ``make mutants-full``, two rows at a time and the rows named in a chosen order,

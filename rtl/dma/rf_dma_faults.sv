@@ -120,7 +120,7 @@ module rf_dma_faults #(
     );
   end
 
-  // every term is a register, so the warning reaches the TRNG port of rf_fctx without the timer compare
+  // every term is a register, so the TRNG port of rf_fctx sees no timer compare
   assign fault_due = halted || ar_due || aw_due || w_due || (r_all_due && (r_due != '0)) ||
     (b_all_due && (b_due != '0));
 
