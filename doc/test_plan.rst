@@ -260,7 +260,9 @@ Unit tests
        bytes, ``SLVERR`` and ``DECERR`` ranges on reads and writes, and 8 write
        bursts in flight. A hang on each of AR, R, AW, W and B raises the fault
        within 100 to 112 cycles of a 100-cycle timeout with its channel,
-       address and client, and nothing is issued afterwards. Write cancels
+       address and client, and nothing is issued afterwards. The fault
+       warning ``fault_due`` must rise exactly one cycle before ``fault_valid``,
+       stay high until reset and never rise in the error-free traffic. Write cancels
        with sparse client data and behind a stalled WREADY, where every beat
        first presented a cycle or more after the cancel must be zero. A
        command in the first cycle after reset. Run once with a slave that holds WREADY until
@@ -573,11 +575,16 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
      - DR-21. A logn 3 SIGN waits for TRNG words with ``trng_valid`` low, and
        AW of the completion write of a ZEROIZE in queue 1 stalls until the
        bus timeout of 200 cycles. The TRNG offers a word in every cycle from
-       2 cycles before the count is due to expire. No word may be taken after
-       the cycle in which ``irq`` rises for the fault, the SIGN may take at
-       most 13 words and writes no entry, and ``FAULT`` names the completion
-       write. The SIGN took 5 words, the last in the cycle the fault was
-       recorded (``make test-top-fault_during_trng_wait``).
+       2 cycles before the count is due to expire. The expiry is taken as the
+       first cycle of ``m_axi_awvalid`` for the write plus ``DMA_TIMEOUT``,
+       with AW waiting from then up to the fault. No word may be taken in or
+       after the expiry cycle, and one must be taken in the cycle before it.
+       The SIGN may take at most 13 words and writes no entry, and ``FAULT``
+       names the completion write. The SIGN took 2 words, the last in the
+       cycle before the expiry, and ``irq`` rose 2 cycles after the expiry
+       (``make test-top-fault_during_trng_wait``). On a scratch copy whose
+       rf_fctx ignored the fault warning, the test failed on 3 words taken
+       from the expiry cycle to the cycle ``irq`` rose.
      - passes
    * - ``tape_flush_between_jobs``
      - DR-2. At logn 2 and 3, a SIGN_DET, then a SIGN and a SIGN_DET of the
@@ -2356,6 +2363,12 @@ M42 and M43 first ran into the wall-clock limit of 900 seconds, because
 ``seq_unit`` ended a hung run only after 20 ms of simulated time, about
 2,000 million cycles. Its watchdog now stops the run after 2,000,000 cycles,
 against about 35,000 for the whole test, and both rows now end on it.
+
+M59 left the table when ``rf_dma_timer`` came to register its compare with
+``DMA_TIMEOUT``, because its line is gone. After that change, the fault warning
+of ``rf_dma`` and the move of the LOAD_KEY and ZEROIZE region rule into
+``rf_pkg``, M16 to M19, M26, M42 and M60 were run again with
+``scripts/mutants.py run --scope unit --jobs 1``, and all seven were killed.
 
 The top rows were run with ``scripts/mutants.py run`` and the arguments of
 ``make mutants-full``, two rows at a time and the rows named in a chosen order,
