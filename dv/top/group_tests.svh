@@ -7,6 +7,7 @@
 `include "wiperule_tests.svh"
 `include "degree_rules_tests.svh"
 `include "zeroize_tests.svh"
+`include "fault_tests.svh"
 
 task automatic run_group_test(output bit found);
   found = 1'b1;
@@ -19,5 +20,6 @@ task automatic run_group_test(output bit found);
   else if (wiperule_test_known(test_name)) run_wiperule_test();
   else if (degree_rules_test_known(test_name)) run_degree_rules_test();
   else if (zeroize_test_known(test_name)) run_zeroize_test();
+  else if (fault_test_known(test_name)) run_fault_test();
   else found = 1'b0;
 endtask

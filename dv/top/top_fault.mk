@@ -1,0 +1,2 @@
+TOP_TESTS += fault_verify_fail fault_sampler_limit abort_meets_slave_error load_key_during_zeroize
+TOP_FULL_TESTS += abort_load_key_logn10
