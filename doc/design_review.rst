@@ -96,8 +96,13 @@ DR-13 it is planned there.
        with a leaf that is not finite or not positive. ``restart_limit_one``
        returns LIMIT at ``RESTART_LIMIT`` 0, 1 and 2 and writes no signature.
        ``test-fctx`` repeats a wrong-G key and the LIMIT case, ``test-sampz``
-       reaches the 64-round limit and ``test-tree`` ends a walk there. No test
-       reaches a failed verify-after-sign. Formal property F3 (bounded walk in
+       reaches the 64-round limit and ``test-tree`` ends a walk there. At the
+       top level, fault injection in ``fault_verify_fail`` and
+       ``fault_sampler_limit`` (``make test-top``) reaches a failed
+       verify-after-sign of SIGN and SIGN_DET and a pair at the 64-round
+       limit. Each returns VERIFY_FAIL or LIMIT with the model's restart
+       count and no block of the signature in the buffer, and the engine then
+       signs as the model does. Formal property F3 (bounded walk in
        ``rf_tree``) passes (``make formal-tree``).
    * - DR-4
      - A slave stops answering a signature write after its address. AXI still

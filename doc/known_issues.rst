@@ -98,7 +98,10 @@ Targets and measurements
        never hit, because jobs at these degrees run only in ``make
        test-full``, which ``make coverage`` does not run. The VERIFY_FAIL of a
        SIGN or SIGN_DET and a sampler pair at the 64-round limit cannot be
-       reached from the ports (doc/test_plan.rst).
+       reached from the ports. ``fault_verify_fail`` and
+       ``fault_sampler_limit`` now reach them by fault injection in ``make
+       test-top``, but ``make coverage`` has not been run since, so their
+       points are not yet shown as hit (doc/test_plan.rst).
    * - A keccak round point counted without a known cause
      - The ``else`` arm of the round number test of ``rf_keccak_round.sv``
        (line 80), which no sponge should reach after reset, was counted once in
@@ -322,10 +325,13 @@ Verification gaps
        that reset shows the V clear only. ``reset_wipe_logn9`` found the F
        partition of the NTT memory not yet cleared at the same point. No cut
        earlier in the wipe has been run.
-   * - Aborts not combined with other events
-     - An abort that meets a slave error, an abort of a logn 10 LOAD_KEY and
-       the pre-wipe of a LOAD_KEY into a region being zeroized are not run at
-       the top level.
+   * - The buffer of a failed SIGN is checked only for a released signature
+     - doc/interface.rst says that a SIGN or SIGN_DET ending VERIFY_FAIL or
+       LIMIT releases nothing and that its buffer then holds undefined data,
+       but not whether the job may write the buffer. ``fault_verify_fail``
+       and ``fault_sampler_limit`` therefore fail only on a changed 16-byte
+       block that equals the model's signature. In their runs no such job
+       changed its buffer.
    * - Unexplained ABORTED and INVALID in ``lite_read_write_together``
      - An early form of this test failed once on an earlier design. With a
        logn 2 LOAD_KEY and a SIGN_DET in queue 0 and a ZEROIZE in queue 1

@@ -651,6 +651,105 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        into half 1 and signs. Runs in ``make test-full``.
      - passes (9 jobs, 507,150 cycles)
 
+Fault injection and combined events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SIGN or SIGN_DET ends VERIFY_FAIL only when its datapath produces a wrong
+signature, and LIMIT in one sampler pair only when a tape rejects every trial
+of 64 rounds, so no stimulus at the ports reaches either outcome in a correct
+design. ``fault_verify_fail`` and ``fault_sampler_limit`` reach them by fault
+injection. The testbench forces one internal signal by hierarchical path
+(``force`` and ``release`` in ``dv/top/fault_tests.svh``) for a bounded number
+of cycles, and the RTL holds no switch for it. The expected status and restart
+count come from the model, run with the same fault where it has one. The other
+tests of the group combine an abort or a ZEROIZE with a second event at the
+ports. All run through ``make test-top``, except ``abort_load_key_logn10``,
+which runs in ``make test-full``.
+
+doc/interface.rst says of a failed SIGN both that nothing is released and
+that the signature buffer holds undefined data, and does not say whether the
+buffer may be written. The tests therefore accept any write into the buffer
+but fail when a 16-byte block that the job changed equals the block of the
+model's signature, and print how many blocks changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 60 12
+
+   * - Test
+     - Checks
+     - Status
+   * - ``fault_verify_fail``
+     - Fault injection. In the final norm attempt of a SIGN_DET and a SIGN
+       at logn 2 and 3, and of a logn 3 SIGN_DET after two norm restarts,
+       the last s2 coefficient that rf_sign loads into the NTT partition
+       (``ntt_load``) is forced to its value plus 1 for one cycle. The norm
+       unit takes the true value from the same beat. No further s2
+       coefficient may follow, the verify-after-sign must start, and the job
+       must complete VERIFY_FAIL with the model's restart count and nothing
+       released. The generator checks, in the model and in the plain check,
+       that s2 with any one coefficient moved by 1 fails. A SIGN_DET of the
+       same message then equals the model, and every SIGN starts at the
+       TRNG word that 13 words per earlier SIGN give.
+     - passes (14 jobs, 122,361 cycles). No job changed a block of its
+       buffer.
+   * - ``fault_sampler_limit``
+     - Fault injection. ``accepted[0]`` of rf_sampz is forced low from the
+       request of the first pair of norm attempt 1 of a SIGN_DET and of
+       attempt 0 of a SIGN, at logn 2 and 3, until that pair answers. The
+       pair must answer with the limit flag after 64 rounds, and the job
+       must complete LIMIT with restarts 1 and 0, as the model gives with the
+       same pair held, and nothing released. A SIGN_DET of the same message
+       then equals the model, and the TRNG rule is that of
+       ``fault_verify_fail``.
+     - passes (12 jobs, 109,134 cycles). Each held pair answered 1,487
+       cycles after its request, and no job changed its buffer.
+   * - ``abort_meets_slave_error``
+     - A logn 3 SIGN_DET whose signature write gets ``SLVERR`` and a logn 3
+       VERIFY whose message read gets ``DECERR``, each aborted once before
+       and once after the error response. For the abort first, the last W
+       beat (or the message AR) is held by the memory model, the abort is
+       written, and the hold is let go 2 cycles after t0, so the error
+       response must arrive after t0 + 2 and by t0 + 12. The job must
+       complete ABORTED, because the abort reached it first. For the error
+       first, the abort is written as soon as the error response is seen,
+       with t0 at most 12 cycles later, and the job may complete DMA_ERROR
+       or ABORTED. Each job must write exactly one entry, never OK, within
+       the stop bounds of an aborted job, with every F or V store zero at an
+       ABORTED entry. A SIGN_DET or VERIFY behind each in its queue equals
+       the model, no abort is dropped, and every queue ``HEAD`` meets its
+       tail.
+     - passes (11 jobs, 87,872 cycles). With the abort first the error
+       came at t0 + 6 (write) and t0 + 5 (read). With the error first it
+       came 4 cycles before t0, and both jobs completed ABORTED.
+   * - ``abort_load_key_logn10``
+     - An abort of a logn 10 LOAD_KEY into half 0, timed at 50 % of the
+       expansion of a reference LOAD_KEY from the end of its key read. The
+       LOAD_KEY must complete ABORTED within the stop bounds of a LOAD_KEY
+       with every F store zero at its entry. SIGN_DET on half 0 and half 1
+       then return INVALID, and a new LOAD_KEY of the key and a SIGN_DET
+       equal the model. Runs in ``make test-full``.
+     - passes in ``make test-full`` (6 jobs, 1,396,704 cycles, ``make
+       test-top-abort_load_key_logn10``). The abort landed 219,347 cycles
+       into an expansion of 438,693.
+   * - ``load_key_during_zeroize``
+     - A ZEROIZE of a logn 3 region from queue 2 and a LOAD_KEY of a new key
+       into that region from queue 0, posted once the ZEROIZE has arrived and
+       again half-way between its arrival and its entry write. The LOAD_KEY
+       must arrive while the ZEROIZE holds the region, and it must not be
+       dispatched before the ZEROIZE's entry is formed, by its ``cycles``
+       field and by the cycle ``rf_fctx`` takes it. Both complete OK, the
+       ZEROIZE's entry first with every F store zero, and a SIGN_DET behind
+       the LOAD_KEY equals the model with the new key. A LOAD_KEY of another
+       region, arriving in the same way, must be dispatched before the
+       ZEROIZE's entry is formed, and the zeroized region then returns
+       INVALID. The testbench cannot see the hold, so the ``cycles`` field of
+       a held LOAD_KEY is judged as that of a job that waited, inside the
+       interval at the ports.
+     - passes (12 jobs, 96,674 cycles). Each ZEROIZE wrote its entry 2,064
+       cycles after it arrived, and the held LOAD_KEYs were dispatched 2,054
+       to 2,060 cycles after that arrival.
+
 The top-level tests below are planned.
 
 .. list-table::
@@ -1846,11 +1945,15 @@ The points below were never hit:
    * - ``sign_verify_fail``, ``sign_det_verify_fail``
      - The verify-after-sign fails only when the F datapath writes a wrong
        signature, which no stimulus at the ports causes in a correct design.
+       ``fault_verify_fail`` reaches both by fault injection. ``make
+       coverage`` has not been run since that test was added.
    * - ``cg_sampler.cp_limit.limit``
      - A pair reaches the 64-round limit only for a tape that rejects every
        trial of 64 rounds. At the top level the tape comes from SHAKE256 of
        the job's seed, so no test can choose it. ``test-sampz`` reaches the
-       limit with a crafted tape.
+       limit with a crafted tape, and ``fault_sampler_limit`` by fault
+       injection. ``make coverage`` has not been run since that test was
+       added.
 
 Scenarios
 ~~~~~~~~~
@@ -1867,8 +1970,9 @@ are named above.
      - Reached by
    * - Every status code for every opcode that can return it
      - In part, as ``cg_completion`` counts. ``sign_limit`` reaches LIMIT of
-       a SIGN with TRNG input. No test reaches VERIFY_FAIL of a SIGN or a
-       SIGN_DET.
+       a SIGN with TRNG input. ``fault_verify_fail`` reaches VERIFY_FAIL of a
+       SIGN and a SIGN_DET, and ``fault_sampler_limit`` LIMIT of both at the
+       64-round limit, by fault injection.
    * - Every row of the abort table in doc/interface.rst, and a dropped abort
      - ``test-hostq``, and ``abort_cases`` for every row but the formed
        entry.
@@ -1880,8 +1984,9 @@ are named above.
    * - Pairs that end in round 0, in round 1 and in round 2 or later,
        read-ahead records carried to the next pair, and a pair at the
        64-round limit
-     - ``test-sampz`` reaches the limit. At the top level ``cg_sampler``
-       counts the pairs by rounds, and read-ahead records are not counted.
+     - ``test-sampz`` reaches the limit, and ``fault_sampler_limit`` at the
+       top level by fault injection. At the top level ``cg_sampler`` counts
+       the pairs by rounds, and read-ahead records are not counted.
    * - A SIGN with one restart or more
      - ``restart_limit_one`` and ``sign_trng``.
    * - A ZEROIZE that cuts the F job during expansion, during sampling and
