@@ -7,6 +7,7 @@
 `include "wiperule_tests.svh"
 `include "degree_rules_tests.svh"
 `include "zeroize_tests.svh"
+`include "fault_tests.svh"
 
 // a fork branch per group, as in run_test: verilator compiles each branch as its own coroutine, and the groups
 // inlined into one function took the compiler about half an hour
@@ -21,5 +22,6 @@ task automatic run_group_test(output bit found);
   else if (wiperule_test_known(test_name)) fork run_wiperule_test(); join
   else if (degree_rules_test_known(test_name)) fork run_degree_rules_test(); join
   else if (zeroize_test_known(test_name)) fork run_zeroize_test(); join
+  else if (fault_test_known(test_name)) fork run_fault_test(); join
   else found = 1'b0;
 endtask
