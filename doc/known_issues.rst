@@ -318,7 +318,6 @@ Verification gaps
        that reset shows the V clear only. ``reset_wipe_logn9`` found the F
        partition of the NTT memory not yet cleared at the same point. No cut
        earlier in the wipe has been run.
-<<<<<<< HEAD
    * - Timeout edge cases not run
      - ``fault_during_trng_wait`` checks the expiry cycle on a stalled AW
        only. The expiry of the R and B counts, the one cycle of low
@@ -327,11 +326,6 @@ Verification gaps
        doc/interface.rst from a reading of rf_dma and are not run by any test.
        ``test-dma`` places the R and B faults within 100 to 112 cycles of a
        100-cycle timeout only.
-   * - Aborts not combined with other events
-     - An abort that meets a slave error, an abort of a logn 10 LOAD_KEY and
-       the pre-wipe of a LOAD_KEY into a region being zeroized are not run at
-       the top level.
-=======
    * - The buffer of a failed SIGN is checked only for a released signature
      - doc/interface.rst says that a SIGN or SIGN_DET ending VERIFY_FAIL or
        LIMIT releases nothing and that its buffer then holds undefined data,
@@ -339,7 +333,6 @@ Verification gaps
        and ``fault_sampler_limit`` therefore fail only on a changed 16-byte
        block that equals the model's signature. In their runs no such job
        changed its buffer.
->>>>>>> faults
    * - Unexplained ABORTED and INVALID in ``lite_read_write_together``
      - An early form of this test failed once on an earlier design. With a
        logn 2 LOAD_KEY and a SIGN_DET in queue 0 and a ZEROIZE in queue 1
