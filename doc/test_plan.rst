@@ -774,6 +774,14 @@ default build, ``degree_9`` and ``degree_10`` through ``make test-full``.
        four messages of 0, 33, 48 and 137 bytes signed in each region from a
        queue that turns with the region and the message.
      - passes
+   * - ``degree_9_each_opcode``, ``degree_10_each_opcode``
+     - At the default build, one job of each opcode on one key of that logn,
+       each posted after the one before has completed: LOAD_KEY, SIGN_DET of
+       a 40 + logn byte message, SIGN, VERIFY of the SIGN_DET signature, and
+       ZEROIZE of the key. Every entry and signature equals the model. Run by
+       ``make coverage`` only (``make coverage-degrees``), for the
+       ``cg_degree`` points at logn 9 and 10.
+     - passes, 476,493 and 921,506 cycles in a coverage build
 
 Corner tests
 ~~~~~~~~~~~~
@@ -1211,7 +1219,12 @@ Coverage
 
 ``make coverage`` runs ``make test`` and ``make test-slow`` again with every
 testbench built for Verilator line, branch and user coverage
-(``--coverage-line`` and ``--coverage-user``) in ``build/coverage``. Toggle coverage is not collected.
+(``--coverage-line`` and ``--coverage-user``) in ``build/coverage``, then
+``degree_9_each_opcode`` and ``degree_10_each_opcode`` on the default build
+(``make coverage-degrees``). Each of these two runs one job of each opcode
+at its degree, because no test of ``make test`` or ``make test-slow`` starts
+jobs at logn 9 or 10 on the default build. Neither is part of ``make test`` or
+``make ci``. Toggle coverage is not collected.
 Each simulation writes its own coverage file and names it in a run list before
 it starts. ``scripts/coverage_report.py`` then merges every file with
 ``verilator_coverage`` into ``build/coverage/report/merged.dat``, writes the
@@ -1837,7 +1850,10 @@ The points below were never hit:
        and ZEROIZE at logn 10
      - Jobs at these degrees run in ``make test-full`` (``degree_9``,
        ``degree_10``, ``max_logn_half_one`` at the default build,
-       ``verify_during_f_jobs``), which ``make coverage`` does not run. In
+       ``verify_during_f_jobs``), which ``make coverage`` did not run. Since
+       that run ``make coverage`` also runs ``degree_9_each_opcode`` and
+       ``degree_10_each_opcode``; a coverage run of those two alone hit every
+       one of the ten class and logn bins at logn 9 and 10 once. In
        ``make test`` only ``max_logn_half_one`` on the two ``MAX_LOGN`` 9
        corner builds starts jobs at logn 9, a LOAD_KEY, a SIGN_DET and a
        ZEROIZE on each. Its one SIGN names half 1 of a logn 9 key and

@@ -51,5 +51,22 @@ def build_sign_det(case):
     case.param("end", case.jobs)
 
 
+def each_opcode(case, logn):
+    # one job of each opcode on one key, one at a time: LOAD_KEY, SIGN_DET, SIGN, VERIFY, then the ZEROIZE
+    # of the key, for the degree points of make coverage
+    check_degree(logn)
+    case.load_key(0, 0, 0, logn)
+    msg, msg_addr = case.message(40 + logn)
+    case.sign_det(0, 0, 0, msg, msg_addr)
+    _, sig = case.model.sign_det(0, 0, msg)
+    case.sign(2, 0, 0)
+    case.verify(1, logn, case.public_key(logn), msg, sig)
+    case.zeroize(3, 0, 0)
+    case.param("serial", case.jobs)
+
+
 TESTS = {"degree_%d" % logn: functools.partial(degree, logn=logn) for logn in range(2, 11)}
 TESTS["build_sign_det"] = build_sign_det
+TESTS.update({"degree_%d_each_opcode" % logn: functools.partial(each_opcode, logn=logn) for logn in (9, 10)})
+# written only when named, for make coverage
+FULL_TESTS = {"degree_%d_each_opcode" % logn for logn in (9, 10)}

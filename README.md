@@ -131,7 +131,7 @@ hours:
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
 | `make mutants-full` | applies each row of `dv/mutants/mutants.tsv` on a path between units to a copy of the tree and runs the top-level test named in its row; the rows are deliberate test bugs. In the last run all 12 rows were killed, ten by `degree_2`, M64 by `load_key_regions` and M65 by `strict_dispatch` (doc/test_plan.rst) | a top-level build per row, 11 to 16 minutes each |
-| `make coverage` | `make test` and `make test-slow` again with Verilator line, branch and user coverage in `build/coverage`, then the merged per-unit summary, the annotated sources and the hit counts of the top-level cover points (doc/test_plan.rst); fails on a failing test, a missing coverage file or a unit without points | every testbench and the four top-level builds are built again with coverage instrumentation |
+| `make coverage` | `make test` and `make test-slow` again with Verilator line, branch and user coverage in `build/coverage`, then one job of each opcode at logn 9 and at logn 10 on the default build (`degree_9_each_opcode`, `degree_10_each_opcode`, about 1.4 million cycles), then the merged per-unit summary, the annotated sources and the hit counts of the top-level cover points (doc/test_plan.rst); fails on a failing test, a missing coverage file or a unit without points | every testbench and the four top-level builds are built again with coverage instrumentation |
 | `make sweep-lite-rw` | `lite_read_write_together` over `LITE_SWEEP_SEEDS` case and simulator seeds (100 by default), split over `LITE_SWEEP_JOBS` processes | about ten seconds per seed after the top-level build |
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 | `make pnr BLOCK=name` | the flow from synthesis through detailed routing of one unit (`rf_fp_mul`, `rf_ntt` or `rf_keyx`) with the same `syn/config.mk` and `syn/constraint.sdc`, then `make pnr-report`: cells, utilization, setup slack and TNS at WC, hold slack at BC, recovery at WC and removal at BC, router DRC count and wire length, from the routed wires; fails on a missing report or section, an unparsed line, any negative slack or any DRC violation | one to two hours per unit |
