@@ -101,8 +101,9 @@ Python packages of `dv/requirements.txt` in a private environment) and then
 runs `make -j$(nproc) ci`. It expects Verilator, slang and Yosys with
 `read_slang` on the PATH. Every Verilator build compiles through ccache in
 `build/ccache`, so a mutant copy recompiles only the files that its change
-touches. On a clean clone restricted to two cores (`taskset -c 0,1 .ci/run`,
-empty HOME) `.ci/run` passed in 61 minutes: 32 for lint, elaboration,
+touches. The `.ci/run` times below were measured before the top-level
+build was split (next paragraph). On a clean clone restricted to two cores
+(`taskset -c 0,1 .ci/run`, empty HOME) `.ci/run` passed in 61 minutes: 32 for lint, elaboration,
 documents and tests, 9 for the proofs and 20 for the 59 unit mutant rows
 (2,335 s of processor time). That run was made before `abort_unknown_opcode`
 and eight tests of the design-review cases joined `make test`. In a later run
@@ -117,6 +118,21 @@ made. `make test` still checks the lane and pipe counts in the unit
 testbenches (`test-centers` at six lane and pipe counts, `test-tree-sys-p1`,
 `test-tree-sys-p2`), but compares signatures across builds of the whole engine
 only in `make test-slow`.
+
+Each Verilator build groups its model code into `VBUILD_GROUPS` files and
+compiles `VBUILD_JOBS` of them at a time, both the number of cores unless set
+on the command line. Under `make -j`, as in `.ci/run`, the compiles take
+make's job slots instead, so the builds of one run never start more compilers
+than those slots. The top-level testbench build used to spend about 30
+minutes in one compiler process, because every test of the group files was
+inlined into one coroutine of 116,000 lines and `-j 2` put the model code in
+only two files. Each group of `dv/top/group_tests.svh` now runs in a fork
+branch of its own, and the largest function is 34,000 lines. From scratch,
+with no compiler cache, `make test-top-build` then took 6.9 minutes of
+wall-clock time on the eight cores of the shared machine, with other jobs
+holding the load average at about 16: 19 s of Verilator, then eight
+compiles at a time, 14 processor-minutes in all, the longest file 139 s of
+processor time. The corner and coverage builds use the same rule.
 
 These targets run outside `make ci`, because each takes from tens of minutes to
 hours:
