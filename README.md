@@ -101,8 +101,9 @@ Python packages of `dv/requirements.txt` in a private environment) and then
 runs `make -j$(nproc) ci`. It expects Verilator, slang and Yosys with
 `read_slang` on the PATH. Every Verilator build compiles through ccache in
 `build/ccache`, so a mutant copy recompiles only the files that its change
-touches. On a clean clone restricted to two cores (`taskset -c 0,1 .ci/run`,
-empty HOME) `.ci/run` passed in 61 minutes: 32 for lint, elaboration,
+touches. The `.ci/run` times below were measured before the top-level
+build was split (next paragraph). On a clean clone restricted to two cores
+(`taskset -c 0,1 .ci/run`, empty HOME) `.ci/run` passed in 61 minutes: 32 for lint, elaboration,
 documents and tests, 9 for the proofs and 20 for the 59 unit mutant rows
 (2,335 s of processor time). That run was made before `abort_unknown_opcode`
 and eight tests of the design-review cases joined `make test`. In a later run
@@ -118,6 +119,21 @@ testbenches (`test-centers` at six lane and pipe counts, `test-tree-sys-p1`,
 `test-tree-sys-p2`), but compares signatures across builds of the whole engine
 only in `make test-slow`.
 
+Each Verilator build groups its model code into `VBUILD_GROUPS` files and
+compiles `VBUILD_JOBS` of them at a time, both the number of cores unless set
+on the command line. Under `make -j`, as in `.ci/run`, the compiles take
+make's job slots instead, so the builds of one run never start more compilers
+than those slots. The top-level testbench build used to spend about 30
+minutes in one compiler process, because every test of the group files was
+inlined into one coroutine of 116,000 lines and `-j 2` put the model code in
+only two files. Each group of `dv/top/group_tests.svh` now runs in a fork
+branch of its own, and the largest function is 34,000 lines. From scratch,
+with no compiler cache, `make test-top-build` then took 6.9 minutes of
+wall-clock time on the eight cores of the shared machine, with other jobs
+holding the load average at about 16: 19 s of Verilator, then eight
+compiles at a time, 14 processor-minutes in all, the longest file 139 s of
+processor time. The corner and coverage builds use the same rule.
+
 These targets run outside `make ci`, because each takes from tens of minutes to
 hours:
 
@@ -131,7 +147,7 @@ hours:
 | `make perf-fctx` | single jobs at logn 9 and 10 inside the F-context cluster | minutes per job |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys, split over `SWEEP_JOBS` processes | about one minute per seed |
 | `make mutants-full` | applies each row of `dv/mutants/mutants.tsv` on a path between units to a copy of the tree and runs the top-level test named in its row; the rows are deliberate test bugs. In the last run all 12 rows were killed, ten by `degree_2`, M64 by `load_key_regions` and M65 by `strict_dispatch` (doc/test_plan.rst) | a top-level build per row, 11 to 16 minutes each |
-| `make coverage` | `make test` and `make test-slow` again with Verilator line, branch and user coverage in `build/coverage`, then the merged per-unit summary, the annotated sources and the hit counts of the top-level cover points (doc/test_plan.rst); fails on a failing test, a missing coverage file or a unit without points | every testbench and the four top-level builds are built again with coverage instrumentation |
+| `make coverage` | `make test` and `make test-slow` again with Verilator line, branch and user coverage in `build/coverage`, then one job of each opcode at logn 9 and at logn 10 on the default build (`degree_9_each_opcode`, `degree_10_each_opcode`, about 1.4 million cycles), then the merged per-unit summary, the annotated sources and the hit counts of the top-level cover points (doc/test_plan.rst); fails on a failing test, a missing coverage file or a unit without points | every testbench and the four top-level builds are built again with coverage instrumentation |
 | `make sweep-lite-rw` | `lite_read_write_together` over `LITE_SWEEP_SEEDS` case and simulator seeds (100 by default), split over `LITE_SWEEP_JOBS` processes | about ten seconds per seed after the top-level build |
 | `make synth` | the flow's synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), then timing of the netlist at the slow corner, cells per unit, macros and the worst paths; fails on a missing report or section | over an hour |
 | `make pnr BLOCK=name` | the flow from synthesis through detailed routing of one unit (`rf_fp_mul`, `rf_ntt` or `rf_keyx`) with the same `syn/config.mk` and `syn/constraint.sdc`, then `make pnr-report`: cells, utilization, setup, hold, recovery and removal slack and the setup and hold TNS at both WC and BC, router DRC count and wire length, from the routed wires; fails on a missing report or section, an unparsed line, any negative slack or any DRC violation | one to two hours per unit |
