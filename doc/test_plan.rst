@@ -1206,6 +1206,91 @@ descriptors with the same opcodes, posted with dispatch on, then complete
 INVALID, and a LOAD_KEY and a SIGN_DET in every queue complete with the
 model's status and signature.
 
+Gate-level simulation
+---------------------
+
+The whole-engine netlist that ``make synth`` writes (``1_2_yosys.v``, top
+``rf_falcon_build``) is simulated by two targets outside ``make ci``. Both
+take the netlist of the build named by ``SYNTH_BUILD`` (the default build
+unless set), or the file named by ``GLS_TOP_NETLIST``, whose build must then be
+given in ``SYNTH_BUILD``. The macros are simulated with the models of
+``dv/unit/ram/models``. Each target fails on a missing netlist, a netlist
+without ``rf_falcon_build``, a failed build and a log without a
+``TEST PASSED`` line.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator cannot read the platform's UDP cell models, so ``make gls-cells``
+builds a Verilog model of every cell of the RVT Liberty files with Yosys
+(``read_liberty``, which builds each cell from its ``function`` and ``ff`` or
+``latch`` groups) into ``build/gls-cells``. The integrated clock gates have no
+function in the Liberty files and get no model, so a netlist that uses one
+does not build. Before the models are used, they are compared with the UDP
+models in Icarus. Each combinational cell is driven through every input
+combination, and each sequential cell through 3,000 steps, each a random
+change of its other inputs followed by a change of ``CLK``, with set and reset
+held inactive nine times in ten. Wherever the UDP model gives 0 or 1 the generated model must give the
+same value. The first eight steps of a sequential cell are not compared,
+because its generated model starts at X in Icarus and follows an
+asynchronous pin only on its edge. Every cell must give a known output at
+least once. The models are generated at build time and never committed.
+
+``make gls-top`` then builds the top-level testbench with
+``RF_GATE_LEVEL`` defined, which instantiates ``rf_falcon_build`` from the
+netlist in place of ``rf_falcon``, and runs ``degree_2`` (LOAD_KEY, SIGN_DET,
+SIGN and VERIFY at logn 2) with cases from the model for the netlist's build,
+from random initial state (``+verilator+rand+reset+2``). The boot compares
+the ``BUILD`` register with the build of the cases. The gate-level build
+leaves out everything that reads inside the engine:
+
+* The proof properties bound into the units and the wipe probe.
+* The two hierarchical checks of the top-level testbench (wipe state at the
+  rise of ``rst_n`` and the sponge 2 flag of ``rf_sign_front``).
+* The abort, wipe, wipe-rule and degree-rule test groups.
+* The F-context busy flag. The testbench uses it to decide whether an F job
+  found the context free when its descriptor was fetched. At gate level
+  every F job (LOAD_KEY, SIGN, SIGN_DET) is judged as one that may have
+  waited, so its ``cycles`` field must lie within the interval at the ports
+  instead of equal it. VERIFY keeps the exact check.
+
+The netlist is built without ``--assert``, so the port assertions of the
+testbench (address, data and response held while stalled) do not run
+either. Every other check of ``degree_2`` runs as on the RTL, including the
+entries, the signature bytes and the bus monitor.
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gls-top-reset`` simulates the same netlist in Icarus with the
+platform's UDP cell models, in which every flop and every macro word is X at
+time zero. ``dv/gls/tb_rf_gls_reset.sv`` holds ``rst_n`` low from time zero
+for 8 cycles with every input known (no request on the AXI4-Lite slave, every
+ready of the AXI4 master high, no response, no TRNG word), releases it and
+samples the outputs below once per cycle, half a period after the rising
+edge, for ``GLS_RESET_CYCLES`` cycles (200). Every sampled bit must be 0 or 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Interface
+     - Outputs checked
+   * - AXI4-Lite slave
+     - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+       ``s_axil_bresp[1:0]``, ``s_axil_arready``, ``s_axil_rvalid``,
+       ``s_axil_rresp[1:0]``
+   * - AXI4 master
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+       ``m_axi_arvalid``, ``m_axi_rready``
+   * - TRNG
+     - ``trng_ready``
+   * - Interrupt
+     - ``irq``
+
+Address, data, ID, length and burst outputs are not checked, because they
+are defined only while their valid is high.
+
 Coverage
 --------
 

@@ -88,6 +88,10 @@ module tb_rf_falcon #(
   logic [63:0] trng_data;
   logic irq;
 
+`ifdef RF_GATE_LEVEL
+  // the synthesized netlist, whose build is fixed by the synthesis and checked against BUILD at boot
+  rf_falcon_build u_dut (.*);
+`else
   rf_falcon #(
     .CFG('{sampler_lanes: SAMPLER_LANES, fp_pipes: FP_PIPES, key_slots: KEY_SLOTS, max_logn: MAX_LOGN})
   ) u_dut (
@@ -150,6 +154,7 @@ module tb_rf_falcon #(
     .trng_data(trng_data),
     .irq(irq)
   );
+`endif
 
   // the memory model takes the engine reset, as the interconnect port would
   rf_tb_axi_mem u_mem (
@@ -550,9 +555,21 @@ module tb_rf_falcon #(
   endfunction
 
   // context F also holds its next descriptor while it wipes after a job
+`ifdef RF_GATE_LEVEL
+  // the netlist does not show the wipe, so every F job may have waited and its cycle count is checked
+  // against the bounds of a job that waited
+  function automatic bit f_wiping();
+    return 1'b1;
+  endfunction
+`else
+  function automatic bit f_wiping();
+    return u_dut.f_busy;
+  endfunction
+`endif
+
   function automatic void note_alone(int id);
     if (q_busy[j_queue[id]] > 1 || ctx_busy[context_of(j_op[id])] > 1 || hold_dispatch ||
-        (context_of(j_op[id]) == 0 && u_dut.f_busy)) begin
+        (context_of(j_op[id]) == 0 && f_wiping())) begin
       j_waited[id] = 1'b1;
     end
   endfunction
@@ -771,6 +788,7 @@ module tb_rf_falcon #(
     end
   end
 
+`ifndef RF_GATE_LEVEL
   // F-context wipe state as every reset ends; the engine is still in reset when rst_n rises
   always @(posedge rst_n) begin
     if (u_dut.u_fctx.u_job.wipe_pass_sent || u_dut.u_fctx.u_job.wipe_pass_done ||
@@ -790,6 +808,7 @@ module tb_rf_falcon #(
     front_s_sent <= u_dut.u_fctx.u_sign.u_front.s_sent;
     front_s_taken <= u_dut.u_fctx.u_sign.u_front.s_cmd_valid && u_dut.u_fctx.u_sign.u_front.s_cmd_ready;
   end
+`endif
 
 `ifndef SYNTHESIS
   a_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -1438,4 +1457,6 @@ module tb_rf_falcon #(
 
 endmodule
 
+`ifndef RF_GATE_LEVEL
 bind rf_falcon rf_wipe_probe #(.CFG(CFG)) u_wipe_probe (.clk(clk));
+`endif

@@ -75,7 +75,7 @@ The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/rf_falcon.f` is the whole engine) |
 | `dv/model/` | Python transaction-level reference model (`rfmodel`) and its self-test |
 | `dv/unit/`, `dv/top/` | unit testbenches and the top-level testbench |
-| `dv/gls/` | gate-level replay: the port recorder bound into a unit test, the replay testbench and its port-list generator |
+| `dv/gls/` | gate-level simulation: the port recorder bound into a unit test, the replay testbench and its port-list generator, the reset testbench of the whole-engine netlist and the generator of the cell-model check |
 | `dv/common_tb/` | AXI4 memory model and AXI4-Lite driver |
 | `dv/mutants/` | the mutant table (deliberate test bugs, applied to copies only) |
 | `formal/` | SymbiYosys proofs |
@@ -137,6 +137,8 @@ hours:
 | `make pnr BLOCK=name` | the flow from synthesis through detailed routing of one unit (`rf_fp_mul`, `rf_ntt` or `rf_keyx`) with the same `syn/config.mk` and `syn/constraint.sdc`, then `make pnr-report`: cells, utilization, setup slack and TNS at WC, hold slack at BC, recovery at WC and removal at BC, router DRC count and wire length, from the routed wires; fails on a missing report or section, an unparsed line, any negative slack or any DRC violation | one to two hours per unit |
 | `make pnr-boundary BOUNDARY_NETLIST=file` | arrival and required times at the boundary of every instance of the three units in a whole-engine synthesis netlist, printed as `constraint.sdc` lines | loads the whole-engine netlist |
 | `make gls BLOCK=name` | records the unit's inputs and outputs at every rising edge while its unit test runs on the RTL (`rf_fp_mul` in the FPU test, `rf_ntt` in the NTT test, `rf_keyx` in the F-context test), then replays the first `GLS_CYCLES` cycles (10,000) in Icarus from X on the netlist that `make pnr-report` last wrote (the routed one after `make pnr`, or `GLS_NETLIST`), with the platform's cell models and the macro models of `dv/unit/ram/models`; every output must match once reset is released (for `rf_fp_mul`, which has no reset, from the sixth cycle) | the cell models run a few dozen cycles a second |
+| `make gls-top` | `make gls-cells` first: Verilog models of the platform's cells, which Yosys builds from the RVT Liberty files into `build/gls-cells`, compared with the platform's UDP models in Icarus. Then the top-level testbench is built in Verilator around the whole-engine netlist of `make synth` for `SYNTH_BUILD` (or `GLS_TOP_NETLIST`), with those models and the macro models of `dv/unit/ram/models`, and runs `degree_2` from random initial state against the model's cases; the checks that read inside the engine are left out (doc/test_plan.rst) | the netlist has 699,222 cells at the smallest build (1-1-1-9) and about 984,000 at the default build, and Verilator was stopped by the machine's memory limit at 3.5 GB on the smallest |
+| `make gls-top-reset` | the same netlist in Icarus with the platform's UDP cell models, every flop and macro word X at time zero: `rst_n` is held low for 8 cycles and released, and each AXI4 and AXI4-Lite valid and ready, the AXI4-Lite `bresp` and `rresp`, `irq` and `trng_ready` must be 0 or 1 in each of the next `GLS_RESET_CYCLES` cycles (200) | Icarus was stopped at 7.5 GB on the smallest build with the cell models as they are |
 
 ## Measured results
 
