@@ -88,6 +88,35 @@ Targets and measurements
        as synthesized by ``make pnr`` for 23,000 cycles, because the
        F-context test leaves it idle until cycle 20,500, and rf_ntt after
        the clock tree of its first layout (``GLS_NETLIST``).
+   * - ``make gls-top`` has not run to its end on a whole-engine netlist
+     - The netlist of the smallest build (``make synth SYNTH_BUILD=1-1-1-9``,
+       current tree) has 699,222 cells, 627,621 of them combinational.
+       ``make gls-top SYNTH_BUILD=1-1-1-9`` was started four times, with the
+       combinational cells written as assign lines. Three times the
+       Verilator build was stopped by the machine's out-of-memory killer
+       before it wrote any C++, at 3.2 to 4.7 GB, while a layout run held
+       10 GB of the 24 GB. The longest of these ran 513 s. Once it stopped at
+       4.7 GB on testbench errors, because the zeroize tests and
+       ``abort_cases`` need the abort helpers, which the gate-level build
+       leaves out, and those tests were then left out too. Two of the runs
+       used hierarchical Verilation of the netlist's modules, which was not
+       kept because its first pass alone passed 4.7 GB. The default build
+       (about 984,000 cells) was not tried. A run needs a machine without
+       the layout runs.
+   * - ``make gls-top-reset`` has not run on a whole-engine netlist
+     - Icarus did not finish compiling the 1-1-1-9 netlist. With the
+       platform's cell models as they are it was stopped by the
+       out-of-memory killer at 7.5 GB after 66 s. With the gates of each
+       combinational cell written as assign lines and the timing sections
+       of the flops removed, which the target now does, it was stopped at
+       3.8 GB after 42 s, with about 4 GB of the machine free (``make
+       gls-top-reset SYNTH_BUILD=1-1-1-9``, current tree).
+   * - The gate-level top-level test checks less than the RTL run
+     - ``make gls-top`` cannot see the F-context busy flag, so the
+       ``cycles`` field of every LOAD_KEY, SIGN and SIGN_DET is checked
+       against the bounds of a job that waited rather than for equality.
+       The proof properties, the wipe probe, the two hierarchical checks and
+       the port assertions of the testbench do not run on the netlist.
    * - LOAD_KEY at logn 10 is over its budget
      - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
        completion write (24 jobs). That is within the 600,000-cycle requirement but

@@ -1236,6 +1236,11 @@ because its generated model starts at X in Icarus and follows an
 asynchronous pin only on its edge. Every cell must give a known output at
 least once. The models are generated at build time and never committed.
 
+The netlist is rewritten before the build (``dv/gls/gls_cells.py``). Every
+combinational cell becomes one assign line per output, with the expression
+of its model, and the sequential cells stay instances of their models.
+Verilator needs less memory for the rewritten netlist than for the cell instances.
+
 ``make gls-top`` then builds the top-level testbench with
 ``RF_GATE_LEVEL`` defined, which instantiates ``rf_falcon_build`` from the
 netlist in place of ``rf_falcon``, and runs ``degree_2`` (LOAD_KEY, SIGN_DET,
@@ -1247,7 +1252,8 @@ leaves out everything that reads inside the engine:
 * The proof properties bound into the units and the wipe probe.
 * The two hierarchical checks of the top-level testbench (wipe state at the
   rise of ``rst_n`` and the sponge 2 flag of ``rf_sign_front``).
-* The abort, wipe, wipe-rule and degree-rule test groups.
+* The abort, wipe, wipe-rule, degree-rule and zeroize test groups and
+  ``abort_cases``.
 * The F-context busy flag. The testbench uses it to decide whether an F job
   found the context free when its descriptor was fetched. At gate level
   every F job (LOAD_KEY, SIGN, SIGN_DET) is judged as one that may have
@@ -1269,6 +1275,12 @@ for 8 cycles with every input known (no request on the AXI4-Lite slave, every
 ready of the AXI4 master high, no response, no TRNG word), releases it and
 samples the outputs below once per cycle, half a period after the rising
 edge, for ``GLS_RESET_CYCLES`` cycles (200). Every sampled bit must be 0 or 1.
+
+The combinational cells of the platform's models are built of gate
+primitives, and the target writes each such cell of the netlist as assign
+lines of the same gates, whose X behaviour is the same. The flops keep their
+UDP tables, in copies without the timing sections, which Icarus ignores
+anyway. The netlist as written did not fit in the memory of this machine.
 
 .. list-table::
    :header-rows: 1

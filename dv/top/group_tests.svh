@@ -2,7 +2,6 @@
 `include "degree_tests.svh"
 `include "corner_tests.svh"
 `include "perf_tests.svh"
-`include "zeroize_tests.svh"
 
 // these tests read state inside the engine, which a gate-level netlist does not keep
 `ifndef RF_GATE_LEVEL
@@ -10,6 +9,7 @@
 `include "wipe_tests.svh"
 `include "wiperule_tests.svh"
 `include "degree_rules_tests.svh"
+`include "zeroize_tests.svh"
 `endif
 
 task automatic run_group_test(output bit found);
@@ -18,12 +18,12 @@ task automatic run_group_test(output bit found);
   else if (degree_test_known(test_name)) run_degree_test();
   else if (corner_test_known(test_name)) run_corner_test();
   else if (perf_test_known(test_name)) run_perf_test();
-  else if (zeroize_test_known(test_name)) run_zeroize_test();
 `ifndef RF_GATE_LEVEL
   else if (abort_test_known(test_name)) run_abort_test();
   else if (wipe_test_known(test_name)) run_wipe_test();
   else if (wiperule_test_known(test_name)) run_wiperule_test();
   else if (degree_rules_test_known(test_name)) run_degree_rules_test();
+  else if (zeroize_test_known(test_name)) run_zeroize_test();
 `endif
   else found = 1'b0;
 endtask

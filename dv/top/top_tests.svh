@@ -146,6 +146,8 @@ task automatic wait_fetched(int id, int limit);
   if (!j_fetched[id]) fail($sformatf("job %0d was not fetched within %0d cycles", id, limit));
 endtask
 
+// reads the abort helpers, which the gate-level build leaves out with the abort tests
+`ifndef RF_GATE_LEVEL
 task automatic test_abort_cases();
   int id;
   longint head_t0;
@@ -249,6 +251,7 @@ task automatic test_abort_cases();
   service_on = 1'b1;
   check_heads();
 endtask
+`endif
 
 task automatic test_const_write_wipes_keys();
   int id;
@@ -497,7 +500,9 @@ task automatic run_test();
     "restart_limit_one": fork test_restart_limit_one(); join
     "two_degrees": fork test_two_degrees(); join
     "reset_mid_traffic": fork test_reset_mid_traffic(); join
+`ifndef RF_GATE_LEVEL
     "abort_cases": fork test_abort_cases(); join
+`endif
     "const_write_wipes_keys": fork test_const_write_wipes_keys(); join
     "slave_error_on_signature_write": fork test_slave_error_on_signature_write(); join
     "full_completion_ring": fork test_full_completion_ring(); join

@@ -137,8 +137,8 @@ hours:
 | `make pnr BLOCK=name` | the flow from synthesis through detailed routing of one unit (`rf_fp_mul`, `rf_ntt` or `rf_keyx`) with the same `syn/config.mk` and `syn/constraint.sdc`, then `make pnr-report`: cells, utilization, setup slack and TNS at WC, hold slack at BC, recovery at WC and removal at BC, router DRC count and wire length, from the routed wires; fails on a missing report or section, an unparsed line, any negative slack or any DRC violation | one to two hours per unit |
 | `make pnr-boundary BOUNDARY_NETLIST=file` | arrival and required times at the boundary of every instance of the three units in a whole-engine synthesis netlist, printed as `constraint.sdc` lines | loads the whole-engine netlist |
 | `make gls BLOCK=name` | records the unit's inputs and outputs at every rising edge while its unit test runs on the RTL (`rf_fp_mul` in the FPU test, `rf_ntt` in the NTT test, `rf_keyx` in the F-context test), then replays the first `GLS_CYCLES` cycles (10,000) in Icarus from X on the netlist that `make pnr-report` last wrote (the routed one after `make pnr`, or `GLS_NETLIST`), with the platform's cell models and the macro models of `dv/unit/ram/models`; every output must match once reset is released (for `rf_fp_mul`, which has no reset, from the sixth cycle) | the cell models run a few dozen cycles a second |
-| `make gls-top` | `make gls-cells` first: Verilog models of the platform's cells, which Yosys builds from the RVT Liberty files into `build/gls-cells`, compared with the platform's UDP models in Icarus. Then the top-level testbench is built in Verilator around the whole-engine netlist of `make synth` for `SYNTH_BUILD` (or `GLS_TOP_NETLIST`), with those models and the macro models of `dv/unit/ram/models`, and runs `degree_2` from random initial state against the model's cases; the checks that read inside the engine are left out (doc/test_plan.rst) | the netlist has 699,222 cells at the smallest build (1-1-1-9) and about 984,000 at the default build, and Verilator was stopped by the machine's memory limit at 3.5 GB on the smallest |
-| `make gls-top-reset` | the same netlist in Icarus with the platform's UDP cell models, every flop and macro word X at time zero: `rst_n` is held low for 8 cycles and released, and each AXI4 and AXI4-Lite valid and ready, the AXI4-Lite `bresp` and `rresp`, `irq` and `trng_ready` must be 0 or 1 in each of the next `GLS_RESET_CYCLES` cycles (200) | Icarus was stopped at 7.5 GB on the smallest build with the cell models as they are |
+| `make gls-top` | `make gls-cells` first: Verilog models of the platform's cells, which Yosys builds from the RVT Liberty files into `build/gls-cells`, compared with the platform's UDP models in Icarus. Then the top-level testbench is built in Verilator around the whole-engine netlist of `make synth` for `SYNTH_BUILD` (or `GLS_TOP_NETLIST`), each combinational cell written as assign lines from those models and the macro models of `dv/unit/ram/models`, and runs `degree_2` from random initial state against the model's cases; the checks that read inside the engine are left out (doc/test_plan.rst) | the netlist has 699,222 cells at the smallest build (1-1-1-9) and about 984,000 at the default build; Verilator was stopped by the machine's memory limit at up to 4.7 GB on the smallest, and the target has not run to its end (doc/known_issues.rst) |
+| `make gls-top-reset` | the same netlist in Icarus with the platform's UDP cell models (the gates of each combinational cell written as assign lines, the flops without their timing sections), every flop and macro word X at time zero: `rst_n` is held low for 8 cycles and released, and each AXI4 and AXI4-Lite valid and ready, the AXI4-Lite `bresp` and `rresp`, `irq` and `trng_ready` must be 0 or 1 in each of the next `GLS_RESET_CYCLES` cycles (200) | Icarus was stopped by the memory limit at 3.8 GB on the smallest build, and the target has not run to its end (doc/known_issues.rst) |
 
 ## Measured results
 
@@ -191,6 +191,11 @@ from reset until that context's first coefficient (128 of 10,000 cycles). That
 netlist and the rf_ntt layout figures are of the RTL before the NTT registers
 were drained to zero when idle and cleared on a flush. The current rf_ntt,
 synthesized by `make pnr`, passed its first 1,000 cycles.
+
+`make gls-cells` compared the 192 cell models that Yosys builds from the RVT
+Liberty files with the platform's UDP models and found no difference. `make
+gls-top` and `make gls-top-reset` have not run to their end on a whole-engine
+netlist, because the machine ran out of memory (doc/known_issues.rst).
 
 `make perf` ran messages 0 to 999 of each degree with `PERF_MESSAGES=1000` in
 21 chunks on five simulator processes: 347,786,883 simulated cycles in 8,904 s
