@@ -2,10 +2,13 @@
 """Turn the cell models that Yosys writes from the Liberty files into the models
 the gate-level builds use, and check them against the platform's UDP models.
 
---models writes one expression per output of each combinational cell, so that
---inline can replace every combinational cell of a netlist by assign lines.
-Verilator needs several times less memory for those than for a million cell
-instances. Sequential cells keep their Yosys model and stay instances.
+--yosys reads the models as Yosys wrote them, and --models is written with one
+expression per output of each combinational cell, so that --inline can replace
+every combinational cell of a netlist by assign lines, which take less memory
+in Verilator than cell instances. Sequential cells keep their Yosys model and
+stay instances. With --inline-udp the expressions come instead from the gate
+primitives of the platform's models, for Icarus, and --trim-udp copies those
+models without their timing sections.
 
 --bench writes an Icarus testbench in which every model, copied under the name
 <cell>_lib, and the UDP model of the same cell are driven by the same inputs.
@@ -225,8 +228,8 @@ def check_block(index, name, cell):
         pins += [".%s(%s_%d_%s)" % (port, kind, index, port) for port in outputs]
         lines.append("  %s%s %s_%d (%s);" % (name, suffix, kind, index, ", ".join(pins)))
 
-    compare = ["compare_%d" % index]
-    lines.append("  task automatic compare_%d();" % index)
+    compare = "compare_%d" % index
+    lines.append("  task automatic %s();" % compare)
     for port in outputs:
         lines.append("    check(%d, \"%s.%s\", udp_%d_%s, lib_%d_%s);" % (index, name, port, index, port, index, port))
     lines.append("  endtask")
@@ -243,14 +246,14 @@ def check_block(index, name, cell):
                 lines.append("      in_%d[%d] = $urandom_range(9, 0) != 0;" % (index, k))
             else:
                 lines.append("      in_%d[%d] = $urandom_range(1, 0);" % (index, k))
-        lines.append("      #1 if (step >= %d) %s();" % (WARMUP_STEPS, compare[0]))
+        lines.append("      #1 if (step >= %d) %s();" % (WARMUP_STEPS, compare))
         lines.append("      in_%d[%d] = ~in_%d[%d];" % (index, clock, index, clock))
-        lines.append("      #1 if (step >= %d) %s();" % (WARMUP_STEPS, compare[0]))
+        lines.append("      #1 if (step >= %d) %s();" % (WARMUP_STEPS, compare))
         lines.append("    end")
     else:
         lines.append("    for (int k = 0; k < %d; k++) begin" % (1 << len(inputs)))
         lines.append("      in_%d = %d'(k);" % (index, width))
-        lines.append("      #1 %s();" % compare[0])
+        lines.append("      #1 %s();" % compare)
         lines.append("    end")
     lines.append("  endtask")
     return lines
