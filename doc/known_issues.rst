@@ -103,14 +103,6 @@ Targets and measurements
        kept because its first pass alone passed 4.7 GB. The default build
        (about 984,000 cells) was not tried. A run needs a machine without
        the layout runs.
-   * - ``make gls-top-reset`` has not run on a whole-engine netlist
-     - Icarus did not finish compiling the 1-1-1-9 netlist. With the
-       platform's cell models as they are it was stopped by the
-       out-of-memory killer at 7.5 GB after 66 s. With the gates of each
-       combinational cell written as assign lines and the timing sections
-       of the flops removed, which the target now does, it was stopped at
-       3.8 GB after 42 s, with about 4 GB of the machine free (``make
-       gls-top-reset SYNTH_BUILD=1-1-1-9``, current tree).
    * - The gate-level top-level test checks less than the RTL run
      - ``make gls-top`` cannot see the F-context busy flag, so the
        ``cycles`` field of every LOAD_KEY, SIGN and SIGN_DET is checked

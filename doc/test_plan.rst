@@ -1280,7 +1280,9 @@ The combinational cells of the platform's models are built of gate
 primitives, and the target writes each such cell of the netlist as assign
 lines of the same gates, whose X behaviour is the same. The flops keep their
 UDP tables, in copies without the timing sections, which Icarus ignores
-anyway. The netlist as written did not fit in the memory of this machine.
+anyway. With the netlist as written, the Icarus build of the 1-1-1-9
+netlist in an earlier ``make gls-top-reset`` was stopped by the
+out-of-memory killer at 7.5 GB.
 
 .. list-table::
    :header-rows: 1

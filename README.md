@@ -138,7 +138,7 @@ hours:
 | `make pnr-boundary BOUNDARY_NETLIST=file` | arrival and required times at the boundary of every instance of the three units in a whole-engine synthesis netlist, printed as `constraint.sdc` lines | loads the whole-engine netlist |
 | `make gls BLOCK=name` | records the unit's inputs and outputs at every rising edge while its unit test runs on the RTL (`rf_fp_mul` in the FPU test, `rf_ntt` in the NTT test, `rf_keyx` in the F-context test), then replays the first `GLS_CYCLES` cycles (10,000) in Icarus from X on the netlist that `make pnr-report` last wrote (the routed one after `make pnr`, or `GLS_NETLIST`), with the platform's cell models and the macro models of `dv/unit/ram/models`; every output must match once reset is released (for `rf_fp_mul`, which has no reset, from the sixth cycle) | the cell models run a few dozen cycles a second |
 | `make gls-top` | `make gls-cells` first: Verilog models of the platform's cells, which Yosys builds from the RVT Liberty files into `build/gls-cells`, compared with the platform's UDP models in Icarus. Then the top-level testbench is built in Verilator around the whole-engine netlist of `make synth` for `SYNTH_BUILD` (or `GLS_TOP_NETLIST`), each combinational cell written as assign lines from those models and the macro models of `dv/unit/ram/models`, and runs `degree_2` from random initial state against the model's cases; the checks that read inside the engine are left out (doc/test_plan.rst) | the netlist has 699,222 cells at the smallest build (1-1-1-9) and about 984,000 at the default build; Verilator was stopped by the machine's memory limit at up to 4.7 GB on the smallest, and the target has not run to its end (doc/known_issues.rst) |
-| `make gls-top-reset` | the same netlist in Icarus with the platform's UDP cell models (the gates of each combinational cell written as assign lines, the flops without their timing sections), every flop and macro word X at time zero: `rst_n` is held low for 8 cycles and released, and each AXI4 and AXI4-Lite valid and ready, the AXI4-Lite `bresp` and `rresp`, `irq` and `trng_ready` must be 0 or 1 in each of the next `GLS_RESET_CYCLES` cycles (200) | Icarus was stopped by the memory limit at 3.8 GB on the smallest build, and the target has not run to its end (doc/known_issues.rst) |
+| `make gls-top-reset` | the same netlist in Icarus with the platform's UDP cell models (the gates of each combinational cell written as assign lines, the flops without their timing sections), every flop and macro word X at time zero: `rst_n` is held low for 8 cycles and released, and each AXI4 and AXI4-Lite valid and ready, the AXI4-Lite `bresp` and `rresp`, `irq` and `trng_ready` must be 0 or 1 in each of the next `GLS_RESET_CYCLES` cycles (200) | the Icarus build of the smallest build's netlist takes 5.1 GB, and the default build's netlist is about 40 % larger |
 
 ## Measured results
 
@@ -193,9 +193,16 @@ were drained to zero when idle and cleared on a flush. The current rf_ntt,
 synthesized by `make pnr`, passed its first 1,000 cycles.
 
 `make gls-cells` compared the 192 cell models that Yosys builds from the RVT
-Liberty files with the platform's UDP models and found no difference. `make
-gls-top` and `make gls-top-reset` have not run to their end on a whole-engine
-netlist, because the machine ran out of memory (doc/known_issues.rst).
+Liberty files with the platform's UDP models and found no difference.
+
+`make gls-top-reset SYNTH_BUILD=1-1-1-9` passed on the netlist of the smallest
+build, synthesized from the current tree by `make synth SYNTH_BUILD=1-1-1-9`
+(699,222 cells). From X, with 8 cycles of reset, all 16 control bits were 0
+or 1 in each of the 200 cycles after release. The Icarus build took 46 s and
+5.1 GB, the simulation 41 s and 1.5 GB, and the whole target 93 s of wall
+time. The default build was not run, because its synthesis had not finished.
+`make gls-top` has not run to its end on a whole-engine netlist
+(doc/known_issues.rst).
 
 `make perf` ran messages 0 to 999 of each degree with `PERF_MESSAGES=1000` in
 21 chunks on five simulator processes: 347,786,883 simulated cycles in 8,904 s
