@@ -91,18 +91,18 @@ Targets and measurements
    * - ``make gls-top`` has not run to its end on a whole-engine netlist
      - The netlist of the smallest build (``make synth SYNTH_BUILD=1-1-1-9``,
        current tree) has 699,222 cells, 627,621 of them combinational.
-       ``make gls-top SYNTH_BUILD=1-1-1-9`` was started four times, with the
-       combinational cells written as assign lines. Three times the
-       Verilator build was stopped by the machine's out-of-memory killer
-       before it wrote any C++, at 3.2 to 4.7 GB, while a layout run held
-       10 GB of the 24 GB. The longest of these ran 513 s. Once it stopped at
-       4.7 GB on testbench errors, because the zeroize tests and
-       ``abort_cases`` need the abort helpers, which the gate-level build
-       leaves out, and those tests were then left out too. Two of the runs
-       used hierarchical Verilation of the netlist's modules, which was not
-       kept because its first pass alone passed 4.7 GB. The default build
-       (about 984,000 cells) was not tried. A run needs a machine without
-       the layout runs.
+       ``make gls-top SYNTH_BUILD=1-1-1-9`` was started five times, with the
+       combinational cells written as assign lines, on a machine shared with
+       layout and synthesis runs. The furthest run verilated for 1,045 s and
+       had written 1.2 GB of C++ when the out-of-memory killer stopped it at
+       6.5 GB. Three runs were stopped earlier, at 3.2 to 4.7 GB. One stopped
+       on testbench errors, because the zeroize tests and ``abort_cases`` need
+       the abort helpers, which the gate-level build leaves out, and those
+       tests were then left out too. Two of the runs used hierarchical
+       Verilation of the netlist's modules, which was not kept because its
+       first pass alone passed 4.7 GB. The default build (about 984,000
+       cells) was not tried. A run needs about 8 GB for Verilator, then the
+       C++ compile, with the machine otherwise idle.
    * - The gate-level top-level test checks less than the RTL run
      - ``make gls-top`` cannot see the F-context busy flag, so the
        ``cycles`` field of every LOAD_KEY, SIGN and SIGN_DET is checked
