@@ -101,8 +101,8 @@ Targets and measurements
        tests were then left out too. Two of the runs used hierarchical
        Verilation of the netlist's modules, which was not kept because its
        first pass alone passed 4.7 GB. The default build (about 984,000
-       cells) was not tried. A run needs about 8 GB for Verilator, then the
-       C++ compile, with the machine otherwise idle.
+       cells) was not tried. A run needs more than 6.5 GB for Verilator and
+       then a long C++ compile, with the machine otherwise idle.
    * - The gate-level top-level test checks less than the RTL run
      - ``make gls-top`` cannot see the F-context busy flag, so the
        ``cycles`` field of every LOAD_KEY, SIGN and SIGN_DET is checked
