@@ -93,16 +93,19 @@ Targets and measurements
        current tree) has 699,222 cells, 627,621 of them combinational.
        ``make gls-top SYNTH_BUILD=1-1-1-9`` was started five times, with the
        combinational cells written as assign lines, on a machine shared with
-       layout and synthesis runs. The furthest run verilated for 1,045 s and
-       had written 1.2 GB of C++ when the out-of-memory killer stopped it at
-       6.5 GB. Three runs were stopped earlier, at 3.2 to 4.7 GB. One stopped
+       layout and synthesis runs. In the furthest run Verilator wrote 1.2 GB
+       of C++ in about 16 minutes and started the C++ compile, and 1,045 s
+       after its start the out-of-memory killer stopped it at 6.5 GB, which it
+       held while the compile ran. The target now compiles in a separate step
+       after Verilator has exited. Three runs were stopped earlier, at 3.2 to
+       4.7 GB. One stopped
        on testbench errors, because the zeroize tests and ``abort_cases`` need
        the abort helpers, which the gate-level build leaves out, and those
        tests were then left out too. Two of the runs used hierarchical
        Verilation of the netlist's modules, which was not kept because its
        first pass alone passed 4.7 GB. The default build (about 984,000
-       cells) was not tried. A run needs more than 6.5 GB for Verilator and
-       then a long C++ compile, with the machine otherwise idle.
+       cells) was not tried. A run needs 6.5 GB for Verilator and then the
+       compile of 1.2 GB of C++, which has not been timed.
    * - The gate-level top-level test checks less than the RTL run
      - ``make gls-top`` cannot see the F-context busy flag, so the
        ``cycles`` field of every LOAD_KEY, SIGN and SIGN_DET is checked

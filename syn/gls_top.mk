@@ -13,9 +13,11 @@ GLS_LIBS = $(addprefix $(GLS_LIB_DIR)/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz 
   OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz)
 GLS_UDP_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
 
-GLS_TOP_VFLAGS = --binary --timing --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -Werror-USERERROR -Werror-USERFATAL --output-split 20000 --output-split-cfuncs 2000 -j $(GLS_TOP_JOBS) \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# verilator holds the 6.5 GB of the 1-1-1-9 netlist while its own build step compiles, so the
+# compile is a separate make after it exits
+GLS_TOP_VFLAGS = --cc --exe --main --timing --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -Werror-USERERROR -Werror-USERFATAL --output-split 20000 --output-split-cfuncs 2000 -j $(GLS_TOP_JOBS)
+GLS_TOP_CFLAGS = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 GLS_TOP_TB = $(ROOT)/rtl/common/rf_pkg.sv $(GLS_CELL_MODELS) $(GLS_TOP_WORK)/netlist.v $(GLS_MACROS) \
   $(ROOT)/dv/common_tb/rf_tb_axi_mem.sv $(ROOT)/dv/common_tb/rf_tb_axil_master.sv \
   +incdir+$(ROOT)/dv/top $(ROOT)/dv/top/tb_rf_falcon.sv
@@ -53,10 +55,13 @@ gls-top: gls-netlist-check gls-cells
 	  --cases $(GLS_TOP_WORK)/cases --build $(GLS_TOP_BUILD) --strict --plusarg +verilator+rand+reset+2 $(GLS_TOP_TEST)
 
 gls-top-build:
-	/usr/bin/time -f "gls-top-build: %e s, %M KB peak" -o $(GLS_TOP_WORK)/build_time.txt \
+	/usr/bin/time -f "gls-top-build verilator: %e s, %M KB peak" -o $(GLS_TOP_WORK)/build_time.txt \
 	  $(VERILATOR) $(GLS_TOP_VFLAGS) -Mdir $(GLS_TOP_WORK)/obj --top-module tb_rf_falcon +define+RF_GATE_LEVEL \
 	  $(call top_params,$(GLS_TOP_BUILD)) $(GLS_TOP_TB) >$(GLS_TOP_WORK)/build.log 2>&1 || \
 	  { tail -40 $(GLS_TOP_WORK)/build.log; echo BUILD FAILED; exit 1; }
+	/usr/bin/time -f "gls-top-build compile: %e s, %M KB peak" -a -o $(GLS_TOP_WORK)/build_time.txt \
+	  $(MAKE) -C $(GLS_TOP_WORK)/obj -f Vtb_rf_falcon.mk -j $(GLS_TOP_JOBS) $(GLS_TOP_CFLAGS) Vtb_rf_falcon \
+	  >>$(GLS_TOP_WORK)/build.log 2>&1 || { tail -40 $(GLS_TOP_WORK)/build.log; echo BUILD FAILED; exit 1; }
 	cat $(GLS_TOP_WORK)/build_time.txt
 
 # the same netlist from X in Icarus with the UDP models, every control output known after reset;
