@@ -1230,8 +1230,8 @@ does not build. Before the models are used, they are compared with the UDP
 models in Icarus. Each combinational cell is driven through every input
 combination, and each sequential cell through 3,000 steps, each a random
 change of its other inputs followed by a change of ``CLK``, with set and reset
-held inactive nine times in ten. Wherever the UDP model gives 0 or 1 the generated model must give the
-same value. The first eight steps of a sequential cell are not compared,
+held inactive nine times in ten. Wherever the UDP model gives 0 or 1 the
+generated model must give the same value. The first eight steps of a sequential cell are not compared,
 because its generated model starts at X in Icarus and follows an
 asynchronous pin only on its edge. Every cell must give a known output at
 least once. The models are generated at build time and never committed.
@@ -1239,7 +1239,8 @@ least once. The models are generated at build time and never committed.
 The netlist is rewritten before the build (``dv/gls/gls_cells.py``). Every
 combinational cell becomes one assign line per output, with the expression
 of its model, and the sequential cells stay instances of their models.
-Verilator needs less memory for the rewritten netlist than for the cell instances.
+Verilator needs less memory for the rewritten netlist than for the cell
+instances.
 
 ``make gls-top`` then builds the top-level testbench with
 ``RF_GATE_LEVEL`` defined, which instantiates ``rf_falcon_build`` from the
