@@ -88,6 +88,30 @@ Targets and measurements
        as synthesized by ``make pnr`` for 23,000 cycles, because the
        F-context test leaves it idle until cycle 20,500, and rf_ntt after
        the clock tree of its first layout (``GLS_NETLIST``).
+   * - ``make gls-top`` has not run to its end on a whole-engine netlist
+     - The netlist of the smallest build (``make synth SYNTH_BUILD=1-1-1-9``,
+       current tree) has 699,222 cells, 627,621 of them combinational.
+       ``make gls-top SYNTH_BUILD=1-1-1-9`` was started five times, with the
+       combinational cells written as assign lines, on a machine shared with
+       layout and synthesis runs. In the furthest run Verilator wrote 1.2 GB
+       of C++ in about 16 minutes and started the C++ compile, and 1,045 s
+       after its start the out-of-memory killer stopped it at 6.5 GB, which it
+       held while the compile ran. The target now compiles in a separate step
+       after Verilator has exited. Three runs were stopped earlier, at 3.2 to
+       4.7 GB. One stopped
+       on testbench errors, because the zeroize tests and ``abort_cases`` need
+       the abort helpers, which the gate-level build leaves out, and those
+       tests were then left out too. Two of the runs used hierarchical
+       Verilation of the netlist's modules, which was not kept because its
+       first pass alone passed 4.7 GB. The default build (about 984,000
+       cells) was not tried. A run needs 6.5 GB for Verilator and then the
+       compile of 1.2 GB of C++, which has not been timed.
+   * - The gate-level top-level test checks less than the RTL run
+     - ``make gls-top`` cannot see the F-context busy flag, so the
+       ``cycles`` field of every LOAD_KEY, SIGN and SIGN_DET is checked
+       against the bounds of a job that waited rather than for equality.
+       The proof properties, the wipe probe, the two hierarchical checks and
+       the port assertions of the testbench do not run on the netlist.
    * - LOAD_KEY at logn 10 is over its budget
      - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
        completion write (24 jobs). That is within the 600,000-cycle requirement but
