@@ -36,13 +36,16 @@ def abort_during_f_wipe(case, degree):
             case.sign_det(0, slot, half, msg, msg_addr)
 
 
-# STATUS read back to back from the entry of each F job to the end of its wipe
+# STATUS read back to back from the entry of each F job to the end of its wipe, then through the fault wipe
+# after a completion write of a ZEROIZE times out
 
 def idle_during_wipe(case, degree):
     logn, slot, half = degree
     case.param("watch_%d" % case.load_key(0, slot, half, logn), 1)
     case.param("watch_%d" % case.sign(0, slot, half), 1)
     case.param("watch_%d" % case.sign_det(0, slot, half), 1)
+    case.param("timeout", TIMEOUT)
+    case.param("fault_idle", case.zeroize(1, 1, 1))
 
 
 # a SIGN held without TRNG words when the completion write of a ZEROIZE in another queue times out

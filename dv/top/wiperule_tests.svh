@@ -7,8 +7,8 @@ localparam longint WIPERULE_REACH = 2;
 localparam longint WIPERULE_GIVE_UP = 200_000;
 localparam longint WIPERULE_TRNG_LEAD = 2;
 
-// no delay is stated for IDLE after the wipe ends, so the poll allows 2^MAX_LOGN cycles and reports the delay seen
-localparam longint WIPERULE_IDLE_LIMIT = longint'(1) << MAX_LOGN;
+// IDLE is set from the cycle after context F is free again
+localparam longint WIPERULE_IDLE_AFTER_FREE = 1;
 
 // entry hand-over of the F context and the first cycle in which it is free again
 longint wiperule_done_cycle = 0;
@@ -118,14 +118,15 @@ task automatic wiperule_abort_test();
   check_heads();
 endtask
 
-// STATUS read back to back from the job's completion until IDLE is set, each read judged by the cycle after its
-// AR handshake, whose value it returns
+// STATUS read back to back from the job's completion until a read falls WIPERULE_IDLE_AFTER_FREE cycles after
+// the F context is free, each read judged by the cycle after its AR handshake, whose value it returns
 task automatic wiperule_idle_job(int id);
   logic [31:0] data;
   longint handed;
   longint held;
   longint free_at;
   longint first_idle;
+  longint first_after;
   longint give_up;
   int during;
   int saved;
@@ -138,39 +139,98 @@ task automatic wiperule_idle_job(int id);
   saved = u_lite.delay_max;
   u_lite.delay_max = 0;
   first_idle = 0;
+  first_after = 0;
   during = 0;
   free_at = 0;
   give_up = cycle + WIPERULE_GIVE_UP;
-  while (first_idle == 0 && cycle < give_up && !(free_at != 0 && cycle > free_at + WIPERULE_IDLE_LIMIT)) begin
+  while (first_after == 0 && cycle < give_up) begin
     reg_read(RF_REG_STATUS, data);
     held = lite_ar_cycle + 1;
     free_at = wiperule_free_cycle > handed ? wiperule_free_cycle : 0;
-    if (free_at == 0 || held < free_at) begin
-      during++;
-      if (data[RF_STATUS_IDLE]) begin
-        fail($sformatf("IDLE set in cycle %0d while the F context still wiped after the entry it handed over in cycle %0d",
-                       held, handed));
+    if (free_at == 0 || held < free_at) during++;
+    if (data[RF_STATUS_IDLE] && first_idle == 0) first_idle = held;
+    if (free_at != 0 && held >= free_at + WIPERULE_IDLE_AFTER_FREE) begin
+      first_after = held;
+      if (!data[RF_STATUS_IDLE]) begin
+        fail($sformatf("IDLE clear in cycle %0d, %0d cycles after the F context was free in cycle %0d", held,
+                       held - free_at, free_at));
       end
+    end else if (data[RF_STATUS_IDLE]) begin
+      fail($sformatf("IDLE set in cycle %0d, %0d cycles after the F context handed over its entry in cycle %0d and before free + %0d",
+                     held, held - handed, handed, WIPERULE_IDLE_AFTER_FREE));
     end
-    if (data[RF_STATUS_IDLE]) first_idle = held;
   end
   u_lite.delay_max = saved;
 
-  if (free_at == 0) begin
-    fail($sformatf("the F context was still busy %0d cycles after the entry", cycle - handed));
-  end else if (first_idle == 0) begin
-    fail($sformatf("IDLE still clear %0d cycles after the F context was free in cycle %0d", cycle - free_at,
-                   free_at));
-  end
+  if (free_at == 0) fail($sformatf("the F context was still busy %0d cycles after the entry", cycle - handed));
+  else if (first_after == 0) fail("no STATUS read fell after the F context was free");
   if (during == 0) fail("no STATUS read returned a value from inside the wipe");
-  $display("%s: %0d reads inside the wipe of %0d cycles, IDLE set %0d cycles after the F context was free", what,
-           during, free_at - handed, first_idle - free_at);
+  $display("%s: %0d reads inside the wipe of %0d cycles, first read with IDLE set %0d cycles after the F context was free",
+           what, during, free_at - handed, first_idle != 0 ? first_idle - free_at : -1);
+endtask
+
+// STATUS read back to back from a bus fault on a completion write through the fault wipe of context F, which
+// starts with the fault although no F job runs; the write stays outstanding, so IDLE must stay clear
+task automatic wiperule_idle_fault(int stalled);
+  logic [31:0] data;
+  addr_t slot_addr;
+  longint recorded;
+  longint wipe_seen;
+  longint give_up;
+  int reads;
+  int saved;
+  step = $sformatf("STATUS.IDLE in the fault wipe after the completion write of job %0d", stalled);
+  reg_write(RF_REG_DMA_TIMEOUT, 32'(param("timeout")));
+  quiet_service();
+  reg_write(RF_REG_IRQ_ENABLE, 32'h1 << RF_IRQ_FAULT);
+  slot_addr = CPL_BASE + addr_t'(16 * cpl_read);
+  u_mem.clear_injections();
+  u_mem.add_hang(slot_addr, slot_addr + 15, WIPERULE_CHANNEL_AW);
+  irq_rise_cycle = 0;
+  post(stalled);
+  give_up = cycle + 100_000;
+  while (irq_rise_cycle == 0 && cycle < give_up) @(negedge clk);
+  if (irq_rise_cycle == 0) begin
+    fail("no bus fault within 100000 cycles of the stalled completion write");
+    j_dropped[stalled] = 1'b1;
+    return;
+  end
+  recorded = irq_rise_cycle;
+  fault_seen = 1'b1;
+  fault_cycle = recorded;
+
+  saved = u_lite.delay_max;
+  u_lite.delay_max = 0;
+  reads = 0;
+  wipe_seen = 0;
+  while (cycle < recorded + FAULT_WIPE_BOUND + 64) begin
+    reg_read(RF_REG_STATUS, data);
+    reads++;
+    if (u_dut.u_fctx.wiping && wipe_seen == 0) wipe_seen = cycle;
+    if (data[RF_STATUS_IDLE]) begin
+      fail($sformatf("IDLE set in cycle %0d, %0d cycles after the fault was recorded", lite_ar_cycle + 1,
+                     lite_ar_cycle + 1 - recorded));
+      break;
+    end
+    if (!data[RF_STATUS_FAULT]) fail("STATUS.FAULT clear after the fault was recorded");
+  end
+  u_lite.delay_max = saved;
+  if (wipe_seen == 0) fail("the F context was never seen wiping after the fault");
+  $display("%s: fault recorded in cycle %0d, F context wiping from cycle %0d or earlier, %0d reads with IDLE clear",
+           step, recorded, wipe_seen, reads);
+  j_dropped[stalled] = 1'b1;
+  u_mem.clear_injections();
+  fault_seen = 1'b0;
 endtask
 
 task automatic wiperule_idle_test();
   for (int id = 0; id < job_count; id++) begin
     if (params.exists($sformatf("watch_%0d", id))) begin
       wiperule_idle_job(id);
+    end else if (params.exists("fault_idle") && id == int'(params["fault_idle"])) begin
+      check_heads();
+      wiperule_idle_fault(id);
+      return;
     end else begin
       step = $sformatf("job %0d %s", id, op_name(j_op[id]));
       post(id);
