@@ -3,11 +3,25 @@ import functools
 from gen_cases import CFG, engine
 
 
+# stated lengths in cycles of the F wipe after a job, from the hand-over of the entry to the first cycle in
+# which context F is free, and from the rise of rst_n to WIPE_DONE
+
+def f_wipe_cycles():
+    return (1 << CFG["max_logn"]) + 18
+
+
+def reset_wipe_cycles():
+    return (2 << CFG["max_logn"]) + 6
+
+
 # each F job is followed by the check of the stores once the context is idle again, and each of
 # them once more with a ZEROIZE of its region posted as its entry is written
 
 def wipe_after_jobs(case, degrees):
+    case.param("f_wipe", f_wipe_cycles())
     for logn, slot, half in degrees:
+        # a build with one key slot takes the second key into the other half of slot 0
+        slot = min(slot, CFG["key_slots"] - 1)
         msg, msg_addr = case.message()
         case.param("check_%d" % case.load_key(0, slot, half, logn), 1)
         case.param("check_%d" % case.sign_det(0, slot, half, msg, msg_addr), 1)
@@ -38,6 +52,7 @@ def trng_words(case):
 
 
 def reset_wipe(case, degree):
+    case.param("reset_wipe", reset_wipe_cycles())
     logn, slot, half = degree
     h = case.public_key(logn)
     msg, msg_addr = case.message()

@@ -18,6 +18,8 @@ TOP_VARIANTS := 1-1-1-9 4-2-3-10 4-1-4-9
 # test sets of the corner builds in make test-slow, and of make test-full
 TOP_MATRIX_TESTS := build_sign_det degree_2 degree_3 tape_flush_between_jobs
 TOP_MATRIX_TESTS_9 := max_logn_half_one
+# the wipe lengths differ by build, so these run on every corner build but stay out of the comparison
+TOP_MATRIX_OWN := wipe_after_jobs reset_wipe
 TOP_FULL_TESTS += degree_9 degree_10 max_logn_half_one verify_during_f_jobs
 TOP_FULL_MATRIX_TESTS := degree_4 degree_5 degree_6 degree_7 degree_8 degree_9
 TOP_FULL_MATRIX_TESTS_10 := degree_10
@@ -34,7 +36,7 @@ top_word = $(word $(2),$(subst -, ,$(1)))
 top_dir = $(if $(filter $(TOP_DEFAULT),$(1)),$(TOP_BUILD),$(BUILD)/top-$(1))
 top_params = -GSAMPLER_LANES=$(call top_word,$(1),1) -GFP_PIPES=$(call top_word,$(1),2) \
   -GKEY_SLOTS=$(call top_word,$(1),3) -GMAX_LOGN=$(call top_word,$(1),4)
-top_matrix = $(TOP_MATRIX_TESTS) $(if $(filter 9,$(call top_word,$(1),4)),$(TOP_MATRIX_TESTS_9))
+top_matrix = $(TOP_MATRIX_TESTS) $(TOP_MATRIX_OWN) $(if $(filter 9,$(call top_word,$(1),4)),$(TOP_MATRIX_TESTS_9))
 top_full_matrix = $(TOP_FULL_MATRIX_TESTS) $(if $(filter 10,$(call top_word,$(1),4)),$(TOP_FULL_MATRIX_TESTS_10))
 top_cases = $(PYTHON) $(ROOT)/dv/top/gen_cases.py --out $(call top_dir,$(1))/cases --seed 1 \
   --build $(subst -,$(comma),$(1))
@@ -49,7 +51,7 @@ TOP_RUN := $(call top_run,$(TOP_DEFAULT))
 
 .PHONY: test-full test-top test-top-cases test-top-build test-top-builds test-top-full test-top-signatures \
   $(addprefix test-top-,$(TOP_TESTS)) $(foreach v,$(TOP_VARIANTS),test-top-matrix-$(v) test-top-full-$(v) \
-  test-top-build-$(v))
+  test-top-build-$(v) test-top-wipe-$(v))
 
 test-full: test test-slow test-top-full
 
@@ -88,6 +90,11 @@ $(addprefix test-top-matrix-,$(TOP_VARIANTS)): test-top-matrix-%:
 	rm -f $(BUILD)/top-$*/obj/Vtb_rf_falcon
 	$(MAKE) --no-print-directory test-top-build-$* || true
 	$(call top_run,$*) --known $(TOP_KNOWN) $(call top_matrix,$*)
+
+# the wipe tests alone on a corner build that is already built
+$(addprefix test-top-wipe-,$(TOP_VARIANTS)): test-top-wipe-%:
+	$(call top_cases,$*) --only $(TOP_MATRIX_OWN)
+	$(call top_run,$*) --strict $(TOP_MATRIX_OWN)
 
 # outside make test
 test-top-full: test-top $(addprefix test-top-full-,$(TOP_VARIANTS))

@@ -42,6 +42,10 @@ task automatic wipe_checked_job(int id);
   wait_cycles(3);
   check_f_stores(what);
   probe_sample(1'b0);
+  if (f_idle_cycle - f_done_cycle != param("f_wipe")) begin
+    fail($sformatf("%s: wipe of %0d cycles after the entry left the F context, stated %0d", what,
+                   f_idle_cycle - f_done_cycle, param("f_wipe")));
+  end
   $display("%s: %s, wipe of %0d cycles after the entry left the F context", what,
            status_name(j_status_seen[id]), f_idle_cycle - f_done_cycle);
 endtask
@@ -132,6 +136,10 @@ task automatic reset_checked(string what, logic [15:0] want_live);
              v_wipe_cycle - reset_rise_cycle);
     if (f_idle_cycle <= reset_rise_cycle || v_wipe_cycle <= reset_rise_cycle) begin
       fail($sformatf("%s: context F or V did not wipe after the reset", what));
+    end
+    if (wipe_done_cycle - reset_rise_cycle != param("reset_wipe")) begin
+      fail($sformatf("%s: WIPE_DONE set %0d cycles after rst_n rose, stated %0d", what,
+                     wipe_done_cycle - reset_rise_cycle, param("reset_wipe")));
     end
   end
   if (flags != ALL_STORES) begin
