@@ -10,8 +10,6 @@ endfunction
 localparam int ORIGIN_DISPATCH = 0;
 localparam int ORIGIN_READ_END = 1;
 localparam int CHANNEL_W = 3;
-localparam longint STOP_BOUND = 16;
-localparam longint STOP_BOUND_ZEROIZE = 24;
 localparam longint STOP_START = 4;
 localparam longint STOP_START_ZEROIZE = 12;
 localparam int STOP_BURSTS = 2;
@@ -34,6 +32,7 @@ int job_write_beats[MAX_JOBS];
 int job_late_data[MAX_JOBS];
 int job_late_reads[MAX_JOBS];
 int job_late_writes[MAX_JOBS];
+longint job_late_rise[MAX_JOBS];
 longint job_dispatch[MAX_JOBS];
 logic [15:0] job_wipe_flags[MAX_JOBS];
 bit job_wipe_seen[MAX_JOBS];
@@ -58,6 +57,29 @@ longint abort_t0 = 0;
 longint abort_stop_after = 0;
 longint abort_zero_from = 0;
 int aborted_job = -1;
+
+// t0 and stated latest address of the stop now watched, and the refused address cycles up to the cycle
+// before the stopped context can no longer queue an address
+longint stop_t0 = 0;
+longint stop_latest = 0;
+longint stop_ar_base = -1;
+longint stop_aw_base = -1;
+
+function automatic void stop_watch(longint t0, longint latest);
+  stop_t0 = t0;
+  stop_latest = latest;
+  stop_ar_base = -1;
+  stop_aw_base = -1;
+endfunction
+
+// how far past its stated latest cycle, less the refused cycles since, a stopped job presented an address
+function automatic void stop_rise(int owner, longint stalls, longint base);
+  longint excess;
+  if (owner != aborted_job || abort_stop_after == 0 || base < 0 || cycle <= stop_t0 + stop_latest) return;
+  excess = cycle - stop_t0 - stop_latest - (stalls - base);
+  if (excess > job_late_rise[owner]) job_late_rise[owner] = excess;
+endfunction
+
 int capture_job[$];
 longint capture_at[$];
 
@@ -72,6 +94,7 @@ initial begin
     job_late_data[id] = 0;
     job_late_reads[id] = 0;
     job_late_writes[id] = 0;
+    job_late_rise[id] = 0;
     job_dispatch[id] = 0;
     job_wipe_seen[id] = 1'b0;
   end
@@ -158,6 +181,7 @@ always @(posedge clk) begin
     if (m_axi_arvalid && !ar_waiting && ring_queue_of(m_axi_araddr) < 0) begin
       owner = range_owner(m_axi_araddr, (int'(m_axi_arlen) + 1) * 16, 1'b0, range);
       if (owner != NO_OWNER) job_rise[owner] = cycle;
+      stop_rise(owner, ar_stalls, stop_ar_base);
       if (owner != NO_OWNER && owner == aborted_job && abort_stop_after != 0 && cycle > abort_stop_after) begin
         job_late_reads[owner]++;
       end
@@ -166,6 +190,7 @@ always @(posedge clk) begin
       owner = range_owner(m_axi_awaddr, (int'(m_axi_awlen) + 1) * 16, 1'b1, range);
       if (owner != NO_OWNER) begin
         job_rise[owner] = cycle;
+        stop_rise(owner, aw_stalls, stop_aw_base);
         if (job_first_write[owner] == 0) job_first_write[owner] = cycle;
         if (owner == aborted_job && abort_stop_after != 0 && cycle > abort_stop_after) job_late_writes[owner]++;
       end
@@ -250,6 +275,11 @@ always @(posedge clk) begin
       abort_stop_after = cycle + STOP_START;
       abort_zero_from = cycle + ZERO_DATA_FROM;
       abort_write_open = 1'b0;
+      stop_watch(cycle, STOP_ADDRESS_LATEST);
+    end
+    if (stop_t0 != 0 && stop_ar_base < 0 && cycle >= stop_t0 + stop_latest - 2) begin
+      stop_ar_base = ar_stalls_through();
+      stop_aw_base = aw_stalls_through();
     end
   end
 end
@@ -279,7 +309,7 @@ task automatic set_trng(int id);
 endtask
 
 // wipe, stop and completion bounds of one stopped job
-task automatic check_stopped(int id, longint t0, longint stop_bound, bit by_zeroize, string what);
+task automatic check_stopped(int id, longint t0, longint latest, bit by_zeroize, string what);
   longint drain;
   longint bound;
   longint ahead;
@@ -287,9 +317,9 @@ task automatic check_stopped(int id, longint t0, longint stop_bound, bit by_zero
   longint trng_from;
   int late_words;
   if (!j_done[id]) return;
-  if (job_rise[id] > t0 + stop_bound) begin
-    fail($sformatf("job %0d (%s) presented a burst address at t0 + %0d, the bound is %0d", id,
-                   op_name(j_op[id]), job_rise[id] - t0, stop_bound));
+  if (job_late_rise[id] > 0) begin
+    fail($sformatf("job %0d (%s) presented a burst address %0d cycles after t0 + %0d and the address cycles the slave refused since, its last at t0 + %0d",
+                   id, op_name(j_op[id]), job_late_rise[id], latest, job_rise[id] - t0));
   end
   if (job_late_reads[id] > STOP_BURSTS || job_late_writes[id] > STOP_BURSTS) begin
     fail($sformatf("job %0d (%s) presented %0d read and %0d write bursts after t0 + %0d, at most %0d each", id,
@@ -404,6 +434,7 @@ task automatic landed_job(int id);
     t0 = j_rlast_cycle[zeroize];
     abort_stop_after = t0 + STOP_START_ZEROIZE;
     abort_zero_from = t0 + ZERO_DATA_FROM_ZEROIZE;
+    stop_watch(t0, STOP_ADDRESS_LATEST_ZEROIZE);
   end else begin
     wait_until(target - 4);
     abort_write(j_queue[id], j_index[id]);
@@ -432,7 +463,7 @@ task automatic landed_job(int id);
     end
   end
   probe_sample(1'b0);
-  check_stopped(id, t0, zeroize >= 0 ? STOP_BOUND_ZEROIZE : STOP_BOUND, zeroize >= 0, what);
+  check_stopped(id, t0, zeroize >= 0 ? STOP_ADDRESS_LATEST_ZEROIZE : STOP_ADDRESS_LATEST, zeroize >= 0, what);
   aborted_job = -1;
   if (zeroize < 0) reg_expect(RF_REG_STATUS, 32'h1 << RF_STATUS_ABORT_DROPPED, 32'h0, "abort not dropped");
 endtask
@@ -473,7 +504,7 @@ task automatic beat_job(int id);
   u_mem.clear_injections();
   wait_done(id);
   probe_sample(1'b0);
-  check_stopped(id, abort_t0, STOP_BOUND, 1'b0, what);
+  check_stopped(id, abort_t0, STOP_ADDRESS_LATEST, 1'b0, what);
   aborted_job = -1;
 endtask
 

@@ -10,9 +10,6 @@ localparam int RANDOM_ABORTED = 3;
 localparam int RANDOM_INVALID = 4;
 localparam int RANDOM_LIMIT = 5;
 
-// a ZEROIZE dispatched at once is dispatched by t0 + 8 and reaches the F job by then
-localparam longint ZEROIZE_DISPATCH_LATEST = 8;
-
 localparam int ORDER_NONE = 0;
 localparam int ORDER_ZEROIZE_FIRST = 1;
 localparam int ORDER_CUT = 2;
@@ -57,11 +54,28 @@ longint random_hold_until = 0;
 // bursts of each job on the master: when an address was last presented and when a response last arrived
 int random_read_owner[ID_COUNT][$];
 int random_write_owner[ID_COUNT][$];
-longint random_last_rise[MAX_JOBS];
 longint random_last_response[MAX_JOBS];
 int random_late_reads[MAX_JOBS];
 int random_late_writes[MAX_JOBS];
 logic random_bvalid_q;
+
+// refused address cycles on each channel up to t0 of the job's abort, how far past t0 + STOP_ADDRESS_LATEST and
+// those refused cycles the job presented an address, and the dispatch of each ZEROIZE
+longint random_abort_ar_base[MAX_JOBS];
+longint random_abort_aw_base[MAX_JOBS];
+longint random_late_rise[MAX_JOBS];
+longint random_zeroize_dispatch[MAX_JOBS];
+
+function automatic void random_rise(int owner, longint rise, longint stalls, longint base, string channel,
+                                    longint run_start, int run_stalls);
+  longint excess;
+  if (owner < 0 || random_abort_t0[owner] == 0) return;
+  excess = rise - random_abort_t0[owner] - STOP_ADDRESS_LATEST - (stalls - base);
+  if (excess > random_late_rise[owner]) begin
+    random_late_rise[owner] = excess;
+    random_late_note[owner] = random_late_text(channel, rise, random_abort_t0[owner], run_start, run_stalls);
+  end
+endfunction
 
 // how a burst presented late after an abort got there: the cycle since which VALID had been high without a
 // break on its channel, and the cycles in that run with READY low
@@ -101,14 +115,11 @@ always @(posedge clk) begin
       owner = ring_queue_of(m_axi_araddr) >= 0 ? NO_OWNER :
         range_owner(m_axi_araddr, (int'(m_axi_arlen) + 1) * 16, 1'b0, range);
       random_read_owner[m_axi_arid].push_back(owner);
-      if (owner >= 0) random_last_rise[owner] = longint'(ar_issue_cycle());
       if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(ar_issue_cycle()) > random_abort_t0[owner] + 4) begin
         random_late_reads[owner]++;
       end
-      if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(ar_issue_cycle()) > random_abort_t0[owner] + 16) begin
-        random_late_note[owner] = random_late_text("AR", longint'(ar_issue_cycle()), random_abort_t0[owner],
-                                                   random_ar_run_start, random_ar_run_stalls);
-      end
+      random_rise(owner, longint'(ar_issue_cycle()), ar_issue_stalls(), owner >= 0 ? random_abort_ar_base[owner] : 0,
+                  "AR", random_ar_run_start, random_ar_run_stalls);
       if (owner >= 0 && random_first_rise[owner] == 0) random_first_rise[owner] = longint'(ar_issue_cycle());
     end
     if (m_axi_rvalid && m_axi_rready && random_read_owner[m_axi_rid].size() != 0) begin
@@ -120,14 +131,11 @@ always @(posedge clk) begin
       owner = in_cpl_ring(m_axi_awaddr) ? NO_OWNER :
         range_owner(m_axi_awaddr, (int'(m_axi_awlen) + 1) * 16, 1'b1, range);
       random_write_owner[m_axi_awid].push_back(owner);
-      if (owner >= 0) random_last_rise[owner] = longint'(aw_issue_cycle());
       if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(aw_issue_cycle()) > random_abort_t0[owner] + 4) begin
         random_late_writes[owner]++;
       end
-      if (owner >= 0 && random_abort_t0[owner] != 0 && longint'(aw_issue_cycle()) > random_abort_t0[owner] + 16) begin
-        random_late_note[owner] = random_late_text("AW", longint'(aw_issue_cycle()), random_abort_t0[owner],
-                                                   random_aw_run_start, random_aw_run_stalls);
-      end
+      random_rise(owner, longint'(aw_issue_cycle()), aw_issue_stalls(), owner >= 0 ? random_abort_aw_base[owner] : 0,
+                  "AW", random_aw_run_start, random_aw_run_stalls);
       if (owner >= 0 && random_first_rise[owner] == 0) random_first_rise[owner] = longint'(aw_issue_cycle());
     end
     if (m_axi_bvalid && m_axi_bready && random_write_owner[m_axi_bid].size() != 0) begin
@@ -137,6 +145,15 @@ always @(posedge clk) begin
     // t0 of an abort is the first cycle of its write response
     if (s_axil_bvalid && !random_bvalid_q && random_abort_target >= 0 && u_lite.write_addr == RF_REG_ABORT) begin
       random_abort_t0[random_abort_target] = cycle;
+      random_abort_ar_base[random_abort_target] = ar_stalls_through();
+      random_abort_aw_base[random_abort_target] = aw_stalls_through();
+    end
+    if (u_dut.u_seq.take[2]) begin
+      int q;
+      int index;
+      q = int'(u_dut.u_seq.job[2].queue_id);
+      index = int'(u_dut.u_seq.job[2].index);
+      if (ring_job[q][index] >= 0) random_zeroize_dispatch[ring_job[q][index]] = cycle;
     end
   end
   random_bvalid_q <= s_axil_bvalid;
@@ -236,9 +253,9 @@ function automatic longint random_queue_free_latest(int id);
   return longint'(cpl_aw_cycle[j_cpl_slot[prev]]);
 endfunction
 
-function automatic bit random_held_at(longint at);
+function automatic bit random_held_during(longint first, longint last);
   foreach (random_hold_start[k]) begin
-    if (at >= random_hold_start[k] && (k >= random_hold_end.size() || at <= random_hold_end[k])) return 1'b1;
+    if (last >= random_hold_start[k] && (k >= random_hold_end.size() || first <= random_hold_end[k])) return 1'b1;
   end
   return 1'b0;
 endfunction
@@ -255,7 +272,7 @@ function automatic int random_zeroize_order(int id, int z, int slot, longint fir
   z_low = j_rlast_cycle[z];
   if (random_queue_free(z) > z_low) z_low = random_queue_free(z);
   at_once = random_queue_free_latest(z) >= 0 && random_queue_free_latest(z) <= j_rlast_cycle[z] &&
-            !random_held_at(j_rlast_cycle[z]);
+            !random_held_during(j_rlast_cycle[z], j_rlast_cycle[z] + ZEROIZE_DISPATCH_LATEST);
   for (int w = 0; w < job_count; w++) begin
     if (w != z && j_op[w] == 5 && j_fetched[w] && j_rlast_cycle[w] <= j_rlast_cycle[z] &&
         !(j_done[w] && j_aw_cycle[w] < j_rlast_cycle[z])) begin
@@ -263,6 +280,10 @@ function automatic int random_zeroize_order(int id, int z, int slot, longint fir
     end
   end
   z_high = at_once ? j_rlast_cycle[z] + ZEROIZE_DISPATCH_LATEST : longint'(cpl_aw_cycle[slot]) + 1_000_000;
+  if (at_once && random_zeroize_dispatch[z] > z_high) begin
+    fail($sformatf("ZEROIZE job %0d, posted with its queue and context Z free, was dispatched at t0 + %0d, later than t0 + %0d",
+                   z, random_zeroize_dispatch[z] - j_rlast_cycle[z], ZEROIZE_DISPATCH_LATEST));
+  end
   x_low = j_rlast_cycle[id];
   if (random_queue_free(id) > x_low) x_low = random_queue_free(id);
   x_high = first_use != 0 ? first_use : longint'(cpl_aw_cycle[slot]);
@@ -556,9 +577,9 @@ function automatic void random_process(int slot);
     fail($sformatf("job %0d (%s): %0d read and %0d write bursts presented after t0 + 4 of its abort, at most 2 each",
                    id, op_name(j_op[id]), random_late_reads[id], random_late_writes[id]));
   end
-  if (random_abort_t0[id] != 0 && random_last_rise[id] > random_abort_t0[id] + 16) begin
-    fail($sformatf("job %0d (%s): a burst address was presented %0d cycles after t0 of its abort, last late one %s, %0d read and %0d write bursts after t0 + 4",
-                   id, op_name(j_op[id]), random_last_rise[id] - random_abort_t0[id], random_late_note[id],
+  if (random_late_rise[id] > 0) begin
+    fail($sformatf("job %0d (%s): a burst address was presented %0d cycles after t0 + %0d of its abort and the address cycles the slave refused since, latest %s, %0d read and %0d write bursts after t0 + 4",
+                   id, op_name(j_op[id]), random_late_rise[id], STOP_ADDRESS_LATEST, random_late_note[id],
                    random_late_reads[id], random_late_writes[id]));
   end
   if (random_abort_strict[id] || (j_status_seen[id] == RANDOM_ABORTED && random_not_dispatched(id))) begin
@@ -884,11 +905,14 @@ task automatic run_random_test();
     random_abort_strict[k] = 1'b0;
     random_abort_base[k] = 0;
     random_abort_t0[k] = 0;
-    random_last_rise[k] = 0;
     random_last_response[k] = 0;
     random_first_rise[k] = 0;
     random_late_reads[k] = 0;
     random_late_writes[k] = 0;
+    random_late_rise[k] = 0;
+    random_abort_ar_base[k] = 0;
+    random_abort_aw_base[k] = 0;
+    random_zeroize_dispatch[k] = 0;
     random_queue_prev[k] = -1;
   end
   random_trng_used = trng_cycles.size();

@@ -573,6 +573,13 @@ module tb_rf_falcon #(
   bit ar_waiting;
   bit aw_waiting;
 
+  // address cycles refused by the slave (VALID high, READY low) before the current cycle, and before the
+  // presentation of the address now on each channel
+  longint ar_stalls = 0;
+  longint aw_stalls = 0;
+  longint ar_first_stalls = 0;
+  longint aw_first_stalls = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_waiting <= 1'b0;
@@ -580,8 +587,16 @@ module tb_rf_falcon #(
     end else begin
       ar_waiting <= m_axi_arvalid && !m_axi_arready;
       aw_waiting <= m_axi_awvalid && !m_axi_awready;
-      if (m_axi_arvalid && !ar_waiting) ar_first_cycle <= cycle;
-      if (m_axi_awvalid && !aw_waiting) aw_first_cycle <= cycle;
+      ar_stalls <= ar_stalls + longint'(m_axi_arvalid && !m_axi_arready);
+      aw_stalls <= aw_stalls + longint'(m_axi_awvalid && !m_axi_awready);
+      if (m_axi_arvalid && !ar_waiting) begin
+        ar_first_cycle <= cycle;
+        ar_first_stalls <= ar_stalls;
+      end
+      if (m_axi_awvalid && !aw_waiting) begin
+        aw_first_cycle <= cycle;
+        aw_first_stalls <= aw_stalls;
+      end
     end
   end
 
@@ -591,6 +606,23 @@ module tb_rf_falcon #(
 
   function automatic longint unsigned aw_issue_cycle();
     return aw_waiting ? aw_first_cycle : cycle;
+  endfunction
+
+  function automatic longint ar_issue_stalls();
+    return ar_waiting ? ar_first_stalls : ar_stalls;
+  endfunction
+
+  function automatic longint aw_issue_stalls();
+    return aw_waiting ? aw_first_stalls : aw_stalls;
+  endfunction
+
+  // refused cycles up to and including the current one, for a count that starts after it
+  function automatic longint ar_stalls_through();
+    return ar_stalls + longint'(m_axi_arvalid && !m_axi_arready);
+  endfunction
+
+  function automatic longint aw_stalls_through();
+    return aw_stalls + longint'(m_axi_awvalid && !m_axi_awready);
   endfunction
 
   // write beats in address order
@@ -1143,6 +1175,14 @@ module tb_rf_falcon #(
   localparam longint HEAD_QUEUE_AFTER_FIFO = 1;
   localparam longint HEAD_FIFO_LATEST = 3;
   localparam longint WRITER_START = 4;
+
+  // a ZEROIZE dispatched at once is dispatched by t0 + 6, t0 being the last R beat of its fetch
+  localparam longint ZEROIZE_DISPATCH_LATEST = 6;
+
+  // a stopped job presents its last burst address by t0 + 2, or by t0 + 9 when a ZEROIZE dispatched at once
+  // stops it, and later only by the address cycles the slave refused on that channel from t0 + 1 (t0 + 8) on
+  localparam longint STOP_ADDRESS_LATEST = 2;
+  localparam longint STOP_ADDRESS_LATEST_ZEROIZE = 9;
 
   // prev_low and prev_high bound the cycle in which the queue's previous entry entered the FIFO, which the
   // ports do not show; 0 for a queue that was idle

@@ -114,6 +114,7 @@ task automatic zeroize_cut(int id);
   t0 = j_rlast_cycle[zeroize];
   abort_stop_after = t0 + STOP_START_ZEROIZE;
   abort_zero_from = t0 + ZERO_DATA_FROM_ZEROIZE;
+  stop_watch(t0, STOP_ADDRESS_LATEST_ZEROIZE);
   if (phase == ZEROIZE_FIRST_WIPE) begin
     $display("%s: t0 %0d cycles after the LOAD_KEY arrived, rf_fctx %s", what, t0 - start,
              job_dispatch[id] == 0 ? "never took it" : $sformatf("took it %0d cycles after it arrived",
@@ -135,7 +136,7 @@ task automatic zeroize_cut(int id);
   wait_done(zeroize + 1);
   probe_sample(1'b0);
   zeroize_check_order(id, zeroize, what);
-  check_stopped(id, t0, STOP_BOUND_ZEROIZE, 1'b1, what);
+  check_stopped(id, t0, STOP_ADDRESS_LATEST_ZEROIZE, 1'b1, what);
   aborted_job = -1;
 endtask
 
