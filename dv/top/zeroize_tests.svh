@@ -11,6 +11,11 @@ localparam longint ZEROIZE_REGION_WIPE = longint'(1) << (MAX_LOGN + 1);
 // the stimulus needs the ZEROIZE's descriptor well inside the F wipe
 localparam longint ZEROIZE_WIPE_MARGIN = 100;
 
+// with the writer idle, AWVALID rises for the INVALID entry of a rejected key this long after context F hands
+// it over, once its regions are wiped, or this long after a ZEROIZE that takes the regions is dispatched
+localparam longint REJECTED_ENTRY_AFTER_HANDOVER = (longint'(1) << (MAX_LOGN + 1)) + 9;
+localparam longint REJECTED_ENTRY_AFTER_ZEROIZE = 8;
+
 function automatic bit zeroize_arrived(int id);
   return j_fetched[id] && j_rlast_cycle[id] > j_ar_cycle[id];
 endfunction
@@ -169,6 +174,8 @@ task automatic zeroize_rejected(int load);
   int zeroize;
   longint handover;
   longint wipe_end;
+  longint earliest;
+  longint latest;
   longint give_up;
   string what;
   zeroize = int'(param($sformatf("rejected_%0d", load)));
@@ -202,15 +209,27 @@ task automatic zeroize_rejected(int load);
                    wipe_end - j_aw_cycle[zeroize]));
   end
   check_zeroize_stores(zeroize, what);
+
+  // the ZEROIZE arrives with its queue and context Z free, so it is dispatched between its last R beat and
+  // ZEROIZE_DISPATCH_LATEST cycles later, and the LOAD_KEY's entry follows that dispatch
+  earliest = j_rlast_cycle[zeroize] + 1 + REJECTED_ENTRY_AFTER_ZEROIZE;
+  latest = j_rlast_cycle[zeroize] + ZEROIZE_DISPATCH_LATEST + REJECTED_ENTRY_AFTER_ZEROIZE +
+           cpl_ahead_time(j_cpl_slot[load], j_rlast_cycle[zeroize]);
+  if (j_aw_cycle[load] < earliest || j_aw_cycle[load] > latest) begin
+    fail($sformatf("the INVALID entry was written %0d cycles after the ZEROIZE arrived, outside %0d to %0d",
+                   j_aw_cycle[load] - j_rlast_cycle[zeroize], earliest - j_rlast_cycle[zeroize],
+                   latest - j_rlast_cycle[zeroize]));
+  end
   $display("%s: LOAD_KEY %s with its entry written %0d cycles after the hand-over, wipe of %0d cycles, ZEROIZE arrived %0d cycles into it, entry written %0d cycles after it ended and %0d after the arrival",
            what, status_name(j_status_seen[load]), j_aw_cycle[load] - handover, wipe_end - handover,
            j_rlast_cycle[zeroize] - handover, j_aw_cycle[zeroize] - wipe_end,
            j_aw_cycle[zeroize] - j_rlast_cycle[zeroize]);
 endtask
 
-// a rejected key with nothing behind it, for the time from the hand-over to its entry
+// a rejected key with nothing behind it, whose entry waits for the wipe of its region
 task automatic zeroize_rejected_alone(int load);
   longint handover;
+  longint latest;
   longint give_up;
   step = $sformatf("rejected logn %0d LOAD_KEY job %0d alone", j_logn[load], load);
   wait_f_wipe();
@@ -220,6 +239,12 @@ task automatic zeroize_rejected_alone(int load);
   while (f_done_cycle == handover && cycle < give_up) @(negedge clk);
   handover = f_done_cycle;
   wait_done(load);
+  latest = handover + REJECTED_ENTRY_AFTER_HANDOVER + cpl_ahead_time(j_cpl_slot[load], handover);
+  if (j_aw_cycle[load] < handover + REJECTED_ENTRY_AFTER_HANDOVER || j_aw_cycle[load] > latest) begin
+    fail($sformatf("the INVALID entry was written %0d cycles after the hand-over, stated %0d and %0d for the entries ahead",
+                   j_aw_cycle[load] - handover, REJECTED_ENTRY_AFTER_HANDOVER,
+                   latest - handover - REJECTED_ENTRY_AFTER_HANDOVER));
+  end
   $display("%s: %s with its entry written %0d cycles after the hand-over", step, status_name(j_status_seen[load]),
            j_aw_cycle[load] - handover);
 endtask
