@@ -884,11 +884,48 @@ task automatic random_events(int id);
   if (params.exists($sformatf("drop%0x", id))) random_drop_check();
 endtask
 
+// cycle bound of one job for the drain limit, as doc/test_plan.rst gives it: the architecture's target at logn 10
+// halved per step of logn, for a SIGN or SIGN_DET once per norm restart and at the largest of its candidates,
+// plus the completion bound of a stopped LOAD_KEY for the fetch, the wipes and the entry
+localparam longint RANDOM_LOAD_KEY_TARGET = 600_000;
+localparam longint RANDOM_SIGN_TARGET = 320_000;
+localparam longint RANDOM_VERIFY_TARGET = 18_000;
+localparam longint RANDOM_JOB_OVERHEAD = (longint'(1) << (MAX_LOGN + 2)) + 192;
+
+function automatic longint random_scaled(longint target, int logn);
+  if (logn < 2 || logn > MAX_LOGN) return 0;
+  return target >> (10 - logn);
+endfunction
+
+function automatic longint random_job_bound(int id);
+  longint bound;
+  longint run;
+  longint word;
+  bound = RANDOM_JOB_OVERHEAD;
+  case (j_op[id])
+    1: bound += random_scaled(RANDOM_LOAD_KEY_TARGET, j_logn[id]);
+    2, 3: begin
+      run = random_scaled(RANDOM_SIGN_TARGET, j_key_logn[id]) * (1 + longint'(j_restarts[id]));
+      for (int k = 0; k < int'(random_param($sformatf("n%0x", id), 0)); k++) begin
+        word = param($sformatf("c%0x_%0x", id, k));
+        if (random_scaled(RANDOM_SIGN_TARGET, int'(word[47:40])) * (1 + longint'(word[23:8])) > run) begin
+          run = random_scaled(RANDOM_SIGN_TARGET, int'(word[47:40])) * (1 + longint'(word[23:8]));
+        end
+      end
+      bound += run;
+    end
+    4: bound += random_scaled(RANDOM_VERIFY_TARGET, j_logn[id]);
+    default: ;
+  endcase
+  return bound;
+endfunction
+
 task automatic run_random_test();
   int id;
   int live;
   logic [31:0] data;
   longint start;
+  longint drain_limit;
   quiet_service();
   watchdog_limit = cycle + 3_000_000;
   for (int slot = 0; slot < 2; slot++) for (int half = 0; half < 2; half++) random_region[slot][half] = 1;
@@ -941,15 +978,19 @@ task automatic run_random_test();
 
   step = "drain";
   start = cycle;
+  drain_limit = 0;
+  for (int k = 0; k < job_count; k++) if (job_live(k)) drain_limit += random_job_bound(k);
+  $display("RANDOM %s: drain limit %0d cycles for the jobs still without a completion", test_name, drain_limit);
   do begin
     random_wait(200);
     live = 0;
     for (int k = 0; k < job_count; k++) if (job_live(k)) live++;
-  end while (live != 0 && cycle - start < 1_500_000);
+  end while (live != 0 && cycle - start < drain_limit);
   if (live != 0) begin
-    fail($sformatf("%0d jobs still without a completion", live));
+    fail($sformatf("%0d jobs still without a completion %0d cycles after the last post", live, cycle - start));
     dump_live();
   end
+  $display("RANDOM %s: drained %0d cycles after the last post", test_name, cycle - start);
   random_stop = 1'b1;
   while (random_service_busy || random_aborter_busy) @(negedge clk);
 
