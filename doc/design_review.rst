@@ -374,13 +374,14 @@ DR-13 it is planned there.
        checks through the probe that every store reads zero once
        ``WIPE_DONE`` is set. ``idle_during_wipe`` (``make test-top``) reads
        ``STATUS`` back to back from the completion of a logn 3 LOAD_KEY, SIGN
-       and SIGN_DET until ``IDLE`` is set. It fails if a read returns ``IDLE``
-       set for a cycle in which the probe shows context F busy, if no read
-       falls inside the wipe, or if ``IDLE`` is still clear 2^MAX_LOGN cycles
-       after the context is free. The exception after a bus fault is not
-       checked, because doc/interface.rst does not say whether a job dropped
-       by the fault still counts as a job in its context while the fault
-       wipe runs.
+       and SIGN_DET. It fails if no read falls inside the wipe, if a read
+       returns ``IDLE`` set for a cycle before the one after context F is
+       free again, or if the first read from that cycle on returns it clear,
+       which is the figure doc/interface.rst now states. doc/interface.rst
+       also states that the fault wipe does not hold ``IDLE`` clear and that
+       the transfer that timed out does, so the test then times out a
+       completion write and requires ``IDLE`` clear in every read through
+       the fault wipe.
    * - DR-18
      - A SIGN with key A ends and its wipe runs. A ZEROIZE of A in another
        queue is complete in its head buffer 10 cycles later. The dispatch
@@ -429,7 +430,12 @@ DR-13 it is planned there.
        wipe and every F store zero through the wipe probe at that entry, and
        a SIGN_DET and a SIGN on the region must then return INVALID. As for
        DR-18, the order of the entry and the end of the wipe does not show
-       the wait at the default build.
+       the wait at the default build. doc/interface.rst now states that the
+       INVALID entry of a rejected key waits for the wipe of its regions
+       (2^(MAX_LOGN+1) + 9 cycles from the hand-over to ``m_axi_awvalid``),
+       and that a ZEROIZE of those regions takes that wipe over, which lets
+       the entry go 8 cycles after the ZEROIZE's dispatch. The test checks
+       both times.
    * - DR-20
      - The F row names "the squared-norm accumulator", and
        doc/architecture.rst places the only one it names in ``rf_ntt``, which

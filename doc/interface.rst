@@ -442,8 +442,10 @@ Register fields
      - RO
      - No job in any context, no key-region wipe running or pending, no
        descriptor fetch or completion write outstanding, completion FIFO
-       empty. ``IDLE`` is also clear while context F wipes after a job,
-       except after a bus fault.
+       empty. ``IDLE`` is also clear while context F wipes after a job, and
+       when nothing else holds it clear it is set from the cycle after the
+       context is free again (see `Wipe after a job`_). The wipe after a bus
+       fault does not hold it clear (see `Bus timeout`_).
    * -
      - 1
      - ``WIPE_DONE``
@@ -1131,10 +1133,11 @@ completes either ``DMA_ERROR`` or ``ABORTED``.
 A ``LOAD_KEY``, ``SIGN`` or ``SIGN_DET`` whose flow ends before the abort
 reaches it and without a slave error forms its entry in the cycle in which
 context F hands the entry over, before the wipe after the job (see `Wipe after
-a job`_). An abort that reaches context F during that wipe changes nothing,
-and the entry is written unchanged. Every other entry is formed when the job
-has received the last response of its transfers and its context has finished
-its wipe.
+a job`_). A ``LOAD_KEY`` whose key fails its checks has its status fixed in
+that cycle and forms its entry after the wipe of its regions. An abort that
+reaches context F during that wipe changes nothing, and the entry is written
+unchanged. Every other entry is formed when the job has received the last
+response of its transfers and its context has finished its wipe.
 
 An abort applies at any step of a job, including the key expansion of a
 ``LOAD_KEY``, the message hash, ffSampling and the signature write of a
@@ -1147,8 +1150,12 @@ beat of the job that is first presented at or after t0 + 2 (its first cycle
 with ``m_axi_wvalid`` high) carries zero data with all strobes set. A beat
 presented earlier carries the job's data and keeps it until it is accepted.
 The master queues at most two addresses per direction. No other burst of the
-job follows. When every response owed to the job has returned, the context
-wipes what it holds (see below) and then forms the entry.
+job follows. The last address of the job is presented by t0 + 2, and later
+only by one cycle for every cycle from t0 + 1 on in which the slave holds
+``m_axi_arready`` (``m_axi_awready`` for a write) low while ``m_axi_arvalid``
+(``m_axi_awvalid``) is high. When every response owed to the job has
+returned, the context wipes what it holds (see below) and then forms the
+entry.
 
 .. list-table::
    :header-rows: 1
@@ -1216,16 +1223,19 @@ and the signature buffer holds undefined data. A job never completes ``OK``
 with part of its output written.
 
 A ``ZEROIZE`` of a region that the running F job uses stops the F job in the
-same way. For this case t0 is the cycle of the last R beat of the
-``ZEROIZE`` descriptor fetch, provided the ``ZEROIZE`` is dispatched at once
-(its queue has no job in flight, context Z is free and dispatch is enabled).
-The stop bound then counts from t0 + 12, the TRNG rule of `Salt, seed and the
-TRNG`_ from t0 + 8 in place of t0 + 1, and the zero write data from t0 + 9 in
-place of t0 + 2. The F job completes ``ABORTED`` and its entry is written
-before the entry of the ``ZEROIZE``, which completes ``OK`` after the region
-wipe. A ``SIGN`` or ``SIGN_DET`` on that region dispatched after
-the ``ZEROIZE`` completes ``INVALID``. A ``LOAD_KEY`` stopped this way leaves
-the region empty and wiped.
+same way. For this case t0 is the cycle of the last R beat of the ``ZEROIZE``
+descriptor fetch, provided the ``ZEROIZE`` is dispatched at once (its queue
+has no job in flight, context Z is free, no other ``ZEROIZE`` is waiting and
+dispatch is enabled). Such a ``ZEROIZE`` is dispatched in the cycle its
+descriptor is complete in the head buffer, by t0 + 6. The stop bound then
+counts from t0 + 12, the TRNG rule of `Salt, seed and the TRNG`_ from t0 + 8
+in place of t0 + 1, the zero write data from t0 + 9 in place of t0 + 2, and
+the last address from t0 + 9 in place of t0 + 2, with the cycles of a refused
+address counted from t0 + 8. The F job completes ``ABORTED`` and its entry is
+written before the entry of the ``ZEROIZE``, which completes ``OK`` after the
+region wipe. A ``SIGN`` or ``SIGN_DET`` on that region dispatched after the
+``ZEROIZE`` completes ``INVALID``. A ``LOAD_KEY`` stopped this way leaves the
+region empty and wiped.
 
 A ``ZEROIZE`` of a region of an F job that is dispatched before the cycle in
 which context F hands over the job's entry cuts the job off, and the job
@@ -1270,31 +1280,92 @@ The wipe has finished 2^(MAX_LOGN+1) + 256 cycles after the count expires
 regions and the constant store keep their contents until reset, which wipes
 the regions. The engine then waits for reset.
 
+``STATUS.IDLE`` does not wait for the wipe of context F after a fault. It
+follows its other conditions, and the transfer that timed out keeps one of
+them false for as long as its owner waits for it: the job in context F or V,
+the descriptor fetch or the completion write. After a fault on a completion
+write ``IDLE`` therefore reads 0 during the fault wipe and until reset
+(``make test-top-idle_during_wipe``).
+
 Wipe after a job
 ----------------
 
 Context F wipes the stores of its row in the table of `Stopping a job`_ after
-every ``LOAD_KEY``, ``SIGN`` and ``SIGN_DET`` it runs, whatever the status, and
-takes its next job only when the wipe has finished. After an abort or a slave
-error the wipe comes before the completion entry, as described there. After
-any other completion the wipe starts as the entry is handed on to the
-completion FIFO, so it adds nothing to the job's ``cycles``. The datapath
+every ``LOAD_KEY``, ``SIGN`` and ``SIGN_DET`` it runs, whatever the status,
+and takes its next job only when the wipe has finished. After an abort or a
+slave error the wipe comes before the completion entry, as described there.
+After any other completion the wipe starts as the entry is handed on to the
+completion FIFO, so it adds nothing to the job's ``cycles``. The one exception
+is a ``LOAD_KEY`` whose key fails its checks (see below). The datapath
 registers of the context are held at zero from the first cycle of every wipe
 until the next job starts. The operand and lane registers of the NTT core,
 which context V shares, take a word only from a read the core issued and hold
 zero a few cycles after the core goes idle.
 
 The wipe after a completion runs from the cycle after the F context hands
-over the entry until the context is free again. It takes about
-max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) cycles. The first term is the
-four clears of the NTT partition at four coefficients a cycle, the second the
-clear pass of the work memory at one row of every bank a cycle. At FP_PIPES 2
-the NTT clears set it, 1,042 cycles at ``MAX_LOGN`` 10 (``make
-test-top-wipe_after_jobs``). The constant c and the builds with FP_PIPES 1 or
-``MAX_LOGN`` 9 have not been measured. A ``LOAD_KEY``, ``SIGN`` or
-``SIGN_DET`` held in its head buffer by the wipe counts those cycles as
-waiting cycles (see `Cycle count`_). A ``VERIFY`` does not wait for the wipe,
-and a ``ZEROIZE`` is not held back by it (see `Dispatch`_).
+over the entry until the context is free again, and its length is counted
+from the hand-over to the first cycle in which the context is free. It
+covers four clears of the NTT partition at four coefficients a cycle, the
+clear pass of the work memory at one row of every bank a cycle
+(2^(MAX_LOGN+2) / FP_PIPES rows in all) and the refill of the tape buffer,
+which run side by side. The NTT clears are the longest at every build, and
+the wipe after a job takes 2^MAX_LOGN + 18 cycles, the same after every job.
+``STATUS.IDLE``, when nothing else holds it clear, is set from the cycle after
+the context is free. After reset ``WIPE_DONE`` is set 2^(MAX_LOGN+1) + 6
+cycles after ``rst_n`` rises, because the wipe of the key regions is the
+longest of the wipes after reset (see `Reset`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 22 40
+
+   * - Build (lanes, pipes, slots, ``MAX_LOGN``)
+     - Wipe after a job
+     - ``WIPE_DONE`` after ``rst_n`` rises
+     - Measured by
+   * - 2, 2, 2, 10 (default)
+     - 1,042 cycles
+     - 2,054 cycles
+     - ``make test-top-wipe_after_jobs``, ``make test-top-reset_wipe``
+   * - 4, 2, 3, 10
+     - 1,042 cycles
+     - 2,054 cycles
+     - ``make test-top-wipe-4-2-3-10``
+   * - 1, 1, 1, 9
+     - 530 cycles
+     - 1,030 cycles
+     - ``make test-top-wipe-1-1-1-9``
+   * - 4, 1, 4, 9
+     - 530 cycles
+     - 1,030 cycles
+     - ``make test-top-wipe-4-1-4-9``
+
+``make test-slow`` runs ``wipe_after_jobs`` and ``reset_wipe`` on the corner
+builds, and ``make test-top-wipe-<build>`` runs them on a corner build that
+is already built.
+
+A ``LOAD_KEY``, ``SIGN`` or ``SIGN_DET`` held in its head buffer by the wipe
+counts those cycles as waiting cycles (see `Cycle count`_). A ``VERIFY`` does
+not wait for the wipe, and a ``ZEROIZE`` is not held back by it (see
+`Dispatch`_).
+
+A ``LOAD_KEY`` whose key fails its checks completes ``INVALID``, and its
+status is fixed in the cycle in which context F hands its entry over. Context
+F starts its wipe in that cycle, and the regions the ``LOAD_KEY`` overwrote
+are wiped again, one row of every region a cycle, 2^(MAX_LOGN+1) rows. The
+entry enters the completion FIFO only once that region wipe has finished.
+With the writer idle and no entry ahead, ``m_axi_awvalid`` rises for it
+2^(MAX_LOGN+1) + 9 cycles after the hand-over (2,057 cycles at ``MAX_LOGN``
+10, ``make test-top-zeroize_after_rejected_key``), and these cycles are part
+of the job's ``cycles``. Context F takes no other job before then. A
+``ZEROIZE`` of those regions dispatched in the hand-over cycle or later takes
+the region wipe over and the ``LOAD_KEY`` still completes ``INVALID``. Its
+entry then no longer waits for the region wipe: ``m_axi_awvalid`` rises for it
+8 cycles after the dispatch of the ``ZEROIZE`` (with the writer idle and no
+entry ahead), and the ``ZEROIZE`` writes its own entry after the region wipe
+and the wipe of context F. A ``ZEROIZE`` dispatched before the hand-over cuts
+the ``LOAD_KEY`` off, which then completes ``ABORTED`` (see `Stopping a
+job`_).
 
 Cycle count
 -----------
@@ -1352,10 +1423,11 @@ of both rows of the table of `Stopping a job`_. Context F runs the same wipe
 as after a job (see `Wipe after a job`_), and context V clears every quarter
 of its partition of the NTT memory and sponge 1. ``STATUS.WIPE_DONE`` is set
 when all of these wipes have finished, and no job is dispatched before that.
-At the default build ``WIPE_DONE`` is set 2,054 cycles after ``rst_n`` rises
-(``make test-top-reset_wipe``). The wipe of the key regions, one row of every
-region a cycle, sets that length, and contexts F and V are free again 1,046
-cycles after ``rst_n`` rises. A reset during any job or wipe therefore leaves
+``WIPE_DONE`` is set 2^(MAX_LOGN+1) + 6 cycles after ``rst_n`` rises (2,054
+cycles at the default build, table in `Wipe after a job`_). The wipe of the
+key regions, one row of every region a cycle, sets that length. At the
+default build contexts F and V are free again 1,046 cycles after ``rst_n``
+rises. A reset during any job or wipe therefore leaves
 none of its words in those stores once ``WIPE_DONE`` is set.
 The constant store is not wiped. After a bus fault during the wipe after
 reset, ``WIPE_DONE`` stays clear until the next reset.

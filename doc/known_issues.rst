@@ -129,14 +129,6 @@ Features and behaviour
        lane registers of the NTT core are shared with context V and drain to
        zero only once the core is idle, so a VERIFY that runs while context
        F wipes may leave its own words there.
-   * - Wipe length known at one build only
-     - The wipe after an F job took 1,042 cycles at the default build, after
-       logn 2 and 3 jobs (``make test-top-wipe_after_jobs``) and after logn 9
-       jobs (``make test-top-wipe_after_jobs_logn9``, in ``make test-full``,
-       which passed). After reset ``WIPE_DONE`` was set 2,054 cycles after
-       ``rst_n`` rose at the default build (``make test-top-reset_wipe``).
-       doc/interface.rst gives only an approximate formula for other builds,
-       because no corner build (FP_PIPES 1 or ``MAX_LOGN`` 9) was measured.
    * - Only part of the V partition is cleared after a normal VERIFY
      - After a VERIFY that completes normally, only the first quarter of the
        V partition of the NTT memory is cleared. It holds the public key, the
@@ -163,22 +155,30 @@ Features and behaviour
        seen. rf_fpu now asserts that a NaN result follows only a NaN,
        infinite or very large operand or an invalid operation, and rf_keyx that
        a NaN leaf is always rejected.
-   * - The entry of a rejected LOAD_KEY waits for its region wipe
-     - A LOAD_KEY whose key fails its checks hands its INVALID entry over
-       and starts the F wipe, and with nothing queued behind it the entry is
-       written 2,057 cycles after the hand-over, once its region is
-       wiped (``make test-top-zeroize_after_rejected_key``). doc/interface.rst
-       says that the wipe starts as the entry is handed on to the completion
-       FIFO, with ``m_axi_awvalid`` rising 4 cycles after the entry enters
-       it when the writer is idle. When a ZEROIZE of the region is
-       dispatched 43 to 55 cycles into the wipe, the entry is written 57 to
-       69 cycles after the hand-over and the LOAD_KEY still completes
-       INVALID. A ZEROIZE dispatched before the hand-over cuts the job off,
-       so taking the hand-over as the start of the wipe gives INVALID and
-       taking it as the entry's arrival in the FIFO gives ABORTED.
-       ``zeroize_after_rejected_key`` follows the first reading and does not
-       check when the INVALID entry is written. Firmware that waits for the
-       INVALID entry before it posts a ZEROIZE finds the F wipe over.
+   * - A rejected LOAD_KEY holds context F through its region wipe
+     - The INVALID entry of a LOAD_KEY whose key fails its checks is formed
+       only once its regions have been wiped again, and ``m_axi_awvalid``
+       rises for it 2^(MAX_LOGN+1) + 9 cycles after the hand-over (2,057 at
+       the default build). Context F takes no other job before the entry
+       has entered the completion FIFO, so an F job of another queue on
+       another key waits about 1,000 cycles longer than after the wipe of
+       1,042 cycles that follows any other F job. This follows from the
+       design and has not been run. A ZEROIZE of the
+       regions dispatched during that wipe takes it over, and the INVALID
+       entry is then written 8 cycles after the ZEROIZE's dispatch, while
+       the region is still being wiped, although the status table of
+       doc/interface.rst says that such a LOAD_KEY leaves the region empty
+       and wiped. Only the ZEROIZE's entry, written after its wipe, shows
+       that the region is wiped.
+   * - ``STATUS.IDLE`` does not show the end of a fault wipe
+     - After a bus fault the transfer that timed out keeps ``IDLE`` clear
+       as long as its owner waits for it, which after a fault on a job's
+       transfer or a completion write is until reset. Firmware that waits
+       for ``IDLE`` before a planned reset waits for ever once a fault is
+       recorded, and must time the fault wipe (2^(MAX_LOGN+1) + 256 cycles
+       after the timeout count expires) instead. The case of a completion
+       write is run by ``idle_during_wipe``, and the other cases were found
+       by reading the design.
    * - A SIGN can take TRNG words after a bus timeout
      - rf_fctx closes ``trng_ready`` from the cycle after the fault is
        recorded, which is up to 8 cycles after the timeout count expires. A
@@ -202,9 +202,9 @@ Verification gaps
        each in a window seen at the ports, and requires the one stated
        outcome only where the windows do not overlap. Where they overlap it
        accepts the outcome of either order and counts the case. It takes a
-       ZEROIZE dispatched at once to be dispatched by t0 + 8, a figure that
-       doc/interface.rst does not state (``ZEROIZE_DISPATCH_LATEST`` in
-       ``dv/top/random_tests.svh``). The TRNG words of a SIGN without a
+       ZEROIZE dispatched at once to be dispatched by t0 + 6, as
+       doc/interface.rst states, and reads the dispatch inside ``rf_seq``
+       only to check that figure. The TRNG words of a SIGN without a
        burst that a ZEROIZE stops, or that may have been completed in its
        head buffer while another SIGN ran, are not counted. Each such SIGN
        may add up to 13 words to the count at the end, and the next SIGN
@@ -220,10 +220,9 @@ Verification gaps
        stores that the probe reads at its entry are zero by then.
        ``wipe_after_jobs``, ``zeroize_after_rejected_key`` and
        ``zeroize_during_f_wipe`` cannot tell whether the ZEROIZE waited.
-       doc/interface.rst gives the F wipe as about max(2^MAX_LOGN + 18,
-       2^MAX_LOGN / FP_PIPES + c) cycles, so the region wipe is the longer at
-       the other builds too unless c exceeds 2^MAX_LOGN, which has not been
-       measured.
+       The F wipe takes 2^MAX_LOGN + 18 cycles and the region wipe
+       2^(MAX_LOGN+1) rows at every build (doc/interface.rst), so the region
+       wipe is the longer at every build.
    * - Dispatch of a held LOAD_KEY taken from its cycles field
      - The ports do not show when a LOAD_KEY held by a ZEROIZE is
        dispatched, and ``rf_fctx`` takes the job only after the first wipe of
@@ -259,57 +258,27 @@ Verification gaps
        before the abort reached it or not, and the ports do not show which.
        The random and abort tests accept ``ABORTED`` or the normal status for
        it, and require ``ABORTED`` once a response came later.
-   * - Random seed 21 stops at the drain limit
-     - Seeds 4 to 23 of ``make test-full`` were run on the default build,
-       each alone with the arguments of ``make test-top-random_s<seed>``
-       (doc/test_plan.rst). Seeds 9, 14, 15 and 21 failed. Seeds 9, 14 and
-       15 failed on the TRNG bookkeeping of the testbench, and seed 9 also
-       on a SIGN aborted in its head buffer behind a VERIFY that the
-       testbench took for dispatched. Both were errors of the testbench,
-       which was fixed, and the three seeds now pass. Seed 21 posts six
-       LOAD_KEY jobs of its logn 9 key (about 214,000 cycles each) and 13
-       SIGN and SIGN_DET jobs that may run on that key (about 103,000 cycles
-       each), all in context F. Its drain allows 1,500,000 cycles after the
-       last post and ran out at cycle 1,659,989 with 53 jobs not completed
-       and no burst in flight. Descriptors were still being fetched up to
-       cycle 1,583,926, and two of the LOAD_KEY jobs at logn 9 had not
-       completed. With the fixed testbench, ``make test-top-random_s21``
-       fails the same way at the same cycles. To tell a slow drain from a
-       hang, seed 21 was run once more with the same build options, cases
-       and arguments on a scratch copy of the testbench outside the
-       repository, with the drain limit raised to 6,000,000 cycles after the
-       last post, the watchdog of the random test raised from 3,000,000 to
-       12,000,000 cycles, and a print of the jobs done after each
-       completion. Up to the old limit it followed the failed run (53 jobs
-       not completed, 67 done, last descriptor in at cycle 1,583,926). At
-       cycle 1,659,989 context F was running the logn 9 LOAD_KEY of queue 0
-       fetched at cycle 1,582,916, which completed at cycle 1,798,389. Jobs
-       kept completing, the longest stretch without a completion being one
-       logn 9 LOAD_KEY (215,200 cycles). All 120 jobs had completed at cycle
-       2,311,189, 2,151,200 cycles after the last post at cycle 159,989,
-       and the run passed every check of the final state and printed
-       ``TEST PASSED random_s21 (120 jobs, 2312137 cycles)``. The engine is
-       therefore not hung: the six logn 9 LOAD_KEY jobs (about 214,000
-       cycles each) and the logn 9 SIGN and SIGN_DET jobs (about 103,000
-       each) run one at a time in context F and need more than the drain
-       allows. The limit is a threshold of the test and has not been
-       changed, so seed 21 still fails in ``make test-full`` and stays in
-       ``dv/top/known_failures.txt``.
+   * - The random test's watchdog is not derived from its jobs
+     - The drain limit of ``random_s<seed>`` is the sum of the bounds of the
+       jobs still without a completion (doc/test_plan.rst), 4,396,165 cycles
+       for seed 21, but the watchdog of the random test still stops every
+       seed 3,000,000 cycles after the test starts. Seed 21 ends at cycle
+       2,312,137. A seed whose jobs need longer would stop at the watchdog
+       although within its drain limit.
    * - The larger key of a random seed may never be loaded
      - The key of logn 4 to 9 of a full seed is version 2 of slot 1 half 0,
        and is only loaded when a LOAD_KEY of that region picks version 2.
        In seed 6 none does, so its logn 6 key is never loaded or used. Of
        the 20 full seeds, only seeds 12 and 18 load a key of logn 6.
-   * - Limit of t0 + 16 on any burst of a stopped job
-     - The random and abort tests fail a stopped job that presents any burst
-       address after t0 + 16, a limit that doc/interface.rst does not state
-       (it allows two bursts per direction after t0 + 4, and a queued address
-       can be held back by the memory model). It did not fire in any test or
-       seed run on the current design. On an earlier design it fired in
-       seeds 4 and 14, where it was not recorded whether the late address was
-       one of those queued. The random test now prints, for a late address,
-       the cycle from which VALID had been high without a break on its
-       channel and the cycles of READY low in that run.
+   * - The last address of a stopped job is not approached
+     - doc/interface.rst states that a stopped job presents its last burst
+       address by t0 + 2 (t0 + 9 after a ZEROIZE), later only by the address
+       cycles the slave refused since, a figure taken from the design. In
+       the abort tests no stopped job presented an address after its t0, and
+       the random seeds do not report how close they came, so no run has
+       come near the limit. No such figure is stated for a job dropped by a
+       bus fault. The testbench checks instead that no new address appears
+       later than 8 cycles after the fault is recorded.
    * - Crafted centers use the work-memory layout
      - ``make test-centers`` places the crafted target by a hierarchical
        write into the flop model of the work memory, so it depends on the

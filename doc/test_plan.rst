@@ -533,11 +533,19 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
      - A LOAD_KEY, a SIGN_DET and a SIGN at logn 2 and 3, each followed by
        the wipe probe once context F is free, and each again with a ZEROIZE
        of its key posted as its entry is written, checked at the ZEROIZE's
-       entry. Two SIGN and two SIGN_DET jobs back to back in one queue are
+       entry. The wipe after each of the first six jobs must last exactly
+       what doc/interface.rst states for the build, counted from the
+       hand-over of the entry to the first cycle in which context F is
+       free. Two SIGN and two SIGN_DET jobs back to back in one queue are
        compared with the model. ``wipe_after_jobs_logn9`` does the same at
-       logn 9 in ``make test-full``.
-     - passes, and ``wipe_after_jobs_logn9`` passes (16 jobs, 1,956,540
-       cycles)
+       logn 9 in ``make test-full``. On a build with one key slot the
+       second key goes to half 1 of slot 0.
+     - passes (32 jobs, 166,444 cycles, every wipe 1,042 cycles, ``make
+       test-top-wipe_after_jobs``). On the corner builds it passes with
+       every wipe 1,042 cycles at 4, 2, 3, 10 and 530 cycles at 1, 1, 1, 9
+       and 4, 1, 4, 9 (``make test-top-wipe-<build>``).
+       ``wipe_after_jobs_logn9`` passed (16 jobs, 1,956,540 cycles) before
+       the wipe length was checked.
    * - ``reset_wipe``
      - A logn 3 SIGN cut by ``rst_n`` halfway through ffSampling, timed by
        the ffSampling run of a SIGN_DET before it, and a SIGN whose entry is
@@ -546,10 +554,16 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
        in the V partition. At the cut the probe must find the work memory and
        both NTT partitions not zero (the V partition only for the cut wipe),
        and three cycles after ``WIPE_DONE`` rises every probed store must
-       read zero. A LOAD_KEY and a SIGN after each reset must match the
-       model. ``reset_wipe_logn9`` does the same at logn 9 in ``make
-       test-full``.
-     - passes, and ``reset_wipe_logn9`` passes (10 jobs, 1,168,415 cycles)
+       read zero. ``WIPE_DONE`` must rise exactly the stated
+       2^(MAX_LOGN+1) + 6 cycles after ``rst_n`` rises. A LOAD_KEY and a
+       SIGN after each reset must match the model. ``reset_wipe_logn9``
+       does the same at logn 9 in ``make test-full``.
+     - passes (10 jobs, 84,134 cycles, ``WIPE_DONE`` 2,054 cycles after
+       ``rst_n`` rose at both cuts, ``make test-top-reset_wipe``). On the
+       corner builds it passes with 2,054 cycles at 4, 2, 3, 10 and 1,030
+       cycles at 1, 1, 1, 9 and 4, 1, 4, 9 (``make
+       test-top-wipe-<build>``). ``reset_wipe_logn9`` passed (10 jobs,
+       1,168,415 cycles) before the length was checked.
    * - ``abort_during_f_wipe``
      - DR-15. A logn 3 LOAD_KEY, SIGN_DET and SIGN each end normally and are
        aborted while context F wipes after them, once 4 cycles and once 515
@@ -562,13 +576,19 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
      - passes
    * - ``idle_during_wipe``
      - DR-17. ``STATUS`` is read back to back, about every 4 cycles, from the
-       completion of a logn 3 LOAD_KEY, SIGN and SIGN_DET until ``IDLE`` is
-       set. No read may return ``IDLE`` for a cycle in which the probe shows
-       context F busy, and ``IDLE`` must be set within 2^MAX_LOGN cycles of
-       the context becoming free. The first read with ``IDLE`` set was 2 to 4
-       cycles after that (``make test-top-idle_during_wipe``). The exception
-       after a bus fault is not checked.
-     - passes
+       completion of a logn 3 LOAD_KEY, SIGN and SIGN_DET until a read falls
+       in the cycle after context F is free again or later. Each read is
+       judged by the cycle after its AR handshake. Every read before that
+       cycle must return ``IDLE`` clear and the first read from it on must
+       return ``IDLE`` set. Then AW of the completion write of a ZEROIZE in
+       queue 1 stalls until a bus timeout of 200 cycles, and ``STATUS`` is
+       read back to back from the cycle ``irq`` rises for the fault until
+       2^(MAX_LOGN+1) + 320 cycles later. Every read must return ``FAULT``
+       set and ``IDLE`` clear, and context F must be seen wiping.
+     - passes (4 jobs, 62,154 cycles, ``make test-top-idle_during_wipe``).
+       The first read with ``IDLE`` set fell 2 to 4 cycles after context F
+       was free, and 592 reads through the fault wipe returned ``IDLE``
+       clear.
    * - ``fault_during_trng_wait``
      - DR-21. A logn 3 SIGN waits for TRNG words with ``trng_valid`` low, and
        AW of the completion write of a ZEROIZE in queue 1 stalls until the
@@ -624,12 +644,22 @@ and 3, through ``make test-top``. DR numbers refer to doc/design_review.rst.
      - DR-19. LOAD_KEY of keys that fail the check on f, the NTRU equation
        and the leaf range, at logn 2 and 3, each followed by a ZEROIZE of its
        region from another queue, posted as context F hands over the INVALID
-       entry so that it arrives during the F wipe. The ZEROIZE must complete
-       OK with its entry written after context F has left its wipe and every
-       F store zero at that entry, and a SIGN_DET and a SIGN on the region
-       return INVALID. A rejected key and a ZEROIZE of an empty region are
-       then run alone, and the test prints their lengths.
-     - passes (20 jobs, 120,711 cycles)
+       entry so that it arrives during the wipe of the region. The LOAD_KEY
+       must complete INVALID, with ``m_axi_awvalid`` rising for its entry 9
+       to 14 cycles after the last R beat of the ZEROIZE's fetch (the
+       ZEROIZE's dispatch by t0 + 6, then 8 cycles), plus the write times of
+       entries written ahead. The ZEROIZE must complete OK with its entry
+       written after context F has left its wipe and every F store zero at
+       that entry, and a SIGN_DET and a SIGN on the region return INVALID. A
+       rejected key is then run alone, and ``m_axi_awvalid`` must rise for
+       its entry 2^(MAX_LOGN+1) + 9 cycles after the hand-over, plus the
+       write times of entries written ahead. A ZEROIZE of an empty region is
+       run alone, and the test prints its length.
+     - passes (20 jobs, 120,711 cycles, ``make
+       test-top-zeroize_after_rejected_key``). The ZEROIZE jobs arrived 43,
+       52 and 55 cycles after the hand-over, and each INVALID entry was
+       written 14 cycles after the arrival. The rejected key alone was
+       written 2,057 cycles after the hand-over.
    * - ``zeroize_during_f_wipe``
      - DR-18. A logn 2 and a logn 3 SIGN, a ZEROIZE of its key from a second
        queue posted as the SIGN's entry is written, and a LOAD_KEY of a new
@@ -728,18 +758,26 @@ build. Every boot checks the ``BUILD`` register against the parameters.
    * - 1, 1, 1, 9
      - ``top-1-1-1-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
-       ``tape_flush_between_jobs``, ``max_logn_half_one``
+       ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
+       ``max_logn_half_one``
      - ``degree_4`` to ``degree_9``
    * - 4, 2, 3, 10
      - ``top-4-2-3-10``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
-       ``tape_flush_between_jobs``
+       ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``
      - ``degree_4`` to ``degree_10``
    * - 4, 1, 4, 9
      - ``top-4-1-4-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
-       ``tape_flush_between_jobs``, ``max_logn_half_one``
+       ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
+       ``max_logn_half_one``
      - ``degree_4`` to ``degree_9``
+
+``wipe_after_jobs`` and ``reset_wipe`` check the wipe lengths that
+doc/interface.rst states for the build they run on, which ``gen_cases.py``
+writes into their cases, and are left out of the comparison below. ``make
+test-top-wipe-<build>`` runs the two on a corner build that is already
+built.
 
 Each SIGN_DET of ``build_sign_det``, of the degree tests and of
 ``tape_flush_between_jobs`` carries a name made of its key and message. A
@@ -932,6 +970,43 @@ requires the one outcome the rules give:
   one queue written in descriptor order, and at most the stated completion
   bound after an abort, grown by the entries written ahead of it.
 
+An aborted job must present its last burst address by t0 + 2 of the abort,
+later only by the address cycles the slave refused on that channel from
+t0 + 1 on. A ZEROIZE posted with its queue and context Z free and no other
+ZEROIZE waiting is taken as dispatched by t0 + 6 of the last R beat of its
+fetch (doc/interface.rst). The testbench also reads the dispatch of each
+ZEROIZE at ``rf_seq``, and fails when one that it judges against an F job of
+its region and takes as dispatched at once came later.
+
+The drain after the last post detects a hang. Its limit is the sum of the
+bounds of the jobs still without a completion when the drain starts, each
+taken from this table, and every run prints it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Job
+     - Bound in cycles, at logn L
+   * - LOAD_KEY
+     - 600,000 x 2^(L-10) + 4,288
+   * - SIGN, SIGN_DET
+     - 320,000 x 2^(L-10) x (1 + r) + 4,288, with L the logn of the key and
+       r the norm restarts of the model's outcome, the largest over the
+       outcomes the job may have
+   * - VERIFY
+     - 18,000 x 2^(L-10) + 4,288
+   * - ZEROIZE, or a logn outside 2 to ``MAX_LOGN``
+     - 4,288
+
+600,000, 320,000 and 18,000 cycles are the targets of a LOAD_KEY, a SIGN and a
+VERIFY at logn 10 in doc/architecture.rst. Halving them per step of logn never
+falls below a cost that grows as n log n, and a SIGN repeats ffSampling and
+the steps after it for every norm restart. 4,288 cycles, at the default build
+of the random test, is the completion bound of a stopped LOAD_KEY
+(2^(MAX_LOGN+2) + 192 in doc/interface.rst), which covers the fetch, the wipe
+of context F after a job, the region wipe of a rejected key and the entry.
+
 Cases the ports cannot decide are listed in doc/known_issues.rst. Each run
 prints how many were decided and how many were left open. Seeds 2 and the even
 seeds from 4 run with the memory model holding ``m_axi_awready`` until
@@ -947,22 +1022,24 @@ every logn from 2 to 10 is in the mix. A key of logn 10 takes both regions of
 its slot, which the region bookkeeping of the test does not follow, so
 logn 10 appears in VERIFY jobs only.
 
-Seeds 4 to 23 were run on the default build, one or two at a time, each
-alone with ``run_tests.py --strict`` and the arguments of
-``make test-top-random_s<seed>``, first with the testbench as it stood and
-then with its TRNG and head-buffer bookkeeping fixed. The larger key is
-version 2 of slot 1 half 0. The logn columns list the LOAD_KEY and VERIFY
-descriptors of each seed that name a logn from 2 to 10. Cycles are those of
-the run with the original testbench, whose stimulus the fix does not change,
-and for seed 21 those up to the end of its failed run. Wall time is that of
-the same run, on a machine shared with other simulations and builds. Every
-seed has now been run with the fixed testbench. The last seven (8, 13, 16,
-17, 18, 20 and 21) were run on one build of the tree of commit 04307ba,
-each with ``make test-top-random_s<seed>`` once the build and the cases
-were made, at most two at a time. They printed the same cycle counts as
-their original runs. Seeds 8, 13, 16, 17, 18 and 20 passed in 128, 40, 36,
-32, 50 and 40 s of simulation, and seed 21 failed again at the drain limit
-after the same 1,680,047 cycles.
+Seeds 4 to 23 were run on the default build, one or two at a time, each alone
+with ``run_tests.py --strict`` and the arguments of ``make
+test-top-random_s<seed>``, first with the testbench as it stood and then with
+its TRNG and head-buffer bookkeeping fixed. The larger key is version 2 of
+slot 1 half 0. The logn columns list the LOAD_KEY and VERIFY descriptors of
+each seed that name a logn from 2 to 10. Cycles are those of the run with the
+original testbench, whose stimulus the fix does not change, and for seed 21
+those of its run with the drain limit derived from its jobs. Wall time is that
+of the same run, on a machine shared with other simulations and builds. Every
+seed has now been run with the fixed testbench. The last seven (8, 13, 16, 17,
+18, 20 and 21) were run on one build of the tree of commit 04307ba, each with
+``make test-top-random_s<seed>`` once the build and the cases were made, at
+most two at a time. They printed the same cycle counts as their original runs.
+Seeds 8, 13, 16, 17, 18 and 20 passed in 128, 40, 36, 32, 50 and 40 s of
+simulation, and seed 21 failed again at the drain limit after the same
+1,680,047 cycles. With the drain limit derived from its jobs, 4,396,165
+cycles, seed 21 passes, its jobs having drained 2,151,200 cycles after the
+last post (``make test-top-random_s21``).
 
 .. list-table::
    :header-rows: 1
@@ -1116,10 +1193,10 @@ after the same 1,680,047 cycles.
      - 9
      - 2, 3, 9
      - 2, 3, 8, 9
-     - 1,680,047
+     - 2,312,137
      - stops at the drain limit with 53 jobs not completed
-     - stops at the drain limit with 53 jobs not completed
-     - 257
+     - passes with the derived drain limit
+     - 162
    * - 22
      - 4
      - 2, 3, 4
@@ -1147,12 +1224,13 @@ fetch while a logn 9 VERIFY ahead of it in queue 3 still ran. The
 testbench took the queue as free from the last response of that VERIFY,
 which comes long before its entry, so it judged the SIGN as stopped in
 flight. The fixed testbench judges it by the head-buffer rule, which it
-meets. Seed 21 fails the same way with the fixed testbench. With the drain
-limit raised to 6,000,000 cycles on a scratch copy of the testbench, not
-committed, it completed all 120 jobs by cycle 2,311,189 and passed every
-check, so the limit, not the engine, stops it (doc/known_issues.rst).
+meets. Seed 21 failed the same way with the fixed testbench, because the
+drain then allowed a fixed 1,500,000 cycles after the last post, less than
+its six logn 9 LOAD_KEY jobs take one at a time in context F. With the drain
+limit derived from the jobs it passes every check.
 
-Every failing seed is listed in ``dv/top/known_failures.txt``.
+A failing seed is listed in ``dv/top/known_failures.txt``, which lists none
+now.
 
 Aborts
 ~~~~~~
@@ -1174,9 +1252,10 @@ A stopped job must meet each of these:
    * - Bursts presented later, at most 2 per direction
      - after t0 + 4
      - after t0 + 12
-   * - No burst presented (testbench limit)
-     - after t0 + 16
-     - after t0 + 24
+   * - Last burst address presented, later only by the address cycles
+       the slave refused on its channel from t0 + 1 (t0 + 8) on
+     - by t0 + 2
+     - by t0 + 9
    * - Write beats first presented carry zero data
      - from t0 + 2
      - from t0 + 9
@@ -1187,6 +1266,11 @@ A stopped job must meet each of these:
 The entry must be written within the completion bound of doc/interface.rst,
 grown by the entries written ahead of it, and the wipe probe must show the
 context's stores zero when it is written.
+
+In ``make test-top-abort_latency``, ``abort_signature_write``,
+``abort_mid_sampling``, ``zeroize_mid_sampling`` and
+``zeroize_during_load_key`` no stopped job presented a burst address after
+its t0, so the last-address check passed without being approached.
 
 ``abort_latency`` places its aborts at 200, 500 and 800 per mille of a
 reference job of the same kind. For a LOAD_KEY, SIGN or SIGN_DET both
