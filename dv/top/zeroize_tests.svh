@@ -11,6 +11,11 @@ localparam longint ZEROIZE_REGION_WIPE = longint'(1) << (MAX_LOGN + 1);
 // the stimulus needs the ZEROIZE's descriptor well inside the F wipe
 localparam longint ZEROIZE_WIPE_MARGIN = 100;
 
+// with the writer idle, AWVALID rises for the INVALID entry of a rejected key this long after context F hands
+// it over, once its regions are wiped, or this long after a ZEROIZE that takes the regions is dispatched
+localparam longint REJECTED_ENTRY_AFTER_HANDOVER = (longint'(1) << (MAX_LOGN + 1)) + 9;
+localparam longint REJECTED_ENTRY_AFTER_ZEROIZE = 8;
+
 function automatic bit zeroize_arrived(int id);
   return j_fetched[id] && j_rlast_cycle[id] > j_ar_cycle[id];
 endfunction
@@ -114,6 +119,7 @@ task automatic zeroize_cut(int id);
   t0 = j_rlast_cycle[zeroize];
   abort_stop_after = t0 + STOP_START_ZEROIZE;
   abort_zero_from = t0 + ZERO_DATA_FROM_ZEROIZE;
+  stop_watch(t0, STOP_ADDRESS_LATEST_ZEROIZE);
   if (phase == ZEROIZE_FIRST_WIPE) begin
     $display("%s: t0 %0d cycles after the LOAD_KEY arrived, rf_fctx %s", what, t0 - start,
              job_dispatch[id] == 0 ? "never took it" : $sformatf("took it %0d cycles after it arrived",
@@ -135,7 +141,7 @@ task automatic zeroize_cut(int id);
   wait_done(zeroize + 1);
   probe_sample(1'b0);
   zeroize_check_order(id, zeroize, what);
-  check_stopped(id, t0, STOP_BOUND_ZEROIZE, 1'b1, what);
+  check_stopped(id, t0, STOP_ADDRESS_LATEST_ZEROIZE, 1'b1, what);
   aborted_job = -1;
 endtask
 
@@ -168,6 +174,8 @@ task automatic zeroize_rejected(int load);
   int zeroize;
   longint handover;
   longint wipe_end;
+  longint earliest;
+  longint latest;
   longint give_up;
   string what;
   zeroize = int'(param($sformatf("rejected_%0d", load)));
@@ -201,15 +209,27 @@ task automatic zeroize_rejected(int load);
                    wipe_end - j_aw_cycle[zeroize]));
   end
   check_zeroize_stores(zeroize, what);
+
+  // the ZEROIZE arrives with its queue and context Z free, so it is dispatched between its last R beat and
+  // ZEROIZE_DISPATCH_LATEST cycles later, and the LOAD_KEY's entry follows that dispatch
+  earliest = j_rlast_cycle[zeroize] + 1 + REJECTED_ENTRY_AFTER_ZEROIZE;
+  latest = j_rlast_cycle[zeroize] + ZEROIZE_DISPATCH_LATEST + REJECTED_ENTRY_AFTER_ZEROIZE +
+           cpl_ahead_time(j_cpl_slot[load], j_rlast_cycle[zeroize]);
+  if (j_aw_cycle[load] < earliest || j_aw_cycle[load] > latest) begin
+    fail($sformatf("the INVALID entry was written %0d cycles after the ZEROIZE arrived, outside %0d to %0d",
+                   j_aw_cycle[load] - j_rlast_cycle[zeroize], earliest - j_rlast_cycle[zeroize],
+                   latest - j_rlast_cycle[zeroize]));
+  end
   $display("%s: LOAD_KEY %s with its entry written %0d cycles after the hand-over, wipe of %0d cycles, ZEROIZE arrived %0d cycles into it, entry written %0d cycles after it ended and %0d after the arrival",
            what, status_name(j_status_seen[load]), j_aw_cycle[load] - handover, wipe_end - handover,
            j_rlast_cycle[zeroize] - handover, j_aw_cycle[zeroize] - wipe_end,
            j_aw_cycle[zeroize] - j_rlast_cycle[zeroize]);
 endtask
 
-// a rejected key with nothing behind it, for the time from the hand-over to its entry
+// a rejected key with nothing behind it, whose entry waits for the wipe of its region
 task automatic zeroize_rejected_alone(int load);
   longint handover;
+  longint latest;
   longint give_up;
   step = $sformatf("rejected logn %0d LOAD_KEY job %0d alone", j_logn[load], load);
   wait_f_wipe();
@@ -219,6 +239,12 @@ task automatic zeroize_rejected_alone(int load);
   while (f_done_cycle == handover && cycle < give_up) @(negedge clk);
   handover = f_done_cycle;
   wait_done(load);
+  latest = handover + REJECTED_ENTRY_AFTER_HANDOVER + cpl_ahead_time(j_cpl_slot[load], handover);
+  if (j_aw_cycle[load] < handover + REJECTED_ENTRY_AFTER_HANDOVER || j_aw_cycle[load] > latest) begin
+    fail($sformatf("the INVALID entry was written %0d cycles after the hand-over, stated %0d and %0d for the entries ahead",
+                   j_aw_cycle[load] - handover, REJECTED_ENTRY_AFTER_HANDOVER,
+                   latest - handover - REJECTED_ENTRY_AFTER_HANDOVER));
+  end
   $display("%s: %s with its entry written %0d cycles after the hand-over", step, status_name(j_status_seen[load]),
            j_aw_cycle[load] - handover);
 endtask
