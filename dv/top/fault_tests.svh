@@ -281,7 +281,7 @@ task automatic fault_abort_error(int id);
   fault_wait_entry(id, what);
   u_mem.clear_injections();
   probe_sample(1'b0);
-  check_stopped(id, t0, STOP_BOUND, 1'b0, what);
+  check_stopped(id, t0, STOP_ADDRESS_LATEST, 1'b0, what);
   aborted_job = -1;
 endtask
 
