@@ -14,83 +14,52 @@ Targets and measurements
 
    * - Item
      - Reason
-   * - Timing at 333 MHz is not shown to be met after placement
-     - ``make synth`` of the default full-size build, on the RTL with the
-       registered abort and tree stack push of rf_keyx, gives a worst setup
-       slack of +361.7 ps (no failing endpoint) at the slow corner before
-       placement, with high-fanout nets unbuffered. The tightest endpoints
-       are the NTT memory macro inputs (+361.7 ps), the rf_fft item register
-       (+677.1 ps) and the NTT core lanes (+775.4 ps). The synthesis before
-       that change gave -753.8 ps, with every failing endpoint in the tree
-       stack of rf_keyx. Paths from the reset synchronizer are left out,
-       because the reset net is unbuffered before placement, and are timed
-       as recovery and removal checks only in a layout. Wires after placement
-       will eat into the margins, and no unit layout has been routed (see
-       below). The revised in-flight rule, which lets a queue whose entry
-       enters the completion FIFO be dispatched again in the same cycle, the
-       zero hold of the F datapath during every wipe and the rf_dma
-       read-buffer clear came after that synthesis and have not been timed.
+   * - Timing at 333 MHz is shown after placement for three units only
+     - ``make synth`` of the default full-size build of the current RTL gives
+       a worst setup slack of +450.9 ps (no failing endpoint) at the slow
+       corner before placement, with high-fanout nets unbuffered. The
+       tightest endpoints are the squared-norm register of the rf_ntt
+       context port (+450.9 ps, 56 levels from the rf_keyx state through the
+       coefficient input) and the rf_fft item register (+633.6 ps). Paths
+       from the reset synchronizer are left out, because the reset net is
+       unbuffered before placement, and are timed as recovery and removal
+       checks only in a layout. Wires after placement will eat into these
+       margins. rf_fp_mul, rf_ntt and rf_keyx are laid out and routed alone
+       (``make pnr``), and paths between units are timed only by ``make
+       synth``.
    * - The whole engine is not laid out
-     - At about 930,000 cells the engine is beyond this machine, where about
+     - At about 976,000 cells the engine is beyond this machine, where about
        30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.
-       ``make pnr`` lays out rf_fp_mul, rf_ntt and rf_keyx alone. Paths
-       between units are timed only by ``make synth``, before placement.
-   * - rf_ntt keeps the engine's port budget
-     - ``syn/constraint.sdc`` gives rf_fp_mul and rf_keyx the arrival and
-       required times at their boundary in the whole-engine synthesis
-       (``make pnr-boundary`` on the netlist of ``make synth``). That
-       synthesis was of the RTL before the revised in-flight rule, the zero
-       hold of the F datapath during every wipe and the rf_dma read-buffer
-       clear, none of which changes either unit's ports. It flattened rf_ntt
-       into its parent, so rf_ntt has no boundary there and every one of its
-       ports keeps the 900 ps maximum and 100 ps minimum delay of the
-       engine's own ports. The rf_fp_mul and rf_keyx layouts were made under
-       that budget too and were only timed again under the boundary delays.
-   * - rf_keyx and rf_ntt are not routed
-     - ``make pnr`` has run twice on rf_keyx and on rf_ntt, both times on a
-       machine shared with simulation runs. rf_keyx first stopped at pin
-       placement and then in the resizing after global placement. Its second
-       full run was stopped at 40 % of the router's first pass with 1,234
-       violations, to free the machine. After global routing it has setup
-       slack +591.1 ps at WC, hold +26.2 ps at BC, recovery +1,489.2 ps and
-       removal +40.1 ps under the port budget it was laid out with (``make
-       pnr-report BLOCK=rf_keyx PNR_STAGE=grt``). Under the boundary delays
-       the setup slack is +212.2 ps and hold misses by 27.8 ps (TNS
-       -6,784.2 ps), because its hold repair worked to the 100 ps budget
-       while some inputs arrive 39 ps after the clock. A run made under the
-       boundary delays is needed. rf_ntt was stopped after the clock tree in
-       its first run, on the RTL before its registers were drained to zero
-       when idle. Its second run, on the current RTL, was started late and
-       stopped in global routing. After its clock tree it has setup slack
-       +3.7 ps at WC, hold +0.2 ps at BC, recovery +1,593.5 ps and removal
-       +5.2 ps, with parasitics estimated from placement (``make pnr-report
-       BLOCK=rf_ntt PNR_STAGE=cts``), margins that routed wires will likely
-       consume. The requirement of a routed
-       layout with no negative slack and no DRC violation is met by
-       rf_fp_mul only.
-   * - ``make gls`` failed on the earlier rf_ntt
-     - In the rf_ntt netlist after the clock tree, of the RTL before the NTT
-       port, core and lane registers were drained to zero when idle and the
-       bank read registers cleared on a flush, coef_out of each context was
-       unknown from reset until that context's first coefficient, while its
-       coef_out_valid was low (128 of the first 10,000 cycles, from cycle 4).
-       The RTL run gives 0 there, and every other output matched. The current
-       rf_ntt, synthesized by ``make pnr`` and replayed for its first 1,000
-       cycles (``make gls BLOCK=rf_ntt GLS_CYCLES=1000`` with ``GLS_NETLIST``
-       set to that netlist), matched in every compared cycle. It has not been
-       laid out.
-   * - The gate-level replay is short and runs on one routed netlist
+   * - Two unit layouts were made under earlier boundary delays
+     - rf_fp_mul and rf_keyx were laid out under the boundary delays of a
+       synthesis of the RTL before the revised in-flight rule, the zero hold
+       of the F datapath and the rf_dma read-buffer clear. The delays now in
+       ``syn/constraint.sdc`` come from a ``make synth`` of the RTL before the
+       NTT memory request registers and the TRNG change. Both units meet
+       every check under either set (``make pnr-report`` with and without
+       ``PNR_RETIME_SDC``, README), but their hold repair worked to the
+       earlier delays. No boundary delay was taken from the synthesis of the
+       current RTL, whose changes are inside rf_ntt, rf_dma and rf_fctx and
+       change no port of the three units.
+   * - rf_ntt is not shown routed
+     - ``make pnr BLOCK=rf_ntt`` of the current RTL, under the boundary delays
+       of ``syn/constraint.sdc``, was still in detailed routing when these
+       figures were recorded. After its clock tree it has setup slack
+       +414.2 ps at WC and +1,382.5 ps at BC, hold +43.9 ps at WC and +1.4 ps
+       at BC, recovery +1,555.1 and +1,895.1 ps and removal +50.1 and
+       +11.2 ps (``make pnr-report BLOCK=rf_ntt PNR_STAGE=cts``). The hold
+       and removal margins at BC are small, and routed wires may turn them
+       negative. The requirement of a routed layout with no negative slack
+       and no DRC violation is met by rf_fp_mul and rf_keyx.
+   * - The gate-level replay covers the start of each recording
      - The platform's cell models run a few dozen cycles a second in Icarus,
        so ``make gls`` replays the first 10,000 cycles of each recording
-       (rf_fp_mul 251,392 recorded cycles, rf_ntt 135,310, rf_keyx 80,843).
-       Only rf_fp_mul is routed, and its routed netlist matched in all 9,995
-       compared cycles (``make gls BLOCK=rf_fp_mul``). rf_keyx was replayed
-       as synthesized by ``make pnr`` for 23,000 cycles, because the
-       F-context test leaves it idle until cycle 20,500, and rf_ntt after
-       the clock tree of its first layout (``GLS_NETLIST``).
+       (rf_fp_mul 251,392 recorded cycles, rf_ntt 135,310, rf_keyx 80,843),
+       and rf_keyx 23,000 (``GLS_CYCLES=23000``), because the F-context test
+       leaves it idle until cycle 20,500.
    * - ``make gls-top`` has not run to its end on a whole-engine netlist
-     - The netlist of the smallest build (``make synth SYNTH_BUILD=1-1-1-9``,
-       current tree) has 699,222 cells, 627,621 of them combinational.
+     - The netlist of the smallest build (``make synth SYNTH_BUILD=1-1-1-9``, of
+       the RTL before the NTT memory request registers and the TRNG change) has 699,222 cells, 627,621 of them combinational.
        ``make gls-top SYNTH_BUILD=1-1-1-9`` was started five times, with the
        combinational cells written as assign lines, on a machine shared with
        layout and synthesis runs. In the furthest run Verilator wrote 1.2 GB

@@ -170,50 +170,46 @@ the target that printed it.
 | VERIFY during a logn 10 SIGN or LOAD_KEY | at most 8,340 cycles at logn 9 and 15,629 at logn 10 | `make test-full` (`verify_during_f_jobs`) | at most 9,000 and 18,000 |
 | LOAD_KEY logn 10 | 445,761 to 445,801 cycles over 24 jobs | `make perf` | at most 600,000 |
 | SIGN, SIGN_DET, LOAD_KEY inside the F context | SIGN 104,293 and 206,451, SIGN_DET 103,595 and 206,288 at logn 9 and 10, LOAD_KEY 443,677 at logn 10; before pass chaining 110,617, 218,495, 109,920, 218,334 and 515,181 | `make perf-fctx` | none at this boundary |
-| F-context wipe after a normal job | 1,042 cycles at MAX_LOGN 10, from the cycle after the entry leaves the F context until it is free, after jobs of logn 2, 3 and 9, about max(2^MAX_LOGN + 18, 2^MAX_LOGN / FP_PIPES + c) at other builds (doc/interface.rst) | `make test-top-wipe_after_jobs`, `make test-top-wipe_after_jobs_logn9` | none |
-| Wipe after reset | `STATUS.WIPE_DONE` 2,054 cycles after `rst_n` rises at MAX_LOGN 10, set by the key-region wipe, with contexts F and V free after 1,046 | `make test-top-reset_wipe` | none |
+| F-context wipe after a normal job | 2^MAX_LOGN + 18 cycles from the cycle after the entry leaves the F context until it is free: 1,042 at the default build and at 4-2-3-10, 530 at 1-1-1-9 and 4-1-4-9, after jobs of logn 2 and 3 (and logn 9 at the default build) | `make test-top-wipe_after_jobs`, `make test-top-wipe-<build>`, `make test-top-wipe_after_jobs_logn9` | none |
+| Wipe after reset | `STATUS.WIPE_DONE` 2^(MAX_LOGN+1) + 6 cycles after `rst_n` rises, set by the key-region wipe: 2,054 at MAX_LOGN 10 (contexts F and V free after 1,046 at the default build) and 1,030 at MAX_LOGN 9 | `make test-top-reset_wipe`, `make test-top-wipe-<build>` | none |
 | Back-to-back SIGN of one queue, logn 3 | entries 5,440 cycles apart, of which the second job counts 4,429, so the wipe holds the next job about 1,010 cycles (1,018 for SIGN_DET) | `make test-top-wipe_after_jobs` | none |
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
-| Synthesis, default build at full size | 984,000 cells, 250,902 um2, 89 macros, worst setup slack +361.7 ps (WNS 0, TNS 0) at the slow corner before placement, reset synchronizer paths left out; the tightest endpoints are the NTT memory macro inputs | `make synth` | no negative slack at 3.0 ns |
-| Layout of rf_fp_mul | 22,749 cells, 45.3 % of a 6,357 um2 core, routed with no router DRC violation and 80,448 um of wire. Setup slack +585.6 ps at WC and hold slack +42.5 ps at BC under the port budget it was laid out with, +736.7 ps and +17.1 ps under the boundary delays of `syn/constraint.sdc` (`PNR_RETIME_SDC`), TNS 0 in both; no reset, so no recovery or removal check | `make pnr BLOCK=rf_fp_mul`, `make pnr-report BLOCK=rf_fp_mul` | routed, no negative setup slack at WC, no negative hold slack at BC, no DRC violation |
-| Layout of rf_ntt | 40,362 cells and 16 fakeregfile_128x64 macros, 46.5 % of a 20,354 um2 core. After the clock tree, setup slack +3.7 ps at WC, hold +0.2 ps at BC, recovery +1,593.5 ps at WC, removal +5.2 ps at BC, under the port budget. Not routed | `make pnr-report BLOCK=rf_ntt PNR_STAGE=cts` | as above |
-| Layout of rf_keyx | 17,812 cells, 17.5 % of an 11,386 um2 core sized for its 4,061 ports. After global routing, under the port budget it was laid out with, setup slack +591.1 ps at WC, hold +26.2 ps at BC, recovery +1,489.2 ps at WC and removal +40.1 ps at BC. Under the boundary delays of `syn/constraint.sdc`, setup +212.2 ps and hold -27.8 ps (TNS -6,784.2 ps). Detailed routing was stopped at 40 % of its first pass with 1,234 violations | `make pnr-report BLOCK=rf_keyx PNR_STAGE=grt`, with and without `PNR_RETIME_SDC` | as above |
+| Synthesis, default build at full size | 976,010 cells, 250,043 um2, 89 macros, worst setup slack +450.9 ps (WNS 0, TNS 0) at the slow corner before placement, reset synchronizer paths left out; the tightest endpoints are the squared-norm register of the rf_ntt context port, reached from the rf_keyx state through the coefficient input (56 levels) | `make synth` | no negative slack at 3.0 ns |
+| Layout of rf_fp_mul | 22,875 cells, 45.4 % of a 6,357 um2 core, routed with no router DRC violation and 79,843 um of wire. Setup slack +711.5 ps at WC and +1,053.0 ps at BC, hold +52.8 ps at WC and +44.2 ps at BC, TNS 0, under the boundary delays it was laid out with; +618.5, +891.0, +49.8 and +41.2 ps under the current `syn/constraint.sdc` (`PNR_RETIME_SDC`); no reset, so no recovery or removal check | `make pnr BLOCK=rf_fp_mul`, `make pnr-report BLOCK=rf_fp_mul` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
+| Layout of rf_ntt | 42,907 cells and 16 fakeregfile_128x64 macros, 46.9 % of a 20,889 um2 core, under its boundary delays. After the clock tree, setup slack +414.2 ps at WC and +1,382.5 ps at BC, hold +43.9 ps at WC and +1.4 ps at BC, recovery +1,555.1 and +1,895.1 ps, removal +50.1 and +11.2 ps, TNS 0, with parasitics estimated from placement. Detailed routing had not finished | `make pnr-report BLOCK=rf_ntt PNR_STAGE=cts` | as above |
+| Layout of rf_keyx | 20,277 cells, 15.2 % of a 14,249 um2 core sized for its 4,061 ports, which take all four edges. Routed with no router DRC violation and 170,338 um of wire. Under the boundary delays it was laid out with, setup slack +435.4 ps at WC and +877.3 ps at BC, hold +62.8 ps at WC and +37.5 ps at BC, recovery +1,492.3 and +1,842.2 ps, removal +65.9 and +63.9 ps, TNS 0. Under the current `syn/constraint.sdc` setup is +360.2 and +616.3 ps and the other checks are unchanged | `make pnr BLOCK=rf_keyx`, `make pnr-report BLOCK=rf_keyx` with and without `PNR_RETIME_SDC` | as above |
 
 The whole engine is synthesized and timed (`make synth`) but not laid out. At
-about 930,000 cells it is beyond this machine, where about 30,000 cells route
+about 980,000 cells it is beyond this machine, where about 30,000 cells route
 in an hour and 60,000 cells take 18 GB of its 24 GB. The layout covers three
 units that fit and whose paths set the clock: rf_fp_mul, the densest pipeline
 of the FP pipes and sampler lanes, rf_ntt with both context ports and its
 register-file macros, and rf_keyx, the slowest unit at synthesis. Each is laid
-out alone at its default configuration by `make pnr`. Only rf_fp_mul has
-been routed. The rf_fp_mul and rf_keyx layouts were made with every port at the
-engine's port budget (900 ps maximum, 100 ps minimum) and then timed again
-against the arrival and required times at their boundary in the whole-engine
-synthesis, which `syn/constraint.sdc` now holds (`make pnr-boundary`). That
-synthesis flattened rf_ntt into its parent, so rf_ntt keeps the port budget.
-The rf_keyx layout misses hold under the boundary delays, because its hold
-repair worked to the 100 ps budget while some of its inputs arrive 39 ps after
-the clock. The rf_fp_mul and rf_keyx layouts are of the current RTL of those
-units. See doc/known_issues.rst.
+out alone at its default configuration by `make pnr`, with the arrival and
+required times at its boundary in the whole-engine synthesis as port delays
+(`syn/constraint.sdc`, written by `make pnr-boundary`). The whole-engine
+synthesis keeps rf_ntt as a module for this. The boundary delays now in
+`syn/constraint.sdc` come from a `make synth` of the RTL before the NTT memory
+request registers and the TRNG change, neither of which changes a port of the
+three units. rf_ntt was laid out under them. rf_fp_mul and rf_keyx were laid
+out under the delays of an earlier synthesis and timed again under the current
+ones with `PNR_RETIME_SDC`. All three layouts are of the current RTL.
 
-`make gls BLOCK=rf_fp_mul` replayed the first 10,000 cycles of the FPU test's
-recording on the routed rf_fp_mul netlist from X and matched in every compared
-cycle (9,995 compared, from the sixth cycle). The other replays ran on
-netlists before routing, with recordings of the RTL of the time. rf_keyx, as
-synthesized, passed the first 23,000 cycles (22,996 compared), which take in
-its first busy stretch of the F-context test, from cycle 20,500 to 22,724.
-rf_ntt after the clock tree failed, because coef_out of a context was unknown
-from reset until that context's first coefficient (128 of 10,000 cycles). That
-netlist and the rf_ntt layout figures are of the RTL before the NTT registers
-were drained to zero when idle and cleared on a flush. The current rf_ntt,
-synthesized by `make pnr`, passed its first 1,000 cycles.
+`make gls` replayed the routed netlists of rf_fp_mul and rf_keyx from X
+against a recording of the current RTL, with the platform's cell models, and matched in every compared
+cycle: rf_fp_mul for 10,000 cycles (9,995 compared, from the sixth cycle),
+rf_keyx for 23,000 cycles (22,996 compared, `GLS_CYCLES=23000`, which take in
+its first busy stretch of the F-context test from cycle 20,500 to 22,724).
+rf_ntt has not been replayed after routing. An earlier rf_ntt, of the RTL
+before the NTT memory request registers, was replayed as synthesized for 1,000
+cycles and matched.
 
 `make gls-cells` compared the 192 cell models that Yosys builds from the RVT
 Liberty files with the platform's UDP models and found no difference.
 
 `make gls-top-reset SYNTH_BUILD=1-1-1-9` passed on the netlist of the smallest
-build, synthesized from the current tree by `make synth SYNTH_BUILD=1-1-1-9`
-(699,222 cells). From X, with 8 cycles of reset, all 16 control bits were 0
+build, synthesized by `make synth SYNTH_BUILD=1-1-1-9` from the RTL before
+the NTT memory request registers and the TRNG change (699,222 cells). From X, with 8 cycles of reset, all 16 control bits were 0
 or 1 in each of the 200 cycles after release. The Icarus build took 46 s and
 5.1 GB, the simulation 41 s and 1.5 GB, and the whole target 93 s of wall
 time. The default build was not run, because its synthesis had not finished.
@@ -234,14 +230,15 @@ by that run failed on them, because it compared every job for equality, and
 passes. The perf tests now post each job only once `STATUS.IDLE` is set.
 The wipe lowers SIGN throughput
 of one queue by about 1,010 cycles per job, about 1 % at logn 9 and 0.5 % at
-logn 10 (computed from the means above, not measured). The synthesis
-ran on the RTL with the registered abort and tree stack push of rf_keyx and
-the post-job wipe, but before the revised in-flight rule, the zero hold of the
-F datapath during every wipe and the rf_dma read-buffer clear, which were not
-synthesized. It is timed before placement with high-fanout nets unbuffered,
-and the paths from the reset synchronizer are left out because the reset net
-is unbuffered before placement. Of the units only rf_fp_mul has been routed,
-so timing at 333 MHz after placement is shown for that unit alone. See
+logn 10 (computed from the means above, not measured). The NTT memory request
+registers, which end every NTT pass one cycle later, and the TRNG handshake
+that closes in the cycle a bus timeout expires came after that run, so the
+`make perf` figures are of the earlier RTL.
+
+The synthesis is of the current RTL. It is timed before placement with
+high-fanout nets unbuffered, and the paths from the reset synchronizer are
+left out because the reset net is unbuffered before placement. Timing at
+333 MHz after placement is shown for the three laid-out units alone. See
 doc/known_issues.rst.
 
 Cells and area per unit from the same `make synth` (hierarchical instances of
@@ -249,20 +246,20 @@ the default build; the key regions and the work memory are mostly macro area):
 
 | Unit | Cells | Area um2 | Share of area |
 |---|---|---|---|
-| rf_fctx (F context, all below) | 701,359 | 112,117.9 | 44.7 % |
-| rf_fpu (two pipes, divider) | 351,103 | 46,127.5 | 18.4 % |
-| rf_sampz (two lanes) | 161,429 | 19,633.5 | 7.8 % |
-| rf_fft (with the work memory) | 108,590 | 36,294.6 | 14.5 % |
-| rf_tree | 29,343 | 3,837.4 | 1.5 % |
-| rf_sign | 28,310 | 3,574.6 | 1.4 % |
-| rf_keyx | 15,897 | 1,839.0 | 0.7 % |
-| rf_key_regions | 17,427 | 91,152.8 | 36.3 % |
-| rf_keccak | 102,268 | 12,564.4 | 5.0 % |
-| rf_const | 34,641 | 12,937.7 | 5.2 % |
-| rf_dma | 40,496 | 6,371.5 | 2.5 % |
-| rf_hostq | 31,081 | 3,953.4 | 1.6 % |
-| rf_ntt (core, two ports, two memories) | 45,070 | 10,149.9 | 4.0 % |
-| rf_seq | 10,374 | 1,518.9 | 0.6 % |
+| rf_fctx (F context, all below) | 698,770 | 111,878.0 | 44.7 % |
+| rf_fpu (two pipes, divider) | 346,971 | 45,767.0 | 18.3 % |
+| rf_sampz (two lanes) | 161,792 | 19,657.8 | 7.9 % |
+| rf_fft (with the work memory) | 108,618 | 36,283.6 | 14.5 % |
+| rf_tree | 28,989 | 3,819.6 | 1.5 % |
+| rf_sign | 29,773 | 3,725.1 | 1.5 % |
+| rf_keyx | 15,922 | 1,824.9 | 0.7 % |
+| rf_key_regions | 17,431 | 91,154.8 | 36.5 % |
+| rf_keccak | 102,111 | 12,555.3 | 5.0 % |
+| rf_const | 34,734 | 12,948.3 | 5.2 % |
+| rf_dma | 43,445 | 6,636.5 | 2.7 % |
+| rf_hostq | 30,325 | 3,916.8 | 1.6 % |
+| rf_ntt (core, two ports, two memories) | 38,892 | 9,432.3 | 3.8 % |
+| rf_seq | 10,235 | 1,514.9 | 0.6 % |
 
 ### Coverage
 
