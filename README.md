@@ -207,12 +207,13 @@ cycles and matched.
 `make gls-cells` compared the 192 cell models that Yosys builds from the RVT
 Liberty files with the platform's UDP models and found no difference.
 
-`make gls-top-reset SYNTH_BUILD=1-1-1-9` passed on the netlist of the smallest
-build, synthesized by `make synth SYNTH_BUILD=1-1-1-9` from the RTL before
-the NTT memory request registers and the TRNG change (699,222 cells). From X, with 8 cycles of reset, all 16 control bits were 0
-or 1 in each of the 200 cycles after release. The Icarus build took 46 s and
-5.1 GB, the simulation 41 s and 1.5 GB, and the whole target 93 s of wall
-time. The default build was not run, because its synthesis had not finished.
+`make gls-top-reset` passed on the netlist of the default build that `make
+synth` wrote from the current RTL (976,010 cells). From X, with 8 cycles of
+reset, all 16 control bits were 0 or 1 in each of the 200 cycles after
+release. The Icarus build took 63 s and 7.0 GB, the simulation 55 s and
+2.1 GB. `make gls-top-reset SYNTH_BUILD=1-1-1-9` passed the same way on the
+netlist of the smallest build (699,222 cells), synthesized from the RTL before
+the NTT memory request registers and the TRNG change.
 `make gls-top` has not run to its end on a whole-engine netlist
 (doc/known_issues.rst).
 
