@@ -85,16 +85,6 @@ Targets and measurements
      - ``make perf`` gives 445,761 to 445,801 cycles from descriptor fetch to
        completion write (24 jobs). That is within the 600,000-cycle requirement but
        over the 440,000-cycle budget of doc/architecture.rst.
-   * - Functional points never hit
-     - In ``make coverage``, the ``cg_degree`` bins of SIGN and VERIFY at
-       logn 9 and of LOAD_KEY, SIGN, SIGN_DET and ZEROIZE at logn 10 were
-       never hit, because jobs at these degrees run only in ``make
-       test-full``, which ``make coverage`` does not run. The VERIFY_FAIL of a
-       SIGN or SIGN_DET and a sampler pair at the 64-round limit cannot be
-       reached from the ports. ``fault_verify_fail`` and
-       ``fault_sampler_limit`` now reach them by fault injection in ``make
-       test-top``, but ``make coverage`` has not been run since, so their
-       points are not yet shown as hit (doc/test_plan.rst).
    * - A keccak round point counted without a known cause
      - The ``else`` arm of the round number test of ``rf_keccak_round.sv``
        (line 80), which no sponge should reach after reset, was counted once in

@@ -1540,13 +1540,15 @@ point are left out of the figures and counted in columns of their own:
   three-arm function called on every clock edge reads zero on every arm. The
   logic that uses a function's result is counted.
 
-The figures below come from one run of ``make -j4 coverage``, which took 76
-minutes on the shared machine. It merges 85 coverage files: the 47 top-level
-tests of ``make test-top`` at the default build, the 11 tests of the three
-corner builds of ``make test-top-builds`` (``build_sign_det``, ``degree_2``
-and ``degree_3`` on each, and ``max_logn_half_one`` on the two ``MAX_LOGN`` 9
-builds) and 27 unit runs. The unit runs are ``test-centers`` at its six lane
-and pipe counts, ``test-const``, ``test-dma`` and ``test-hostq`` with both
+The figures below come from one run of ``make coverage`` on the RTL of the
+current tree, made before the last changes to tests and documents. It merges
+102 coverage files: the 59 top-level tests of ``make test-top`` at the
+default build, ``degree_9_each_opcode`` and ``degree_10_each_opcode`` of
+``make coverage-degrees``, the 14 tests of the three corner builds of
+``make test-top-builds`` (``build_sign_det``, ``degree_2``, ``degree_3`` and
+``tape_flush_between_jobs`` on each, and ``max_logn_half_one`` on the two
+``MAX_LOGN`` 9 builds) and 27 unit runs. The unit runs are ``test-centers``
+at its six lane and pipe counts, ``test-const``, ``test-dma`` and ``test-hostq`` with both
 slaves, ``test-fctx``, ``test-fft`` at one and two pipes, ``fpu_p1``,
 ``fpu_p2``, ``test-keccak``, ``test-ntt``, ``test-ram`` on the macro models
 and on the flops, ``test-sampz-fp``, ``test-sampz``, ``seq_unit``,
@@ -1568,11 +1570,11 @@ Every test of the run passed, and the signatures of the four builds matched.
      - 98.6 % (72 of 73)
      - 98.0 % (145 of 148)
      - 5
-     - 10
+     - 6
    * - ``rtl/dma``
      - rf_dma
-     - 100.0 % (63 of 63)
-     - 99.0 % (95 of 96)
+     - 100.0 % (61 of 61)
+     - 99.0 % (99 of 100)
      - 0
      - 0
    * - ``rtl/keccak``
@@ -1596,7 +1598,7 @@ Every test of the run passed, and the signatures of the four builds matched.
    * - ``rtl/keyx``
      - rf_keyx, rf_key_regions
      - 100.0 % (88 of 88)
-     - 98.3 % (173 of 176)
+     - 98.9 % (174 of 176)
      - 5
      - 0
    * - ``rtl/tree``
@@ -1614,19 +1616,19 @@ Every test of the run passed, and the signatures of the four builds matched.
    * - ``rtl/sign``
      - rf_sign
      - 100.0 % (112 of 112)
-     - 98.7 % (225 of 228)
+     - 99.1 % (226 of 228)
      - 5
      - 0
    * - ``rtl/ntt``
      - rf_ntt
-     - 97.3 % (108 of 111)
-     - 100.0 % (134 of 134)
+     - 97.3 % (110 of 113)
+     - 100.0 % (142 of 142)
      - 5
      - 32
    * - ``rtl/seq``
      - rf_seq
      - 95.5 % (106 of 111)
-     - 97.8 % (225 of 230)
+     - 97.8 % (219 of 224)
      - 0
      - 17
    * - ``rtl/const``
@@ -1805,49 +1807,49 @@ SIGN_DET jobs that completed after one or more norm restarts:
    * - Bin
      - Hits
    * - ``load_key_ok``
-     - 242
+     - 288
    * - ``load_key_dma_error``
      - 1
    * - ``load_key_aborted``
-     - 28
+     - 37
    * - ``load_key_invalid``
-     - 33
+     - 37
    * - ``sign_ok``
-     - 82
+     - 107
    * - ``sign_verify_fail``
-     - 0
+     - 2
    * - ``sign_dma_error``
      - 1
    * - ``sign_aborted``
-     - 21
+     - 29
    * - ``sign_invalid``
-     - 39
+     - 51
    * - ``sign_limit``
-     - 2
+     - 4
    * - ``sign_det_ok``
-     - 431
+     - 502
    * - ``sign_det_verify_fail``
-     - 0
+     - 3
    * - ``sign_det_dma_error``
      - 3
    * - ``sign_det_aborted``
-     - 47
+     - 49
    * - ``sign_det_invalid``
-     - 133
+     - 148
    * - ``sign_det_limit``
-     - 4
+     - 6
    * - ``verify_ok``
-     - 199
+     - 205
    * - ``verify_verify_fail``
-     - 127
+     - 161
    * - ``verify_dma_error``
      - 3
    * - ``verify_aborted``
-     - 23
+     - 25
    * - ``verify_invalid``
      - 10
    * - ``zeroize_ok``
-     - 75
+     - 106
    * - ``zeroize_invalid``
      - 11
    * - ``unknown_aborted``
@@ -1857,9 +1859,9 @@ SIGN_DET jobs that completed after one or more norm restarts:
    * - ``failed_fetch_dma_error``
      - 2
    * - ``restarts.sign``
-     - 31
+     - 37
    * - ``restarts.sign_det``
-     - 110
+     - 131
 
 
 Jobs started by opcode and logn (``cg_degree``):
@@ -1879,55 +1881,55 @@ Jobs started by opcode and logn (``cg_degree``):
      - logn 9
      - logn 10
    * - ``load_key``
-     - 141
-     - 117
+     - 164
+     - 149
      - 7
      - 2
      - 2
      - 2
      - 2
-     - 2
-     - 0
+     - 3
+     - 1
    * - ``sign``
-     - 52
-     - 43
+     - 67
+     - 63
      - 5
      - 1
      - 1
      - 1
      - 1
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``sign_det``
-     - 255
-     - 210
+     - 283
+     - 258
      - 6
      - 2
      - 2
      - 2
      - 2
-     - 2
-     - 0
+     - 3
+     - 1
    * - ``verify``
-     - 234
-     - 85
+     - 252
+     - 107
      - 15
      - 2
      - 2
      - 2
      - 2
-     - 0
-     - 3
+     - 1
+     - 4
    * - ``zeroize``
-     - 19
-     - 16
+     - 25
+     - 26
      - 3
      - 1
      - 1
      - 1
      - 1
+     - 3
      - 2
-     - 0
 
 
 Messages at dispatch by offset within a 16-byte block and by length
@@ -1941,53 +1943,53 @@ Messages at dispatch by offset within a 16-byte block and by length
      - SIGN, SIGN_DET
      - VERIFY
    * - 0
-     - 38
+     - 43
      - 10
    * - 1
-     - 51
-     - 20
+     - 62
+     - 22
    * - 2
-     - 41
-     - 13
+     - 71
+     - 19
    * - 3
-     - 58
-     - 135
+     - 67
+     - 139
    * - 4
-     - 34
-     - 11
+     - 45
+     - 15
    * - 5
-     - 60
-     - 11
+     - 73
+     - 14
    * - 6
-     - 39
-     - 18
-   * - 7
-     - 59
-     - 9
-   * - 8
-     - 38
-     - 16
-   * - 9
-     - 41
+     - 45
      - 20
+   * - 7
+     - 73
+     - 10
+   * - 8
+     - 41
+     - 18
+   * - 9
+     - 43
+     - 22
    * - 10
-     - 49
-     - 21
+     - 57
+     - 24
    * - 11
-     - 37
-     - 11
+     - 45
+     - 15
    * - 12
      - 49
-     - 18
+     - 19
    * - 13
-     - 57
-     - 12
+     - 56
+     - 14
    * - 14
-     - 58
-     - 18
+     - 69
+     - 19
    * - 15
-     - 48
-     - 12
+     - 60
+     - 17
 
 .. list-table::
    :header-rows: 1
@@ -2012,7 +2014,7 @@ Messages at dispatch by offset within a 16-byte block and by length
      - 3
      - 3
    * - ``over_one_burst``
-     - 27
+     - 26
      - 33
 
 
@@ -2029,40 +2031,40 @@ priority mode:
      - Hits
    * - ``cg_sampler``
      - ``cp_rounds.one``
-     - 2,032
+     - 3,338
    * - ``cg_sampler``
      - ``cp_rounds.two``
-     - 2,155
+     - 3,445
    * - ``cg_sampler``
      - ``cp_rounds.three_or_more``
-     - 2,632
+     - 4,047
    * - ``cg_sampler``
      - ``cp_limit.limit``
-     - 0
+     - 4
    * - ``cg_sampler``
      - ``cp_discard.speculative_trial_discarded``
-     - 6,819
+     - 10,830
    * - ``cg_abort``
      - ``cp_phase.head_buffer``
-     - 9
+     - 8
    * - ``cg_abort``
      - ``cp_phase.descriptor_fetch``
-     - 15
-   * - ``cg_abort``
-     - ``cp_phase.key_read``
-     - 2
-   * - ``cg_abort``
-     - ``cp_phase.key_expansion``
-     - 12
-   * - ``cg_abort``
-     - ``cp_phase.message_hash``
-     - 6
-   * - ``cg_abort``
-     - ``cp_phase.ffsampling``
      - 18
    * - ``cg_abort``
+     - ``cp_phase.key_read``
+     - 3
+   * - ``cg_abort``
+     - ``cp_phase.key_expansion``
+     - 18
+   * - ``cg_abort``
+     - ``cp_phase.message_hash``
+     - 5
+   * - ``cg_abort``
+     - ``cp_phase.ffsampling``
+     - 26
+   * - ``cg_abort``
      - ``cp_phase.signature_write``
-     - 14
+     - 15
    * - ``cg_abort``
      - ``cp_phase.verify_message_read``
      - 4
@@ -2080,7 +2082,7 @@ priority mode:
      - 1
    * - ``cg_slave_error``
      - ``cp_client.write_signature``
-     - 2
+     - 3
    * - ``cg_timeout``
      - ``cp_channel.ar``
      - 4
@@ -2089,7 +2091,7 @@ priority mode:
      - 4
    * - ``cg_timeout``
      - ``cp_channel.aw``
-     - 4
+     - 5
    * - ``cg_timeout``
      - ``cp_channel.w``
      - 4
@@ -2113,54 +2115,22 @@ priority mode:
      - 1
    * - ``cg_completion_ring``
      - ``cp_event.full``
-     - 39,600
+     - 39,597
    * - ``cg_dispatch``
      - queue 0 strict, weighted
-     - 689, 131
+     - 868, 130
    * - ``cg_dispatch``
      - queue 1 strict, weighted
-     - 284, 142
+     - 333, 142
    * - ``cg_dispatch``
      - queue 2 strict, weighted
-     - 179, 95
+     - 224, 95
    * - ``cg_dispatch``
      - queue 3 strict, weighted
-     - 150, 92
+     - 152, 92
 
 
-The points below were never hit:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Points
-     - Reason
-   * - ``cg_degree``: SIGN and VERIFY at logn 9, LOAD_KEY, SIGN, SIGN_DET
-       and ZEROIZE at logn 10
-     - Jobs at these degrees run in ``make test-full`` (``degree_9``,
-       ``degree_10``, ``max_logn_half_one`` at the default build,
-       ``verify_during_f_jobs``), which ``make coverage`` did not run. Since
-       that run ``make coverage`` also runs ``degree_9_each_opcode`` and
-       ``degree_10_each_opcode``; a coverage run of those two alone hit every
-       one of the ten class and logn bins at logn 9 and 10 once. In
-       ``make test`` only ``max_logn_half_one`` on the two ``MAX_LOGN`` 9
-       corner builds starts jobs at logn 9, a LOAD_KEY, a SIGN_DET and a
-       ZEROIZE on each. Its one SIGN names half 1 of a logn 9 key and
-       completes INVALID without starting. The VERIFY jobs at logn 10 come
-       from ``restart_during_verify``.
-   * - ``sign_verify_fail``, ``sign_det_verify_fail``
-     - The verify-after-sign fails only when the F datapath writes a wrong
-       signature, which no stimulus at the ports causes in a correct design.
-       ``fault_verify_fail`` reaches both by fault injection. ``make
-       coverage`` has not been run since that test was added.
-   * - ``cg_sampler.cp_limit.limit``
-     - A pair reaches the 64-round limit only for a tape that rejects every
-       trial of 64 rounds. At the top level the tape comes from SHAKE256 of
-       the job's seed, so no test can choose it. ``test-sampz`` reaches the
-       limit with a crafted tape, and ``fault_sampler_limit`` by fault
-       injection. ``make coverage`` has not been run since that test was
-       added.
+Every one of the 198 bins was hit.
 
 Scenarios
 ~~~~~~~~~

@@ -266,26 +266,29 @@ the default build; the key regions and the work memory are mostly macro area):
 
 Line and branch coverage per `rtl/` folder from `make coverage`, counted in
 Verilator's coverage points (a line point is one block of statements). The
-figures merge every run of `make test` and `make test-slow`: the 47 top-level tests at the default
-build, the 11 tests of the three corner builds and 27 unit runs, 85 coverage
-files in all. Simulation-only blocks and function bodies are left out, as
+run was made on the RTL of the current tree, before the last changes to tests
+and documents. The figures merge every run of `make test` and
+`make test-slow`: the 59 top-level tests at the default build, the 14 tests of
+the three corner builds and 27 unit runs, with `degree_9_each_opcode` and
+`degree_10_each_opcode` of `make coverage-degrees`, 102 coverage files in all.
+Every test passed. Simulation-only blocks and function bodies are left out, as
 doc/test_plan.rst describes, which also gives the hit count of every
-functional cover point. The target is 90 % of lines and of branches in every
-unit.
+functional cover point; all 198 bins were hit. The target is 90 % of lines and
+of branches in every unit.
 
 | Folder | Units | Line points | Branch points |
 |---|---|---|---|
 | `rtl/hostq` | rf_hostq | 98.6 % (72 of 73) | 98.0 % (145 of 148) |
-| `rtl/dma` | rf_dma | 100.0 % (63 of 63) | 99.0 % (95 of 96) |
+| `rtl/dma` | rf_dma | 100.0 % (61 of 61) | 99.0 % (99 of 100) |
 | `rtl/keccak` | rf_keccak | 96.9 % (62 of 64) | 95.5 % (63 of 66) |
 | `rtl/fpu` | rf_fpu | 98.9 % (93 of 94) | 100.0 % (124 of 124) |
 | `rtl/fft` | rf_fft | 100.0 % (134 of 134) | 99.4 % (179 of 180) |
-| `rtl/keyx` | rf_keyx, rf_key_regions | 100.0 % (88 of 88) | 98.3 % (173 of 176) |
+| `rtl/keyx` | rf_keyx, rf_key_regions | 100.0 % (88 of 88) | 98.9 % (174 of 176) |
 | `rtl/tree` | rf_tree | 96.6 % (86 of 89) | 97.8 % (88 of 90) |
 | `rtl/sampz` | rf_sampz | 100.0 % (82 of 82) | 100.0 % (96 of 96) |
-| `rtl/sign` | rf_sign | 100.0 % (112 of 112) | 98.7 % (225 of 228) |
-| `rtl/ntt` | rf_ntt | 97.3 % (108 of 111) | 100.0 % (134 of 134) |
-| `rtl/seq` | rf_seq | 95.5 % (106 of 111) | 97.8 % (225 of 230) |
+| `rtl/sign` | rf_sign | 100.0 % (112 of 112) | 99.1 % (226 of 228) |
+| `rtl/ntt` | rf_ntt | 97.3 % (110 of 113) | 100.0 % (142 of 142) |
+| `rtl/seq` | rf_seq | 95.5 % (106 of 111) | 97.8 % (219 of 224) |
 | `rtl/const` | rf_const | 97.4 % (38 of 39) | 97.7 % (84 of 86) |
 | `rtl/common` | shared pieces | 100.0 % (26 of 26) | 100.0 % (40 of 40) |
 | `rtl/top` | rf_falcon, rf_fctx | 100.0 % (18 of 18) | 98.6 % (71 of 72) |
