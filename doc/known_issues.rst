@@ -41,20 +41,10 @@ Targets and measurements
        earlier delays. No boundary delay was taken from the synthesis of the
        current RTL, whose changes are inside rf_ntt, rf_dma and rf_fctx and
        change no port of the three units.
-   * - rf_ntt is not shown routed
-     - ``make pnr BLOCK=rf_ntt`` of the current RTL, under the boundary delays
-       of ``syn/constraint.sdc``, was still in detailed routing when these
-       figures were recorded. After its clock tree it has setup slack
-       +414.2 ps at WC and +1,382.5 ps at BC, hold +43.9 ps at WC and +1.4 ps
-       at BC, recovery +1,555.1 and +1,895.1 ps and removal +50.1 and
-       +11.2 ps (``make pnr-report BLOCK=rf_ntt PNR_STAGE=cts``). The hold
-       and removal margins at BC are small, and routed wires may turn them
-       negative. The requirement of a routed layout with no negative slack
-       and no DRC violation is met by rf_fp_mul and rf_keyx.
    * - The gate-level replay covers the start of each recording
      - The platform's cell models run a few dozen cycles a second in Icarus,
        so ``make gls`` replays the first 10,000 cycles of each recording
-       (rf_fp_mul 251,392 recorded cycles, rf_ntt 135,310, rf_keyx 80,843),
+       (rf_fp_mul 251,392 recorded cycles, rf_ntt 138,086, rf_keyx 132,449),
        and rf_keyx 23,000 (``GLS_CYCLES=23000``), because the F-context test
        leaves it idle until cycle 20,500.
    * - ``make gls-top`` has not run to its end on a whole-engine netlist

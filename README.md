@@ -176,7 +176,7 @@ the target that printed it.
 | SamplerZ pair, two lanes | mean 101.3 cycles over 302 random pairs | `make test-sampz` | at most 105 |
 | Synthesis, default build at full size | 976,010 cells, 250,043 um2, 89 macros, worst setup slack +450.9 ps (WNS 0, TNS 0) at the slow corner before placement, reset synchronizer paths left out; the tightest endpoints are the squared-norm register of the rf_ntt context port, reached from the rf_keyx state through the coefficient input (56 levels) | `make synth` | no negative slack at 3.0 ns |
 | Layout of rf_fp_mul | 22,875 cells, 45.4 % of a 6,357 um2 core, routed with no router DRC violation and 79,843 um of wire. Setup slack +711.5 ps at WC and +1,053.0 ps at BC, hold +52.8 ps at WC and +44.2 ps at BC, TNS 0, under the boundary delays it was laid out with; +618.5, +891.0, +49.8 and +41.2 ps under the current `syn/constraint.sdc` (`PNR_RETIME_SDC`); no reset, so no recovery or removal check | `make pnr BLOCK=rf_fp_mul`, `make pnr-report BLOCK=rf_fp_mul` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
-| Layout of rf_ntt | 42,907 cells and 16 fakeregfile_128x64 macros, 46.9 % of a 20,889 um2 core, under its boundary delays. After the clock tree, setup slack +414.2 ps at WC and +1,382.5 ps at BC, hold +43.9 ps at WC and +1.4 ps at BC, recovery +1,555.1 and +1,895.1 ps, removal +50.1 and +11.2 ps, TNS 0, with parasitics estimated from placement. Detailed routing had not finished | `make pnr-report BLOCK=rf_ntt PNR_STAGE=cts` | as above |
+| Layout of rf_ntt | 42,907 cells and 16 fakeregfile_128x64 macros, 46.9 % of a 20,889 um2 core, laid out under its boundary delays in `syn/constraint.sdc`. Routed with no router DRC violation and 214,715 um of wire. Setup slack +331.9 ps at WC and +1,347.9 ps at BC, hold +51.4 ps at WC and +10.9 ps at BC, recovery +1,457.8 and +1,803.5 ps, removal +105.2 and +72.0 ps, TNS 0 | `make pnr BLOCK=rf_ntt` | as above |
 | Layout of rf_keyx | 20,277 cells, 15.2 % of a 14,249 um2 core sized for its 4,061 ports, which take all four edges. Routed with no router DRC violation and 170,338 um of wire. Under the boundary delays it was laid out with, setup slack +435.4 ps at WC and +877.3 ps at BC, hold +62.8 ps at WC and +37.5 ps at BC, recovery +1,492.3 and +1,842.2 ps, removal +65.9 and +63.9 ps, TNS 0. Under the current `syn/constraint.sdc` setup is +360.2 and +616.3 ps and the other checks are unchanged | `make pnr BLOCK=rf_keyx`, `make pnr-report BLOCK=rf_keyx` with and without `PNR_RETIME_SDC` | as above |
 
 The whole engine is synthesized and timed (`make synth`) but not laid out. At
@@ -195,14 +195,12 @@ three units. rf_ntt was laid out under them. rf_fp_mul and rf_keyx were laid
 out under the delays of an earlier synthesis and timed again under the current
 ones with `PNR_RETIME_SDC`. All three layouts are of the current RTL.
 
-`make gls` replayed the routed netlists of rf_fp_mul and rf_keyx from X
-against a recording of the current RTL, with the platform's cell models, and matched in every compared
+`make gls` replayed each routed netlist from X against a recording of the
+current RTL, with the platform's cell models, and matched in every compared
 cycle: rf_fp_mul for 10,000 cycles (9,995 compared, from the sixth cycle),
 rf_keyx for 23,000 cycles (22,996 compared, `GLS_CYCLES=23000`, which take in
-its first busy stretch of the F-context test from cycle 20,500 to 22,724).
-rf_ntt has not been replayed after routing. An earlier rf_ntt, of the RTL
-before the NTT memory request registers, was replayed as synthesized for 1,000
-cycles and matched.
+its first busy stretch of the F-context test from cycle 20,500 to 22,724) and
+rf_ntt for 10,000 cycles (9,996 compared).
 
 `make gls-cells` compared the 192 cell models that Yosys builds from the RVT
 Liberty files with the platform's UDP models and found no difference.
