@@ -62,7 +62,7 @@ Targets and measurements
        the abort helpers, which the gate-level build leaves out, and those
        tests were then left out too. Two of the runs used hierarchical
        Verilation of the netlist's modules, which was not kept because its
-       first pass alone passed 4.7 GB. The default build (about 984,000
+       first pass alone passed 4.7 GB. The default build (976,010
        cells) was not tried. A run needs 6.5 GB for Verilator and then the
        compile of 1.2 GB of C++, which has not been timed.
    * - The gate-level top-level test checks less than the RTL run

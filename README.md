@@ -153,7 +153,7 @@ hours:
 | `make pnr BLOCK=name` | the flow from synthesis through detailed routing of one unit (`rf_fp_mul`, `rf_ntt` or `rf_keyx`) with the same `syn/config.mk` and `syn/constraint.sdc`, then `make pnr-report`: cells, utilization, setup, hold, recovery and removal slack and the setup and hold TNS at both WC and BC, router DRC count and wire length, from the routed wires; fails on a missing report or section, an unparsed line, any negative slack or any DRC violation | one to two hours per unit |
 | `make pnr-boundary BOUNDARY_NETLIST=file` | arrival and required times at the boundary of every instance of the three units in a whole-engine synthesis netlist, printed as `constraint.sdc` lines | loads the whole-engine netlist |
 | `make gls BLOCK=name` | records the unit's inputs and outputs at every rising edge while its unit test runs on the RTL (`rf_fp_mul` in the FPU test, `rf_ntt` in the NTT test, `rf_keyx` in the F-context test), then replays the first `GLS_CYCLES` cycles (10,000) in Icarus from X on the netlist that `make pnr-report` last wrote (the routed one after `make pnr`, or `GLS_NETLIST`), with the platform's cell models and the macro models of `dv/unit/ram/models`; every output must match once reset is released (for `rf_fp_mul`, which has no reset, from the sixth cycle) | the cell models run a few dozen cycles a second |
-| `make gls-top` | `make gls-cells` first: Verilog models of the platform's cells, which Yosys builds from the RVT Liberty files into `build/gls-cells`, compared with the platform's UDP models in Icarus. Then the top-level testbench is built in Verilator around the whole-engine netlist of `make synth` for `SYNTH_BUILD` (or `GLS_TOP_NETLIST`), each combinational cell written as assign lines from those models and the macro models of `dv/unit/ram/models`, and runs `degree_2` from random initial state against the model's cases; the checks that read inside the engine are left out (doc/test_plan.rst) | the netlist has 699,222 cells at the smallest build (1-1-1-9) and about 984,000 at the default build; on the smallest, Verilator ran 17 minutes and reached 6.5 GB before the machine's memory limit stopped it, and the target has not run to its end (doc/known_issues.rst) |
+| `make gls-top` | `make gls-cells` first: Verilog models of the platform's cells, which Yosys builds from the RVT Liberty files into `build/gls-cells`, compared with the platform's UDP models in Icarus. Then the top-level testbench is built in Verilator around the whole-engine netlist of `make synth` for `SYNTH_BUILD` (or `GLS_TOP_NETLIST`), each combinational cell written as assign lines from those models and the macro models of `dv/unit/ram/models`, and runs `degree_2` from random initial state against the model's cases; the checks that read inside the engine are left out (doc/test_plan.rst) | the netlist has 699,222 cells at the smallest build (1-1-1-9) and 976,010 at the default build; on the smallest, Verilator ran 17 minutes and reached 6.5 GB before the machine's memory limit stopped it, and the target has not run to its end (doc/known_issues.rst) |
 | `make gls-top-reset` | the same netlist in Icarus with the platform's UDP cell models (the gates of each combinational cell written as assign lines, the flops without their timing sections), every flop and macro word X at time zero: `rst_n` is held low for 8 cycles and released, and each AXI4 and AXI4-Lite valid and ready, the AXI4-Lite `bresp` and `rresp`, `irq` and `trng_ready` must be 0 or 1 in each of the next `GLS_RESET_CYCLES` cycles (200) | the Icarus build of the smallest build's netlist takes 5.1 GB, and the default build's netlist is about 40 % larger |
 
 ## Measured results
