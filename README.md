@@ -101,8 +101,10 @@ Python packages of `dv/requirements.txt` in a private environment) and then
 runs `make -j$(nproc) ci`. It expects Verilator, slang and Yosys with
 `read_slang` on the PATH. Every Verilator build compiles through ccache in
 `build/ccache`, so a mutant copy recompiles only the files that its change
-touches. The `.ci/run` times below were measured before the top-level
-build was split (next paragraph). On a clean clone restricted to two cores
+touches. On a clean clone with an empty HOME, on eight cores, `.ci/run`
+passed in 15 minutes of wall-clock time (72 processor-minutes), with the
+top-level build split as the next paragraph describes. The older times below
+were measured before that split. On a clean clone restricted to two cores
 (`taskset -c 0,1 .ci/run`, empty HOME) `.ci/run` passed in 61 minutes: 32 for lint, elaboration,
 documents and tests, 9 for the proofs and 20 for the 59 unit mutant rows
 (2,335 s of processor time). That run was made before `abort_unknown_opcode`
