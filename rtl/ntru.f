@@ -7,4 +7,4 @@ rtl/ntru/rf_ntru_ntt.sv
 rtl/ntru/rf_ntru_word.sv
 rtl/ntru/rf_ntru_conv_round.sv
 rtl/ntru/rf_ntru_conv.sv
-rtl/ntru/rf_ntru.sv
+rtl/ntru/rf_ntru_core.sv

@@ -449,7 +449,12 @@ package rf_pkg;
     RF_PASS_WRITE = 5'd17,
     RF_PASS_CLEAR = 5'd18,
     RF_PASS_COPY = 5'd19,
-    RF_PASS_LOAD_F64 = 5'd20
+    RF_PASS_LOAD_F64 = 5'd20,
+    RF_PASS_RDIV = 5'd21,
+    RF_PASS_VSCALE = 5'd22,
+    RF_PASS_STORE_K = 5'd23,
+    RF_PASS_GS_SUM = 5'd24,
+    RF_PASS_CMP_LE = 5'd25
   } rf_pass_op_e;
 
   typedef enum logic [1:0] {
@@ -671,11 +676,12 @@ package rf_pkg;
     logic [7:0] tag;
   } rf_solve_cmd_t;
 
-  typedef enum logic [1:0] {
-    RF_SOLVE_OK = 2'd0,
-    RF_SOLVE_GCD = 2'd1,
-    RF_SOLVE_SIZE = 2'd2,
-    RF_SOLVE_RANGE = 2'd3
+  typedef enum logic [2:0] {
+    RF_SOLVE_OK = 3'd0,
+    RF_SOLVE_GCD = 3'd1,
+    RF_SOLVE_SIZE = 3'd2,
+    RF_SOLVE_RANGE = 3'd3,
+    RF_SOLVE_REDUCTION = 3'd4
   } rf_solve_result_e;
 
   typedef struct packed {

@@ -37,7 +37,7 @@ package rf_ntru_pkg;
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [ROW_WORDS-1:0][WORD_W-1:0] row_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     NTRU_FWD,
     NTRU_INV,
     NTRU_PMUL,
@@ -45,7 +45,13 @@ package rf_ntru_pkg;
     NTRU_TWIDDLE,
     NTRU_RESIDUE,
     NTRU_CRT,
-    NTRU_CENTER
+    NTRU_CENTER,
+    NTRU_NORM,
+    NTRU_LIFT,
+    NTRU_MSUB,
+    NTRU_SUBSH,
+    NTRU_APPROX,
+    NTRU_CLEAR
   } rf_ntru_op_e;
 
   typedef enum logic [1:0] {
@@ -106,7 +112,9 @@ package rf_ntru_pkg;
     row_addr_t y;
     row_addr_t tw;
     logic [WORDS_W-1:0] words;
+    logic [WORDS_W-1:0] words2;
     logic [BITS_W-1:0] bits;
+    logic [BITS_W-1:0] shift;
     word_t scale;
     word_t radix;
     rf_ntru_prime_t prime;
@@ -120,6 +128,32 @@ package rf_ntru_pkg;
   function automatic logic conv_op(rf_ntru_op_e op);
     return op == NTRU_TWIDDLE || op == NTRU_RESIDUE || op == NTRU_CRT || op == NTRU_CENTER;
   endfunction
+
+  function automatic logic ntt_op(rf_ntru_op_e op);
+    return op inside {NTRU_FWD, NTRU_INV, NTRU_PMUL, NTRU_PSCALE, NTRU_NORM, NTRU_LIFT};
+  endfunction
+
+  function automatic logic msub_op(rf_ntru_op_e op);
+    return op == NTRU_MSUB || op == NTRU_SUBSH;
+  endfunction
+
+  // checkpoints of a solve, for the testbench
+  typedef enum logic [2:0] {
+    TRACE_FG,
+    TRACE_FG_TOP,
+    TRACE_LIFT,
+    TRACE_K,
+    TRACE_STEP
+  } rf_ntru_trace_e;
+
+  typedef struct packed {
+    rf_ntru_trace_e kind;
+    logic [3:0] depth;
+    logic [9:0] step;
+    row_addr_t base_f;
+    row_addr_t base_g;
+    logic [WORDS_W-1:0] words;
+  } rf_ntru_trace_t;
 
   // write request of a group in a phase that reads nothing, and the drain after the last
   // group of a pass, so that the next pass reads only rows already written

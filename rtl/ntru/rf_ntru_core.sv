@@ -1,4 +1,4 @@
-module rf_ntru #(
+module rf_ntru_core #(
     parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
     parameter type cmd_t = rf_ntru_pkg::rf_ntru_cmd_t,
     parameter type done_t = rf_ntru_pkg::rf_ntru_done_t
@@ -89,7 +89,7 @@ module rf_ntru #(
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .cmd_valid(cmd_valid && conv_ready && !conv_op(cmd.op)),
+      .cmd_valid(cmd_valid && conv_ready && ntt_op(cmd.op)),
       .cmd_ready(ntt_ready),
       .cmd(cmd),
       .done_valid(ntt_done_valid),

@@ -68,7 +68,7 @@ bind rf_ntru_mont tb_ntru_mont_check u_check (
     .y(y)
 );
 
-module tb_rf_ntru;
+module tb_rf_ntru_core;
 
   import rf_ntru_pkg::*;
 
@@ -100,7 +100,7 @@ module tb_rf_ntru;
 
   always #1.5 clk = ~clk;
 
-  rf_ntru dut (
+  rf_ntru_core dut (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -500,16 +500,16 @@ module tb_rf_ntru;
              lane_checked);
     errors += product_errors();
     if (errors != 0 || commands == 0 || checks == 0 || lane_checked == 0) begin
-      $fatal(1, "TEST FAILED rf_ntru: %0d errors over %0d operations and %0d rows", errors,
+      $fatal(1, "TEST FAILED rf_ntru_core: %0d errors over %0d operations and %0d rows", errors,
              commands, checks);
     end
-    $display("TEST PASSED rf_ntru: %0d operations, %0d rows checked", commands, checks);
+    $display("TEST PASSED rf_ntru_core: %0d operations, %0d rows checked", commands, checks);
     $finish;
   end
 
   initial begin
     repeat (TIMEOUT_CYCLES) @(posedge clk);
-    $fatal(1, "TEST FAILED rf_ntru: watchdog after %0d cycles", TIMEOUT_CYCLES);
+    $fatal(1, "TEST FAILED rf_ntru_core: watchdog after %0d cycles", TIMEOUT_CYCLES);
   end
 
 endmodule
