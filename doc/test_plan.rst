@@ -2907,4 +2907,9 @@ caught by ``test-ntru``. They were run against ``test-ntru`` on the trees
 on which the unit was built, first M75 to M80 and then all twelve after the
 conversions were added, and every row was killed. They are not part of the
 ``.ci/run`` whose counts the table gives. ``make mutants`` runs them with the
-other unit rows in ``make ci``. ``rf_ntru_gcd`` has no mutant rows.
+other unit rows in ``make ci``.
+
+M87 to M92 lie in ``rf_ntru_gcd`` and its matrix and multiplier files, drawn
+by one unit draw limited to those files (``--files '^rf_ntru_gcd'``, seed
+``gcd1``), three in control logic and three in the datapath. Each is caught
+by ``test-ntru-gcd``, and all six were killed when they were first run.

@@ -104,12 +104,14 @@ def mutable(lines, index):
     return "control" if CONTROL.search(code) else "datapath"
 
 
-def candidates(unit, kind):
+def candidates(unit, kind, files=None):
     folder = os.path.join(ROOT, "rtl", unit)
     reserved = region_lines()
     found = []
     for name in sorted(os.listdir(folder)):
         if not name.endswith(".sv"):
+            continue
+        if files and not re.search(files, name):
             continue
         path = os.path.join("rtl", unit, name)
         lines = open(os.path.join(ROOT, path)).read().split("\n")
@@ -188,7 +190,8 @@ def draw(args):
         write_table(rows)
         return
     for kind, count in (("control", args.control), ("datapath", args.datapath)):
-        pool = [item for item in candidates(args.unit, kind) if tuple(item.split(":")) not in taken]
+        pool = [item for item in candidates(args.unit, kind, args.files)
+                if tuple(item.split(":")) not in taken]
         for item in shuf(pool, count, f"{args.unit}-{kind}-{args.seed}"):
             row = make_row(item, args.unit, kind, "", args.test, next_id)
             if row:
@@ -341,6 +344,7 @@ def main():
     draw_parser.add_argument("--control", type=int, default=1)
     draw_parser.add_argument("--datapath", type=int, default=1)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--files", help="regular expression on the file names of a unit draw")
     run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
     sub.add_parser("relocate", help="follow rows whose line moved")
     run_parser.add_argument("--jobs", type=int, default=2)
