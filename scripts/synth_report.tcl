@@ -70,11 +70,16 @@ puts $out [format "worst_with_reset %.1f" [sta::worst_slack -max -corner $corner
 
 # the reset synchronizer drives every reset and clear through one unbuffered net until the
 # reset tree is built at placement, so the paths it launches are left out of the figures below
-set reset_cells [get_cells -quiet *reset_sync*]
-if { [llength $reset_cells] == 0 } {
-  error "no reset synchronizer in the netlist"
+# a unit synthesized alone takes its reset from the rst_n port, which the same reason covers
+if { [info exists ::env(BLOCK)] && $::env(BLOCK) ne "" } {
+  set reset_from [get_ports rst_n]
+} else {
+  set reset_from [get_cells -quiet *reset_sync*]
 }
-set_false_path -from $reset_cells
+if { [llength $reset_from] == 0 } {
+  error "no reset synchronizer or reset port in the netlist"
+}
+set_false_path -from $reset_from
 puts $out [format "worst %.1f" [sta::worst_slack -max -corner $corner]]
 puts $out [format "wns %.1f" [sta::worst_negative_slack -max -corner $corner]]
 puts $out [format "tns %.1f" [sta::total_negative_slack -max -corner $corner]]

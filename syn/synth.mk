@@ -1,10 +1,10 @@
 SYNTH_BUILD ?= 2-2-2-10
 export SYNTH_BUILD
-SYNTH_WORK := $(BUILD)/synth$(if $(filter-out 2-2-2-10,$(SYNTH_BUILD)),-$(SYNTH_BUILD))
+SYNTH_WORK := $(BUILD)/synth$(if $(filter-out 2-2-2-10,$(SYNTH_BUILD)),-$(SYNTH_BUILD))$(if $(BLOCK),-$(BLOCK))
 SYNTH_CORES ?= 2
 SYNTH_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
-SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/rf_falcon/base
+SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/$(or $(BLOCK),rf_falcon)/base
 
 .PHONY: synth synth-report
 
