@@ -48,8 +48,6 @@ module rf_kgen_sample
   localparam int unsigned COUNT_W = $clog2(RF_CW_KG_CDT_ENTRIES + 1);
   localparam int unsigned MAG_LIMIT = RF_CW_KG_CDT_ENTRIES << (RF_LOGN_LIMIT - RF_MIN_LOGN);
   localparam int unsigned BANKS = 2;
-  localparam int unsigned BANK_F = 0;
-  localparam int unsigned BANK_G = 1;
   localparam logic [POS_W-1:0] HALF_END = '1;
 
   typedef enum logic [2:0] {
@@ -166,8 +164,8 @@ module rf_kgen_sample
   end
 
   // word buffer
-  // A beat carries one or two words, and a candidate can end inside a beat, so the word that
-  // follows it waits here for the next candidate.
+  // A beat carries one or two words and is taken only while the candidate still needs a word
+  // of it. A candidate can end inside a beat, so one word of the next candidate can wait here.
   logic [1:0] held;
   logic [KGEN_WORD_W-1:0] held_word[2];
   logic stream_take;
@@ -182,8 +180,9 @@ module rf_kgen_sample
 
   assign take = (state == SAMPLE_RUN) && !flush && (taken != TAKEN_W'(KGEN_WORDS)) &&
     ((held != 2'd0) || stream_valid);
-  assign stream_ready = !flush && ((state == SAMPLE_IDLE) || (state == SAMPLE_RUN)) &&
-    ((held == 2'd0) || ((held == 2'd1) && take));
+  assign stream_ready = !flush && (state == SAMPLE_RUN) &&
+    (((held == 2'd0) && (taken != TAKEN_W'(KGEN_WORDS))) ||
+     ((held == 2'd1) && take && (taken != TAKEN_W'(KGEN_WORDS - 1))));
   assign stream_take = stream_valid && stream_ready;
   assign take_word = (held != 2'd0) ? held_word[0] : stream_low;
 
@@ -343,7 +342,6 @@ module rf_kgen_sample
 
   // stage 5: store write, magnitude and parity bit
   logic check_valid;
-  logic check_g;
   logic check_last;
   logic [RF_COEF_W-1:0] coef_mag;
   logic coef_odd;
@@ -351,19 +349,16 @@ module rf_kgen_sample
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid <= 1'b0;
-      check_g <= 1'b0;
       check_last <= 1'b0;
       coef_mag <= '0;
       coef_odd <= 1'b0;
     end else if (clear || !ctl_coef.valid) begin
       check_valid <= 1'b0;
-      check_g <= 1'b0;
       check_last <= 1'b0;
       coef_mag <= '0;
       coef_odd <= 1'b0;
     end else begin
       check_valid <= 1'b1;
-      check_g <= ctl_coef.g;
       check_last <= ctl_coef.last_word;
       coef_mag <= coef[RF_COEF_W-1] ? RF_COEF_W'(-coef) : RF_COEF_W'(coef);
       coef_odd <= coef[0];
@@ -375,7 +370,8 @@ module rf_kgen_sample
   logic square_last;
   logic [KGEN_SQUARE_W-1:0] square;
   logic out_of_range;
-  logic [BANKS-1:0] odd_sum;
+  // f and g have sums of unequal parity exactly when the sum of all 2n coefficients is odd
+  logic odd_total;
   logic [KGEN_MAG_W-1:0] square_in;
 
   assign square_in = coef_mag[KGEN_MAG_W-1:0];
@@ -399,13 +395,13 @@ module rf_kgen_sample
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_of_range <= 1'b0;
-      odd_sum <= '0;
+      odd_total <= 1'b0;
     end else if (clear || done_now) begin
       out_of_range <= 1'b0;
-      odd_sum <= '0;
+      odd_total <= 1'b0;
     end else if (check_valid) begin
       if ((coef_mag & ~range_limit) != '0) out_of_range <= 1'b1;
-      odd_sum[check_g] <= odd_sum[check_g] ^ coef_odd;
+      odd_total <= odd_total ^ coef_odd;
     end
   end
 
@@ -433,7 +429,7 @@ module rf_kgen_sample
 
   always_comb begin
     if (out_of_range) reason = KGEN_RANGE;
-    else if (odd_sum[BANK_F] == odd_sum[BANK_G]) reason = KGEN_PARITY;
+    else if (!odd_total) reason = KGEN_PARITY;
     else if (norm > KGEN_NORM_W'(norm_bound)) reason = KGEN_NORM;
     else reason = KGEN_PASS;
   end
@@ -586,6 +582,8 @@ module rf_kgen_sample
     stream_valid |-> stream.bytes == 5'd8 || stream.bytes == 5'd16);
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n) held <= 2'd2);
+  a_held_between :
+  assert property (@(posedge clk) disable iff (!rst_n) state != SAMPLE_RUN |-> held <= 2'd1);
   a_read_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     read_valid && !read_ready |=> read_valid && $stable(

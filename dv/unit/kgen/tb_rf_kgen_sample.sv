@@ -61,14 +61,6 @@ module tb_rf_kgen_sample;
       .read_rsp(read_rsp)
   );
 
-  // encoding width of f and g by logn
-  function automatic int unsigned fg_bits_of(int unsigned logn);
-    if (logn <= 5) return 8;
-    if (logn <= 7) return 7;
-    if (logn <= 9) return 6;
-    return 5;
-  endfunction
-
   // run data
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -81,6 +73,8 @@ module tb_rf_kgen_sample;
   int unsigned run_stall;
   int unsigned run_mixed;
   int unsigned run_flush;
+  int unsigned run_fg_bits;
+  int unsigned run_bound;
   int unsigned run_words;
   int unsigned reason_seen[4];
 
@@ -221,6 +215,7 @@ module tb_rf_kgen_sample;
     end
     tick();
     check(done_count == earlier + 1, "done is not a single pulse");
+    check(pipeline_clear(), "a sampling register holds a value after the done");
 
     // every coefficient of f and g through the read port
     read_expect.delete();
@@ -251,12 +246,16 @@ module tb_rf_kgen_sample;
   // registers that carry a sample or a stream word
   // the RAM outputs are cleared by the wipe only
   function automatic bit sample_registers_clear(bit with_ram);
-    return dut.held == '0 && dut.held_word[0] == '0 && dut.held_word[1] == '0 && dut.word == '0 &&
-      dut.below == '0 && dut.negative == 1'b0 && dut.sample == '0 && dut.coef == '0 &&
-      dut.coef_mag == '0 && dut.coef_odd == 1'b0 && dut.square == '0 && dut.norm == '0 &&
-      dut.odd_sum == '0 && dut.out_of_range == 1'b0 && dut.ram_wdata == '0 &&
-      dut.read_rsp == '0 && dut.done == '0 &&
+    return dut.held == '0 && dut.held_word[0] == '0 && dut.held_word[1] == '0 &&
+      pipeline_clear() && dut.read_rsp == '0 && dut.done == '0 &&
       (!with_ram || (dut.g_bank[0].u_bank.rdata == '0 && dut.g_bank[1].u_bank.rdata == '0));
+  endfunction
+
+  // the sampling pipeline and the check accumulators, zero once a candidate has ended
+  function automatic bit pipeline_clear();
+    return dut.word == '0 && dut.below == '0 && dut.negative == 1'b0 && dut.sample == '0 &&
+      dut.coef == '0 && dut.coef_mag == '0 && dut.coef_odd == 1'b0 && dut.square == '0 &&
+      dut.norm == '0 && dut.odd_total == 1'b0 && dut.out_of_range == 1'b0 && dut.ram_wdata == '0;
   endfunction
 
   task automatic do_wipe();
@@ -321,6 +320,7 @@ module tb_rf_kgen_sample;
     do_flush();
     #0.05;
     check(!busy && start_ready, "not idle after the flush");
+    check(dut.ram_enable == '0, "store access in the cycle after the flush");
     check(sample_registers_clear(1'b0), "a register holds a sample after the flush");
     idle_cycles(2 * KGEN_DONE_DELAY);
     check(done_count == earlier, "done after a flush");
@@ -330,18 +330,9 @@ module tb_rf_kgen_sample;
   task automatic load_run(int fd);
     string tag;
     int code;
-    code = $fscanf(
-        fd,
-        "%s %d %d %d %d %d %d",
-        tag,
-        run_logn,
-        run_count,
-        run_stall,
-        run_mixed,
-        run_flush,
-        run_words
-    );
-    if (code != 7 || tag != "run" || run_words > MAX_WORDS || run_count > MAX_CANDIDATES) begin
+    code = $fscanf(fd, "%s %d %d %d %d", tag, run_logn, run_count, run_stall, run_mixed);
+    code += $fscanf(fd, "%d %d %d %d", run_flush, run_fg_bits, run_bound, run_words);
+    if (code != 9 || tag != "run" || run_words > MAX_WORDS || run_count > MAX_CANDIDATES) begin
       fail("unparsed run header");
       $finish;
     end
@@ -413,9 +404,8 @@ module tb_rf_kgen_sample;
 
     for (int run = 0; run < runs; run++) begin
       load_run(fd);
-      scalars.fg_bits = 4'(fg_bits_of(run_logn));
-      scalars.fg_big_bits = 4'd8;
-      scalars.norm_bound = 32'd16822;
+      scalars.fg_bits = 4'(run_fg_bits);
+      scalars.norm_bound = 32'(run_bound);
       feed_pos = 0;
       feed_on = 1'b1;
       if (run_flush != 0) begin
