@@ -491,7 +491,10 @@ version, whose build completes the opcode ``INVALID``. The arithmetic of
 ``rf_ntru`` and the extended GCD unit ``rf_ntru_gcd`` are built in
 ``rtl/ntru`` and tested as units (``rtl/ntru.f`` and ``rtl/ntru_gcd.f``, which
 ``rtl/rf_falcon.f`` does not include). The subsections from Solver memory to
-Stopping and wiping describe them as built. The rest of this section gives the
+Stopping and wiping describe them as built. The candidate sampler of
+``rf_kgen``, ``rf_kgen_sample``, is built in ``rtl/kgen`` and tested as a unit
+(``rtl/kgen.f``, also outside ``rtl/rf_falcon.f``), and Candidate sampler
+describes it. The rest of this section gives the
 planned structure and budgets of the whole job, and Parts not yet built lists
 what remains.
 
@@ -539,7 +542,9 @@ Interfaces
 ~~~~~~~~~~
 
 The types below are in ``rf_pkg`` and are passed as type parameters. The
-``rf_kgen`` and ``rf_ntru`` ends of these connections are not built yet. The
+``rf_kgen`` and ``rf_ntru`` ends of these connections are not built yet,
+except the constant inputs of ``rf_kgen_sample`` (``rf_kg_scalars_t`` and
+``rf_kg_cdt_t``). The
 built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
 ``rf_ntru_gcd_pkg``, which the subsections that follow describe.
 
@@ -593,6 +598,130 @@ whole table in one cycle, and the prime table and the schedule in one-port
 RAMs of one entry a row (314 rows of 256 bits and 144 rows of 192 bits at
 ``MAX_LOGN`` 10). A host write of a RAM word reads the row, merges the word
 and writes the row back.
+
+Candidate sampler
+~~~~~~~~~~~~~~~~~
+
+``rf_kgen_sample`` turns the keygen stream into one candidate at a time. It
+takes the byte beats that sponge 0 squeezes, draws one base sample from each
+64-bit word, sums the samples into the coefficients of f and g, writes the
+coefficients to its store and evaluates the range, parity and norm checks of
+doc/falcon_math.rst while they are written. Its own types are in
+``rf_kgen_pkg`` and are passed as type parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Abandons a candidate, a wipe or a read
+   * - ``wipe``, ``wipe_done``
+     - in, out
+     - Starts a wipe while ``busy`` is low. ``wipe_done`` pulses when it
+       has finished.
+   * - ``busy``
+     - out
+     - A candidate, a wipe or a read response is in progress
+   * - ``cdt``
+     - in
+     - Base key table (``rf_kg_cdt_t``) from ``rf_const``
+   * - ``scalars``
+     - in
+     - Keygen scalars of the job's logn (``rf_kg_scalars_t``). ``fg_bits``
+       and ``norm_bound`` are taken at the start of each candidate.
+   * - ``start_valid``, ``start_ready``, ``start``
+     - in, out, in
+     - Starts one candidate of logn 2 to ``MAX_LOGN``
+       (``rf_kgen_sample_cmd_t``). Ready only while idle.
+   * - ``stream_valid``, ``stream_ready``, ``stream``
+     - in, out, in
+     - Squeezed bytes of sponge 0 (``rf_byte_beat_t``, the squeeze port of
+       ``rf_keccak``), 8 or 16 bytes a beat
+   * - ``done_valid``, ``done``
+     - out
+     - One-cycle pulse at the end of a candidate with its result
+       (``rf_kgen_sample_done_t``)
+   * - ``read_valid``, ``read_ready``, ``read_req``
+     - in, out, in
+     - Store read of coefficient ``index`` of f, or of g when ``g`` is set
+       (``rf_kgen_read_req_t``). Ready only while idle.
+   * - ``read_rvalid``, ``read_rsp``
+     - out
+     - The 16-bit coefficient (``rf_kgen_read_rsp_t``), three cycles after
+       the request
+
+A beat holds its first word in bits 63 to 0 and, with 16 bytes, its second
+word in bits 127 to 64. Each word is the little-endian value of 8 squeezed
+bytes, as the keygen stream defines it. A candidate takes exactly 2,048
+words, the first 1,024 for f and the rest for g. A beat is accepted only
+while the candidate still needs one of its words. A beat can still end after
+the last word of a candidate, and its second word then waits in a buffer as
+the first word of the next candidate.
+
+The sampler takes one word a cycle and processes it in a pipeline of seven
+register stages: the word, its comparison with all 26 table entries, the
+signed sample, the coefficient sum, the store write with the magnitude and
+low bit, the square with the range and parity updates, and the sum of squares.
+Every word passes through the same stages whatever its value. The results
+are listed below. The checks are evaluated in that order, and ``done`` reports
+the first one that fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - ``reason``
+     - Condition
+   * - ``KGEN_PASS`` (0)
+     - Every check below is met
+   * - ``KGEN_RANGE`` (1)
+     - A coefficient of magnitude above 2^(b-1) - 1, with b = ``fg_bits``
+   * - ``KGEN_PARITY`` (2)
+     - The sum of all 2n coefficients is even, which holds exactly when the
+       sums of f and g have equal parity
+   * - ``KGEN_NORM`` (3)
+     - The squared norm of (f, g), summed exactly in 37 bits, is greater than
+       ``norm_bound``
+
+``done_valid`` rises 8 cycles after the cycle that takes the last word of the
+candidate. When the stream does not stall, the words are taken in 2,048
+consecutive cycles and ``done_valid`` rises 2,055 cycles after the cycle
+that takes the first word (``KGEN_SAMPLE_LATENCY``). Each cycle in which the
+stream stalls delays it by exactly one cycle (asserted). The first word is
+taken in the cycle after the start if the buffer holds a word or the stream
+is valid. The next candidate can be started in the cycle of ``done_valid``.
+
+The store is two ``rf_ram_sp`` banks of 2^MAX_LOGN 16-bit words, f in bank 0
+and g in bank 1, with coefficient i at address i in two's complement. Its
+requests are registered ahead of the RAMs. A candidate writes each
+coefficient once, in the cycle after its last sample has been summed, and
+leaves f and g in the store until the next start or wipe. The later passes,
+the solve and the key image read them through the read port. The port takes
+one request a cycle while the sampler is idle, and each response comes three
+cycles after its request (request register, RAM, output register).
+
+Each pipeline stage loads zero when it holds no word, and the coefficient sum
+is cleared when its coefficient moves on. Every register of the pipeline and
+of the checks is therefore zero from the cycle after ``done_valid``. Only the
+store, the RAM output registers and a word of the next candidate in the
+buffer keep data. A wipe writes zero to one address of both banks a cycle for
+2^MAX_LOGN cycles, then reads address 0 so that the RAM outputs hold zero,
+and clears the buffer and the read registers. ``wipe_done`` follows
+2^MAX_LOGN + 3 cycles after the wipe cycle (``kgen_wipe_latency``, 1,027 at
+``MAX_LOGN`` 10), which lies within the 2^MAX_LOGN + 18 cycles of the F wipe.
+Reset does not clear the store, so a wipe must follow reset.
+
+A ``flush`` takes effect at the next clock edge. The sampler is idle and
+``start_ready`` is high in the cycle after the flush, no ``done_valid`` is
+raised, and no store write or read response follows the flush cycle. The
+buffer and every pipeline and check register are cleared. The buffer may hold
+a word of the abandoned stream, so the flow must flush the sampler whenever it
+flushes sponge 0. A flush during a wipe leaves the wipe incomplete, and the
+wipe must then be started again.
 
 Solver memory
 ~~~~~~~~~~~~~
@@ -1134,7 +1263,10 @@ Parts not yet built
 The following parts of the key generation exist only in this section and in
 the model:
 
-* ``rf_kgen`` and the whole flow of the job before and after the solve.
+* The rest of ``rf_kgen`` around the candidate sampler, and the whole flow of
+  the job before and after the solve: the seed intake, the commands of
+  sponge 0, the Gram-Schmidt and invertibility passes, the solve command,
+  the key image, the output writes, the candidate count and ``KEYGEN_LIMIT``.
 * The multiply-subtract of a scaled small polynomial in ``rf_ntru``.
 * The binary64 approximations of the Babai reduction and their passes in
   ``rf_fft``.

@@ -166,11 +166,14 @@ module tb_rf_kgen_sample;
     repeat (count) tick();
   endtask
 
-  task automatic run_candidate(int unsigned index, bit timed);
+  // back to back: the store is read through the RAM arrays in the done cycle and the next
+  // candidate starts at once
+  task automatic run_candidate(int unsigned index, bit timed, bit back_to_back);
     int unsigned start_cycle;
     int unsigned earlier;
     int unsigned waited;
     int unsigned n;
+    int unsigned wrong;
     string what;
     n = 1 << run_logn;
     start = '0;
@@ -213,9 +216,19 @@ module tb_rf_kgen_sample;
       );
       check(cycle - start_cycle == KGEN_SAMPLE_LATENCY, what);
     end
+    check(pipeline_clear(), "a sampling register holds a value after the done");
+    if (back_to_back) begin
+      wrong = 0;
+      for (int unsigned i = 0; i < n; i++) begin
+        if (dut.g_bank[0].u_bank.g_flops.array[i] != RF_COEF_W'(expect_coef[index][i])) wrong++;
+        if (dut.g_bank[1].u_bank.g_flops.array[i] != RF_COEF_W'(expect_coef[index][n+i])) wrong++;
+      end
+      what = $sformatf("logn %0d candidate %0d: %0d coefficients wrong", run_logn, index, wrong);
+      check(wrong == 0, what);
+      return;
+    end
     tick();
     check(done_count == earlier + 1, "done is not a single pulse");
-    check(pipeline_clear(), "a sampling register holds a value after the done");
 
     // every coefficient of f and g through the read port
     read_expect.delete();
@@ -414,7 +427,7 @@ module tb_rf_kgen_sample;
         feed_on  = 1'b1;
       end
       for (int unsigned c = 0; c < run_count; c++) begin
-        run_candidate(c, run_stall == 0);
+        run_candidate(c, run_stall == 0, run_stall == 0 && c % 2 == 1 && c + 1 < run_count);
         candidates++;
       end
       // the stream of the run ends here, so its sponge would be flushed
