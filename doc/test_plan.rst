@@ -403,6 +403,28 @@ Unit tests
      - ``test-ntru-gcd-slow``
      - Logn 9 and 10, 16 fixed and 10 random cases each.
      - passes (``make test-slow``)
+   * - ``rf_kgen_sample``
+     - ``test-kgen-sample``
+     - 117 candidates in 25 runs at logn 2 to 10, from keygen streams of
+       ``rfmodel.keygen.Stream`` drawn as ``generate()`` draws them and from
+       words written in the generator. Every coefficient of f and g read
+       back through the read port or, for candidates started back to back,
+       from the store RAMs, and the reason of every candidate, against
+       ``sample_poly`` and ``candidate_checks`` of the model. Runs with a
+       stream that never stalls (16-byte beats, ``done`` exactly 2,055
+       cycles after the start) and with 30 % stalls and 8-byte beats mixed
+       in, so that candidates end inside a beat. Each reason at least once
+       (the generator fails otherwise), range failures from seeds searched at
+       logn 2 and 3. Written words put r on both ends of every table
+       interval and coefficients on plus and minus 2^(b-1) - 1 and
+       2^(b-1) at logn 2 and 10, and a logn 10 candidate of squared norm
+       16823 with the parity met is run at the bounds 16822 and 16823. A
+       flush partway through a candidate at logn 2 and 10, after which the
+       unit must be idle with no store access, and a wipe after reset and
+       after every run, after which both banks, the RAM outputs and every
+       register that held a sample or a stream word are zero, with the
+       ``wipe_done`` count checked.
+     - passes
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
