@@ -423,7 +423,8 @@ Unit tests
        unit must be idle with no store access, and a wipe after reset and
        after every run, after which both banks, the RAM outputs and every
        register that held a sample or a stream word are zero, with the
-       ``wipe_done`` count checked.
+       ``wipe_done`` count checked. The runs of logn 2 to 9 (93 candidates)
+       then run again on a build of ``MAX_LOGN`` 9.
      - passes
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,

@@ -1,11 +1,18 @@
 `timescale 1ns / 1ps
 
-module tb_rf_kgen_sample;
-
+module tb_rf_kgen_sample
   import rf_pkg::*;
   import rf_kgen_pkg::*;
+#(
+    parameter int unsigned MAX_LOGN = RF_CFG_DEFAULT.max_logn
+);
 
-  localparam rf_cfg_t CFG = RF_CFG_DEFAULT;
+  localparam rf_cfg_t CFG = '{
+      sampler_lanes: RF_CFG_DEFAULT.sampler_lanes,
+      fp_pipes: RF_CFG_DEFAULT.fp_pipes,
+      key_slots: RF_CFG_DEFAULT.key_slots,
+      max_logn: MAX_LOGN
+  };
   localparam int unsigned MAX_N = 1 << CFG.max_logn;
   localparam int unsigned MAX_CANDIDATES = 8;
   localparam int unsigned MAX_WORDS = MAX_CANDIDATES * KGEN_WORDS + 2;
@@ -345,7 +352,7 @@ module tb_rf_kgen_sample;
     int code;
     code = $fscanf(fd, "%s %d %d %d %d", tag, run_logn, run_count, run_stall, run_mixed);
     code += $fscanf(fd, "%d %d %d %d", run_flush, run_fg_bits, run_bound, run_words);
-    if (code != 9 || tag != "run" || run_words > MAX_WORDS || run_count > MAX_CANDIDATES) begin
+    if (code != 9 || run_logn > CFG.max_logn || tag != "run" || run_words > MAX_WORDS || run_count > MAX_CANDIDATES) begin
       fail("unparsed run header");
       $finish;
     end

@@ -7,7 +7,9 @@ KGEN_SAMPLE_TB := -f $(ROOT)/rtl/kgen.f $(KGEN_DV)/tb_rf_kgen_sample.sv
 
 .PHONY: test-kgen-sample
 
+# the default build, then the runs of logn 2 to 9 on a build of MAX_LOGN 9
 test-kgen-sample:
 	$(PYTHON) $(KGEN_DV)/gen_cases.py $(BUILD)/kgen_sample/cases.txt --require-all
 	$(call rf_verilate,kgen_sample,$(KGEN_SAMPLE_TB),tb_rf_kgen_sample,,+cases=cases.txt)
-
+	$(PYTHON) $(KGEN_DV)/gen_cases.py $(BUILD)/kgen_sample_max9/cases.txt --require-all --logn 2 3 4 5 6 7 8 9
+	$(call rf_verilate,kgen_sample_max9,$(KGEN_SAMPLE_TB),tb_rf_kgen_sample,-GMAX_LOGN=9,+cases=cases.txt)
