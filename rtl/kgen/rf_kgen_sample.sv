@@ -164,8 +164,8 @@ module rf_kgen_sample
   end
 
   // word buffer
-  // A beat carries one or two words and is taken only while the candidate still needs a word
-  // of it. A candidate can end inside a beat, so one word of the next candidate can wait here.
+  // a beat is taken only while the candidate needs a word of it, so when a candidate ends
+  // inside a beat, one word of the next candidate waits here
   logic [1:0] held;
   logic [KGEN_WORD_W-1:0] held_word[2];
   logic stream_take;
@@ -246,7 +246,7 @@ module rf_kgen_sample
     end
   end
 
-  // stage 1: word
+  // word register
   ctl_t ctl_word;
   logic [KGEN_WORD_W-1:0] word;
 
@@ -268,7 +268,7 @@ module rf_kgen_sample
     end
   end
 
-  // stage 2: comparison with every table entry
+  // comparison with every table entry
   ctl_t ctl_compare;
   logic [RF_CW_KG_CDT_ENTRIES-1:0] below;
   logic negative;
@@ -291,7 +291,7 @@ module rf_kgen_sample
     end
   end
 
-  // stage 3: signed sample
+  // signed sample
   ctl_t ctl_sample;
   sample_t sample;
   logic [COUNT_W-1:0] magnitude;
@@ -316,8 +316,8 @@ module rf_kgen_sample
     end
   end
 
-  // stage 4: coefficient sum
-  // The sum holds through stream stalls and is cleared once its coefficient has moved on.
+  // coefficient sum
+  // the sum holds through stream stalls and is cleared once its coefficient has moved on
   coef_ctl_t ctl_coef;
   coef_t coef;
 
@@ -340,7 +340,7 @@ module rf_kgen_sample
     end
   end
 
-  // stage 5: store write, magnitude and parity bit
+  // magnitude and low bit
   logic check_valid;
   logic check_last;
   logic [RF_COEF_W-1:0] coef_mag;
@@ -365,7 +365,7 @@ module rf_kgen_sample
     end
   end
 
-  // stage 6: range, parity and square
+  // range, parity and square
   logic square_valid;
   logic square_last;
   logic [KGEN_SQUARE_W-1:0] square;
@@ -374,6 +374,7 @@ module rf_kgen_sample
   logic odd_total;
   logic [KGEN_MAG_W-1:0] square_in;
 
+  // a coefficient sums at most 256 samples of magnitude 26 or less (asserted)
   assign square_in = coef_mag[KGEN_MAG_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,7 +406,7 @@ module rf_kgen_sample
     end
   end
 
-  // stage 7: squared norm
+  // squared norm
   logic norm_last;
   logic [KGEN_NORM_W-1:0] norm;
 
@@ -422,7 +423,7 @@ module rf_kgen_sample
     end
   end
 
-  // result in the order range, parity, norm
+  // first failing check
   rf_kgen_reason_e reason;
 
   assign done_now = norm_last && !flush;
