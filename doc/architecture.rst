@@ -621,8 +621,8 @@ doc/falcon_math.rst while they are written. Its own types are in
      - Abandons a candidate, a wipe or a read
    * - ``wipe``, ``wipe_done``
      - in, out
-     - Starts a wipe while ``busy`` is low. ``wipe_done`` pulses when it
-       has finished.
+     - Starts a wipe while ``busy`` and ``flush`` are low. ``wipe_done``
+       pulses when it has finished.
    * - ``busy``
      - out
      - A candidate, a wipe or a read response is in progress
@@ -656,11 +656,11 @@ doc/falcon_math.rst while they are written. Its own types are in
 
 A beat holds its first word in bits 63 to 0 and, with 16 bytes, its second
 word in bits 127 to 64. Each word is the little-endian value of 8 squeezed
-bytes, as the keygen stream defines it. A candidate takes exactly 2,048
-words, the first 1,024 for f and the rest for g. A beat is accepted only
-while the candidate still needs one of its words. A beat can still end after
-the last word of a candidate, and its second word then waits in a buffer as
-the first word of the next candidate.
+bytes, as the keygen stream defines it. A candidate takes 2,048 words
+whatever its result, the first 1,024 for f and the rest for g. A beat is
+accepted only while the candidate still needs one of its words. A 16-byte
+beat can still carry the last word of one candidate and the first word of the
+next, which then waits in a buffer.
 
 The sampler takes one word a cycle and processes it in a pipeline of seven
 register stages: the word, its comparison with all 26 table entries, the
@@ -684,14 +684,14 @@ the first one that fails.
      - The sum of all 2n coefficients is even, which holds exactly when the
        sums of f and g have equal parity
    * - ``KGEN_NORM`` (3)
-     - The squared norm of (f, g), summed exactly in 37 bits, is greater than
-       ``norm_bound``
+     - The squared norm of (f, g), summed in 37 bits without overflow, is
+       greater than ``norm_bound``
 
 ``done_valid`` rises 8 cycles after the cycle that takes the last word of the
 candidate. When the stream does not stall, the words are taken in 2,048
 consecutive cycles and ``done_valid`` rises 2,055 cycles after the cycle
 that takes the first word (``KGEN_SAMPLE_LATENCY``). Each cycle in which the
-stream stalls delays it by exactly one cycle (asserted). The first word is
+stream stalls delays it by one cycle (asserted). The first word is
 taken in the cycle after the start if the buffer holds a word or the stream
 is valid. The next candidate can be started in the cycle of ``done_valid``.
 
@@ -706,7 +706,7 @@ cycles after its request (request register, RAM, output register).
 
 Each pipeline stage loads zero when it holds no word, and the coefficient sum
 is cleared when its coefficient moves on. Every register of the pipeline and
-of the checks is therefore zero from the cycle after ``done_valid``. Only the
+of the checks is therefore zero in the cycle of ``done_valid``. Only the
 store, the RAM output registers and a word of the next candidate in the
 buffer keep data. A wipe writes zero to one address of both banks a cycle for
 2^MAX_LOGN cycles, then reads address 0 so that the RAM outputs hold zero,
