@@ -695,22 +695,25 @@ stream stalls delays it by one cycle (asserted). The first word is
 taken in the cycle after the start if the buffer holds a word or the stream
 is valid. The next candidate can be started in the cycle of ``done_valid``.
 
-The store is two ``rf_ram_sp`` banks of 2^MAX_LOGN 16-bit words, f in bank 0
-and g in bank 1, with coefficient i at address i in two's complement. Its
-requests are registered ahead of the RAMs. A candidate writes each
-coefficient once, in the cycle after its last sample has been summed, and
-leaves f and g in the store until the next start or wipe. The later passes,
-the solve and the key image read them through the read port. The port takes
-one request a cycle while the sampler is idle, and each response comes three
-cycles after its request (request register, RAM, output register).
+The store is one ``rf_ram_sp`` of 2^MAX_LOGN rows of 32 bits, which holds
+2 x 2^MAX_LOGN coefficients in two's complement. Row i/2 holds coefficient i
+of f and row 2^(MAX_LOGN-1) + i/2 that of g, the even coefficient in bits 15
+to 0 and the odd one in bits 31 to 16. Its requests are registered ahead of
+the RAM. An even coefficient waits in a register for its odd neighbour, and
+the row is written in the cycle after the odd coefficient has been summed. A
+candidate leaves f and g in the store until the next start or wipe. The later
+passes, the solve and the key image read them through the read port. The port
+takes one request a cycle while the sampler is idle, and each response comes
+three cycles after its request (request register, RAM, output register with
+the half-row select).
 
 Each pipeline stage loads zero when it holds no word, and the coefficient sum
 is cleared when its coefficient moves on. Every register of the pipeline and
 of the checks is therefore zero in the cycle of ``done_valid``. Only the
 store, the RAM output registers and a word of the next candidate in the
-buffer keep data. A wipe writes zero to one address of both banks a cycle for
-2^MAX_LOGN cycles, then reads address 0 so that the RAM outputs hold zero,
-and clears the buffer and the read registers. ``wipe_done`` follows
+buffer keep data. A wipe writes zero to one row a cycle for 2^MAX_LOGN
+cycles, then reads row 0 so that the RAM outputs hold zero, and clears the
+buffer and the read registers. ``wipe_done`` follows
 2^MAX_LOGN + 3 cycles after the wipe cycle (``kgen_wipe_latency``, 1,027 at
 ``MAX_LOGN`` 10), which lies within the 2^MAX_LOGN + 18 cycles of the F wipe.
 Reset does not clear the store, so a wipe must follow reset.

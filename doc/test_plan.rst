@@ -409,7 +409,7 @@ Unit tests
        ``rfmodel.keygen.Stream`` drawn as ``generate()`` draws them and from
        words written in the generator. Every coefficient of f and g read
        back through the read port or, for candidates started back to back,
-       from the store RAMs, and the reason of every candidate, against
+       from the store RAM, and the reason of every candidate, against
        ``sample_poly`` and ``candidate_checks`` of the model. Runs with a
        stream that never stalls (16-byte beats, ``done`` exactly 2,055
        cycles after the start) and with 30 % stalls and 8-byte beats mixed
@@ -421,7 +421,7 @@ Unit tests
        16823 with the parity met is run at the bounds 16822 and 16823. A
        flush partway through a candidate at logn 2 and 10, after which the
        unit must be idle with no store access, and a wipe after reset and
-       after every run, after which both banks, the RAM outputs and every
+       after every run, after which every store row, the RAM outputs and every
        register that held a sample or a stream word are zero, with the
        ``wipe_done`` count checked. The runs of logn 2 to 9 (93 candidates)
        then run again on a build of ``MAX_LOGN`` 9.

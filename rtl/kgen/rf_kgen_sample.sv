@@ -47,7 +47,7 @@ module rf_kgen_sample
   localparam int unsigned POS_W = $clog2(KGEN_HALF_WORDS);
   localparam int unsigned COUNT_W = $clog2(RF_CW_KG_CDT_ENTRIES + 1);
   localparam int unsigned MAG_LIMIT = RF_CW_KG_CDT_ENTRIES << (RF_LOGN_LIMIT - RF_MIN_LOGN);
-  localparam int unsigned BANKS = 2;
+  localparam int unsigned ROW_W = 2 * RF_COEF_W;
   localparam logic [POS_W-1:0] HALF_END = '1;
 
   typedef enum logic [2:0] {
@@ -446,82 +446,92 @@ module rf_kgen_sample
     end
   end
 
-  // store, f in bank 0 and g in bank 1, requests registered ahead of the RAMs
-  logic [BANKS-1:0] ram_enable;
+  // store rows, f pairs then g pairs, requests registered ahead of the RAM
+  // an even coefficient waits in pair_low for its odd neighbour, so that each row is written once
+  logic [RF_COEF_W-1:0] pair_low;
+  logic ram_enable;
   logic ram_write;
   logic [INDEX_W-1:0] ram_addr;
-  logic [RF_COEF_W-1:0] ram_wdata;
-  logic [RF_COEF_W-1:0] ram_rdata[BANKS];
+  logic [ROW_W-1:0] ram_wdata;
+  logic [ROW_W-1:0] ram_rdata;
 
   assign read_ready = (state == SAMPLE_IDLE) && !flush && !wipe;
   assign read_take  = read_valid && read_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_enable <= '0;
+      pair_low <= '0;
+    end else if (clear || (ctl_coef.valid && ctl_coef.index[0])) begin
+      pair_low <= '0;
+    end else if (ctl_coef.valid) begin
+      pair_low <= coef;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_enable <= 1'b0;
       ram_write  <= 1'b0;
       ram_addr   <= '0;
       ram_wdata  <= '0;
     end else begin
-      ram_enable <= '0;
+      ram_enable <= 1'b0;
       ram_write  <= 1'b0;
       ram_addr   <= '0;
       ram_wdata  <= '0;
       if (flush) begin
-        ram_enable <= '0;
-      end else if (ctl_coef.valid) begin
-        ram_enable[ctl_coef.g] <= 1'b1;
-        ram_write <= 1'b1;
-        ram_addr <= ctl_coef.index;
-        ram_wdata <= coef;
+        ram_enable <= 1'b0;
+      end else if (ctl_coef.valid && ctl_coef.index[0]) begin
+        ram_enable <= 1'b1;
+        ram_write  <= 1'b1;
+        ram_addr   <= {ctl_coef.g, ctl_coef.index[INDEX_W-1:1]};
+        ram_wdata  <= {coef, pair_low};
       end else if (state == SAMPLE_WIPE) begin
-        ram_enable <= '1;
+        ram_enable <= 1'b1;
         ram_write  <= 1'b1;
         ram_addr   <= wipe_count;
       end else if (state == SAMPLE_WIPE_READ) begin
-        ram_enable <= '1;
+        ram_enable <= 1'b1;
       end else if (read_take) begin
-        ram_enable[read_req.g] <= 1'b1;
-        ram_addr <= read_req.index[INDEX_W-1:0];
+        ram_enable <= 1'b1;
+        ram_addr   <= {read_req.g, read_req.index[INDEX_W-1:1]};
       end
     end
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    rf_ram_sp #(
-        .WIDTH(RF_COEF_W),
-        .DEPTH(MAX_N)
-    ) u_bank (
-        .clk(clk),
-        .enable(ram_enable[b]),
-        .write(ram_write),
-        .addr(ram_addr),
-        .wdata(ram_wdata),
-        .rdata(ram_rdata[b])
-    );
-  end
+  rf_ram_sp #(
+      .WIDTH(ROW_W),
+      .DEPTH(MAX_N)
+  ) u_store (
+      .clk(clk),
+      .enable(ram_enable),
+      .write(ram_write),
+      .addr(ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
 
   // read responses
   logic [1:0] read_pending;
-  logic [1:0] read_bank;
+  logic [1:0] read_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending <= '0;
-      read_bank <= '0;
+      read_high <= '0;
       read_rvalid <= 1'b0;
       read_rsp <= '0;
     end else if (clear) begin
       read_pending <= '0;
-      read_bank <= '0;
+      read_high <= '0;
       read_rvalid <= 1'b0;
       read_rsp <= '0;
     end else begin
       read_pending <= {read_pending[0], read_take};
-      read_bank <= {read_bank[0], read_take && read_req.g};
+      read_high <= {read_high[0], read_take && read_req.index[0]};
       read_rvalid <= read_pending[1];
       read_rsp <= '0;
-      if (read_pending[1]) read_rsp.value <= ram_rdata[read_bank[1]];
+      if (read_pending[1]) read_rsp.value <= ram_rdata[RF_COEF_W*read_high[1]+:RF_COEF_W];
     end
   end
 

@@ -227,8 +227,8 @@ module tb_rf_kgen_sample
     if (back_to_back) begin
       wrong = 0;
       for (int unsigned i = 0; i < n; i++) begin
-        if (dut.g_bank[0].u_bank.g_flops.array[i] != RF_COEF_W'(expect_coef[index][i])) wrong++;
-        if (dut.g_bank[1].u_bank.g_flops.array[i] != RF_COEF_W'(expect_coef[index][n+i])) wrong++;
+        if (stored(1'b0, i) != RF_COEF_W'(expect_coef[index][i])) wrong++;
+        if (stored(1'b1, i) != RF_COEF_W'(expect_coef[index][n+i])) wrong++;
       end
       what = $sformatf("logn %0d candidate %0d: %0d coefficients wrong", run_logn, index, wrong);
       check(wrong == 0, what);
@@ -263,19 +263,29 @@ module tb_rf_kgen_sample
     flush = 1'b0;
   endtask
 
+  // coefficient i of f or g in the store RAM, two to a row
+  function automatic logic [RF_COEF_W-1:0] stored(bit g, int unsigned i);
+    logic [2*RF_COEF_W-1:0] row;
+    int unsigned base;
+    base = g ? MAX_N / 2 : 0;
+    row  = dut.u_store.g_flops.array[base+i/2];
+    return row[RF_COEF_W*(i%2)+:RF_COEF_W];
+  endfunction
+
   // registers that carry a sample or a stream word
   // the RAM outputs are cleared by the wipe only
   function automatic bit sample_registers_clear(bit with_ram);
     return dut.held == '0 && dut.held_word[0] == '0 && dut.held_word[1] == '0 &&
       pipeline_clear() && dut.read_rsp == '0 && dut.done == '0 &&
-      (!with_ram || (dut.g_bank[0].u_bank.rdata == '0 && dut.g_bank[1].u_bank.rdata == '0));
+      (!with_ram || dut.u_store.rdata == '0);
   endfunction
 
   // the sampling pipeline and the check accumulators, zero once a candidate has ended
   function automatic bit pipeline_clear();
     return dut.word == '0 && dut.below == '0 && dut.negative == 1'b0 && dut.sample == '0 &&
       dut.coef == '0 && dut.coef_mag == '0 && dut.coef_odd == 1'b0 && dut.square == '0 &&
-      dut.norm == '0 && dut.odd_total == 1'b0 && dut.out_of_range == 1'b0 && dut.ram_wdata == '0;
+      dut.norm == '0 && dut.odd_total == 1'b0 && dut.out_of_range == 1'b0 && dut.pair_low == '0 &&
+      dut.ram_wdata == '0;
   endfunction
 
   task automatic do_wipe();
@@ -303,8 +313,8 @@ module tb_rf_kgen_sample
     check(sample_registers_clear(1'b1), "a register holds a sample after the wipe");
     dirty = 0;
     for (int unsigned i = 0; i < MAX_N; i++) begin
-      if (dut.g_bank[0].u_bank.g_flops.array[i] != '0) dirty++;
-      if (dut.g_bank[1].u_bank.g_flops.array[i] != '0) dirty++;
+      if (stored(1'b0, i) != '0) dirty++;
+      if (stored(1'b1, i) != '0) dirty++;
     end
     what = $sformatf("%0d store words not zero after the wipe", dirty);
     check(dirty == 0, what);
