@@ -137,8 +137,9 @@ Key generation
        (``rfmodel.keygen``), the constant page 1, the ``rf_pkg`` types, the
        arithmetic of ``rf_ntru`` (lanes, solver memory and its two
        sequencers) and ``rf_ntru_gcd`` are built, and the two units are
-       unit-tested. Neither unit is instantiated in the engine. ``rf_kgen``,
-       the multiply-subtract, the binary64 approximations, the solver
+       unit-tested. Neither unit is instantiated in the engine, nor is the
+       candidate sampler ``rf_kgen_sample``, which is built and unit-tested.
+       The rest of ``rf_kgen``, the multiply-subtract, the binary64 approximations, the solver
        controller that runs the schedule, the connection of ``rf_ntru_gcd``
        to the solver memory, the batched conversion command and the hook into
        the F wipe are not built (Architecture, section Parts not yet built).
@@ -181,6 +182,17 @@ Key generation
        ``rf_ntru_gcd`` has 88,734 cells (four fakeram_256x64) and +1,099 ps.
        TNS is 0 for both. Neither unit is laid out, and ``make pnr`` does
        not list them.
+   * - ``rf_kgen_sample`` is not synthesized or timed
+     - Its pipeline was laid out for 333 MHz at the slow corner (one
+       comparison of 63 bits, a count of 26 bits, an add of 16 bits, a
+       product of 13 by 13 bits or an add of 37 bits per stage), but no
+       synthesis or timing run has been made on it.
+   * - No cover of ``formal-kgen`` reaches the end of a candidate
+     - ``done_valid`` first rises 2,056 cycles after reset, beyond the depth
+       that a cover task reaches in its time limit, so the unbounded proof of
+       its equality in the two copies has no cover that shows a candidate
+       ending (Test plan, section Formal properties). ``test-kgen-sample``
+       ends 210 candidates.
    * - The model's gcd failure rate is far below the budget's
      - The solve budget counts one failed gcd in five candidates that reach
        the solve (Architecture, section Solve budget). In the model, 4 of

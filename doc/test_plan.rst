@@ -2468,6 +2468,20 @@ in Known issues.
        ``MAX_LOGN`` 2 and 10) unbounded (k-induction at 3). ``latency2`` and
        ``latency3`` bounded (abc bmc3, 560 and 740 cycles)
      - passes
+   * - F9
+     - ``rf_kgen_sample``
+     - Two copies that share the timing of every handshake, flush and wipe
+       and the logn of every candidate, with free stream words, base key
+       table, scalars and read addresses, keep ready, ``done_valid``, read
+       responses, ``busy`` and ``wipe_done`` equal, so the timing of a
+       candidate does not depend on its words. ``wipe_done`` comes exactly
+       ``kgen_wipe_latency`` after a wipe, and a flush leaves the unit idle
+       with no ``done_valid`` and no read response in the next cycle. The
+       unit is not in the engine, so these properties are not bound into the
+       top-level testbench.
+     - ``formal-kgen``, build of ``MAX_LOGN`` 2, unbounded (``prove``, abc
+       pdr)
+     - passes
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -2554,6 +2568,16 @@ task reached them.
      - Each of the four conversions completes at logn 2
      - ``ntru`` ``cover_conv``, cycles 28 (residues), 36 (a CRT step and
        the centering) and 124 (twiddle build)
+   * - F9
+     - A wipe finished, a read answered, a beat of two words and one of one
+       word taken, and a flush during a candidate
+     - ``kgen`` ``cover``, cycles 9, 5, 3, 3 and 3
+
+No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
+reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
+minutes and was stopped. The equality of ``done_valid`` is therefore proved
+without a cover that shows a candidate ending. ``test-kgen-sample`` ends 210
+candidates.
 
 Induction was tried on every property at logn 2 and 3. These did not close:
 
@@ -2631,8 +2655,8 @@ Depths of the bounded proofs:
 Wall time of each target on the eight-core machine shared with other runs.
 The first three rows were timed with ``sby -j 2``. ``formal-tree``,
 ``formal-dma`` and ``formal-sampz`` were timed with ``sby -j 1`` at a load
-average near 30, and ``formal-ntru`` and ``formal-ntru-gcd`` through their
-make targets, which also call ``sby -j 1``.
+average near 30, and ``formal-ntru``, ``formal-ntru-gcd`` and ``formal-kgen``
+through their make targets, which also call ``sby -j 1``.
 
 .. list-table::
    :header-rows: 1
@@ -2660,6 +2684,8 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
+   * - ``formal-kgen``
+     - 4 min 39 s at a load near 13 (``prove`` 277 s, ``cover`` 2 s)
 
 Mutants
 -------
