@@ -411,8 +411,9 @@ Unit tests
        back through the read port or, for candidates started back to back,
        from the store RAM, and the reason of every candidate, against
        ``sample_poly`` and ``candidate_checks`` of the model. Runs with a
-       stream that never stalls (16-byte beats, ``done`` exactly 2,055
-       cycles after the start) and with 30 % stalls and 8-byte beats mixed
+       stream that never stalls (16-byte beats, ``done_valid`` exactly
+       2,055 cycles after the first word is taken in the cycle after the
+       start) and with 30 % stalls and 8-byte beats mixed
        in, so that candidates end inside a beat. Each reason at least once
        (the generator fails otherwise), range failures from seeds searched at
        logn 2 and 3. Written words put r on both ends of every table
