@@ -403,6 +403,30 @@ Unit tests
      - ``test-ntru-gcd-slow``
      - Logn 9 and 10, 16 fixed and 10 random cases each.
      - passes (``make test-slow``)
+   * - ``rf_kgen_sample``
+     - ``test-kgen-sample``
+     - 117 candidates in 25 runs at logn 2 to 10, from keygen streams of
+       ``rfmodel.keygen.Stream`` drawn as ``generate()`` draws them and from
+       words written in the generator. Every coefficient of f and g read
+       back through the read port or, for candidates started back to back,
+       from the store RAM, and the reason of every candidate, against
+       ``sample_poly`` and ``candidate_checks`` of the model. Runs with a
+       stream that never stalls (16-byte beats, ``done_valid`` exactly
+       2,055 cycles after the first word is taken in the cycle after the
+       start) and with 30 % stalls and 8-byte beats mixed
+       in, so that candidates end inside a beat. Each reason at least once
+       (the generator fails otherwise), range failures from seeds searched at
+       logn 2 and 3. Written words put r on both ends of every table
+       interval and coefficients on plus and minus 2^(b-1) - 1 and
+       2^(b-1) at logn 2 and 10, and a logn 10 candidate of squared norm
+       16823 with the parity met is run at the bounds 16822 and 16823. A
+       flush partway through a candidate at logn 2 and 10, after which the
+       unit must be idle with no store access, and a wipe after reset and
+       after every run, after which every store row, the RAM outputs and every
+       register that held a sample or a stream word are zero, with the
+       ``wipe_done`` count checked. The runs of logn 2 to 9 (93 candidates)
+       then run again on a build of ``MAX_LOGN`` 9.
+     - passes
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
@@ -2445,6 +2469,20 @@ in Known issues.
        ``MAX_LOGN`` 2 and 10) unbounded (k-induction at 3). ``latency2`` and
        ``latency3`` bounded (abc bmc3, 560 and 740 cycles)
      - passes
+   * - F9
+     - ``rf_kgen_sample``
+     - Two copies that share the timing of every handshake, flush and wipe
+       and the logn of every candidate, with free stream words, base key
+       table, scalars and read addresses, keep ready, ``done_valid``, read
+       responses, ``busy`` and ``wipe_done`` equal, so the timing of a
+       candidate does not depend on its words. ``wipe_done`` comes exactly
+       ``kgen_wipe_latency`` after a wipe, and a flush leaves the unit idle
+       with no ``done_valid`` and no read response in the next cycle. The
+       unit is not in the engine, so these properties are not bound into the
+       top-level testbench.
+     - ``formal-kgen``, build of ``MAX_LOGN`` 2, unbounded (``prove``, abc
+       pdr)
+     - passes
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -2531,6 +2569,16 @@ task reached them.
      - Each of the four conversions completes at logn 2
      - ``ntru`` ``cover_conv``, cycles 28 (residues), 36 (a CRT step and
        the centering) and 124 (twiddle build)
+   * - F9
+     - A wipe finished, a read answered, a beat of two words and one of one
+       word taken, and a flush during a candidate
+     - ``kgen`` ``cover``, cycles 9, 5, 3, 3 and 3
+
+No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
+reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
+minutes and was stopped. The equality of ``done_valid`` is therefore proved
+without a cover that shows a candidate ending. ``test-kgen-sample`` ends 210
+candidates.
 
 Induction was tried on every property at logn 2 and 3. These did not close:
 
@@ -2608,8 +2656,8 @@ Depths of the bounded proofs:
 Wall time of each target on the eight-core machine shared with other runs.
 The first three rows were timed with ``sby -j 2``. ``formal-tree``,
 ``formal-dma`` and ``formal-sampz`` were timed with ``sby -j 1`` at a load
-average near 30, and ``formal-ntru`` and ``formal-ntru-gcd`` through their
-make targets, which also call ``sby -j 1``.
+average near 30, and ``formal-ntru``, ``formal-ntru-gcd`` and ``formal-kgen``
+through their make targets, which also call ``sby -j 1``.
 
 .. list-table::
    :header-rows: 1
@@ -2637,6 +2685,8 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
+   * - ``formal-kgen``
+     - 4 min 39 s at a load near 13 (``prove`` 277 s, ``cover`` 2 s)
 
 Mutants
 -------
