@@ -9,7 +9,8 @@ module rf_fft #(
     parameter type leaf_req_t = rf_pkg::rf_leaf_mem_req_t,
     parameter type region_req_t = rf_pkg::rf_region_req_t,
     parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
-    parameter type coef_t = rf_pkg::rf_coef_beat_t
+    parameter type coef_t = rf_pkg::rf_coef_beat_t,
+    parameter type f64_t = rf_pkg::rf_f64_beat_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,7 +56,11 @@ module rf_fft #(
     input coef_t coef_in,
     output logic coef_out_valid,
     input logic coef_out_ready,
-    output coef_t coef_out
+    output coef_t coef_out,
+    // binary64 stream
+    input logic f64_in_valid,
+    output logic f64_in_ready,
+    input f64_t f64_in
 );
 
   import rf_fft_pkg::*;
@@ -81,6 +86,7 @@ module rf_fft #(
   logic live_hit;
   logic seq_done_valid;
   logic [7:0] seq_done_tag;
+  logic seq_done_flagged;
   logic front_done;
   logic drained;
   logic cycle_odd;
@@ -177,6 +183,7 @@ module rf_fft #(
   row_t feed_mem_rdata;
   logic feed_busy;
   logic feed_dropping;
+  logic feed_flag;
 
   // sequencer
   rf_fft_seq #(
@@ -199,7 +206,8 @@ module rf_fft #(
       .queued(seq_queued),
       .busy(seq_live),
       .done_valid(seq_done_valid),
-      .done_tag(seq_done_tag)
+      .done_tag(seq_done_tag),
+      .done_flagged(seq_done_flagged)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,6 +221,7 @@ module rf_fft #(
   always_comb begin
     done = '0;
     done.tag = seq_done_valid ? seq_done_tag : wb_done_tag;
+    done.flag = seq_done_valid && seq_done_flagged && feed_flag;
   end
 
   assign front_done = !front_busy && !feed_busy && !feed_row_valid;
@@ -265,7 +274,7 @@ module rf_fft #(
   // issue
   always_comb begin
     feed_needed = 1'b0;
-    for (int s = 0; s < SLOTS; s++) feed_needed |= phase.xsel[s] == FFT_X_FEED;
+    for (int s = 0; s < SLOTS; s++) feed_needed |= phase.xsel[s] inside {FFT_X_FEED, FFT_X_MERGE};
   end
 
   always_comb begin
@@ -312,6 +321,7 @@ module rf_fft #(
         return data[1'(lane)^slot.swap];
       end
       FFT_X_FEED: return fed[lane];
+      FFT_X_MERGE: return '{re: data[1'(lane)^slot.swap].re, im: fed[lane].im};
       FFT_X_TWIDDLE: return tw[lane];
       FFT_X_SCALAR: return '{re: scalar, im: '0};
       default: return '0;
@@ -484,7 +494,8 @@ module rf_fft #(
       .CFG(CFG),
       .dreq_t(dreq_t),
       .drsp_t(drsp_t),
-      .coef_t(coef_t)
+      .coef_t(coef_t),
+      .f64_t(f64_t)
   ) u_feed (
       .clk(clk),
       .rst_n(rst_n),
@@ -493,6 +504,7 @@ module rf_fft #(
       .phase(phase),
       .busy(feed_busy),
       .dropping(feed_dropping),
+      .flag(feed_flag),
       .mem_valid(feed_mem_valid),
       .mem_row(feed_mem_row),
       .mem_grant(feed_mem_grant),
@@ -508,6 +520,9 @@ module rf_fft #(
       .coef_out_valid(coef_out_valid),
       .coef_out_ready(coef_out_ready),
       .coef_out(coef_out),
+      .f64_in_valid(f64_in_valid),
+      .f64_in_ready(f64_in_ready),
+      .f64_in(f64_in),
       .row_valid(feed_row_valid),
       .row_ready(issue && feed_needed),
       .row_data(feed_row)

@@ -2,7 +2,8 @@ module rf_fft_feed #(
     parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
     parameter type dreq_t = rf_pkg::rf_fdiv_req_t,
     parameter type drsp_t = rf_pkg::rf_fdiv_rsp_t,
-    parameter type coef_t = rf_pkg::rf_coef_beat_t
+    parameter type coef_t = rf_pkg::rf_coef_beat_t,
+    parameter type f64_t = rf_pkg::rf_f64_beat_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,7 @@ module rf_fft_feed #(
     /* verilator lint_on UNUSEDSIGNAL */
     output logic busy,
     output logic dropping,
+    output logic flag,
     // work memory reads
     output logic mem_valid,
     output logic [rf_fft_pkg::ROW_W-1:0] mem_row,
@@ -32,6 +34,9 @@ module rf_fft_feed #(
     output logic coef_out_valid,
     input logic coef_out_ready,
     output coef_t coef_out,
+    input logic f64_in_valid,
+    output logic f64_in_ready,
+    input f64_t f64_in,
     // rows of results for the pipe issue
     output logic row_valid,
     input logic row_ready,
@@ -50,7 +55,15 @@ module rf_fft_feed #(
 
   rf_fft_feed_e mode;
   logic from_stream;
+  logic from_f64;
+  logic from_acc;
+  logic direct;
+  logic from_mem;
   logic to_stream;
+  logic to_sum;
+  logic to_flag;
+  logic to_rows;
+  logic range_check;
   logic two_words;
   logic [COUNT_W-1:0] rows_total;
   logic [COUNT_W-1:0] rows_read;
@@ -76,9 +89,13 @@ module rf_fft_feed #(
   logic [0:0] lane;
   logic part;
   rf_pkg::rf_f64_t word_value;
+  logic out_of_range;
+  logic source_valid;
   logic credit;
   logic send;
+  logic rsp_take;
   logic take;
+  rf_pkg::rf_f64_t result;
   logic feed_valid;
   dreq_t feed_req;
   logic accept;
@@ -97,18 +114,32 @@ module rf_fft_feed #(
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   coef_t out_beat;
 
+  // gram-schmidt sum
+  rf_pkg::rf_f64_t acc;
+  logic sum_in;
+  rf_pkg::rf_f64_t sum_y;
+  logic [rf_fp_pkg::RF_FP_ADD_STAGES-1:0] sum_valid;
+
   assign mode = phase.feed;
   assign from_stream = mode inside {FFT_FEED_I2F_RE, FFT_FEED_I2F_IM};
-  assign to_stream = mode inside {FFT_FEED_F2I_RE, FFT_FEED_F2I_IM};
+  assign from_f64 = mode inside {FFT_FEED_F64_RE, FFT_FEED_F64_IM};
+  assign from_acc = mode == FFT_FEED_ACC;
+  assign direct = from_f64 || from_acc;
+  assign from_mem = !from_stream && !direct;
+  assign range_check = mode inside {FFT_FEED_K_RE, FFT_FEED_K_IM};
+  assign to_stream = range_check || (mode inside {FFT_FEED_F2I_RE, FFT_FEED_F2I_IM});
+  assign to_sum = mode == FFT_FEED_SUM;
+  assign to_flag = mode == FFT_FEED_CMP;
+  assign to_rows = !to_stream && !to_sum && !to_flag;
   assign two_words = mode == FFT_FEED_SQRT;
   assign rows_total = phase.count;
   assign words_log = 2'(phase.one_lane ? 0 : LP) + 2'(two_words);
   assign words_per_row = WORD_W'(1) << words_log;
   assign busy = active || fill_out_valid || fill_pending != '0 || (words_back != words_sent) ||
-                coef_out_valid;
+                coef_out_valid || sum_valid != '0;
 
   // row reads into a small buffer, counted against its free places
-  assign mem_valid = active && !from_stream && rows_read != rows_total &&
+  assign mem_valid = active && from_mem && rows_read != rows_total &&
                      (32'(fill_count) + 32'(fill_pending) < FILL_DEPTH);
   assign mem_row = (phase.feed_base >> LP) + ROW_W'(rows_read);
   assign fill_in_valid = fill_read_q;
@@ -132,21 +163,31 @@ module rf_fft_feed #(
 
   // word order in a row: lane, then re before im
   assign lane = two_words ? 1'(word >> 1) : 1'(word);
-  assign part = two_words ? word[0] : (mode == FFT_FEED_F2I_IM);
+  assign part = two_words ? word[0] : (mode inside {FFT_FEED_F2I_IM, FFT_FEED_K_IM});
   always_comb begin
     rf_pkg::rf_cplx_t entry;
     entry = fill_row[lane^phase.feed_swap];
     word_value = part ? entry.im : entry.re;
   end
 
+  // NaN and infinities compare above the limit
+  assign out_of_range = word_value[62:0] >= FFT_K_LIMIT[62:0];
+
+  // a sum takes one division at a time, and the divider latency covers the adder
   assign credit = to_stream ? (32'(outs_held) < OUT_DEPTH) :
-                  (32'(words_held) + 32'(words_per_row) <= (ROW_DEPTH << words_log));
-  assign feed_valid = active && credit && words_sent != words_total &&
-                      (from_stream ? coef_in_valid : fill_out_valid);
-  assign send = feed_valid && div_ready && !hold_valid;
+                  !to_rows || (32'(words_held) + 32'(words_per_row) <= (ROW_DEPTH << words_log));
+  always_comb begin
+    if (from_stream) source_valid = coef_in_valid;
+    else if (from_f64) source_valid = f64_in_valid;
+    else if (from_acc) source_valid = 1'b1;
+    else source_valid = fill_out_valid;
+  end
+  assign feed_valid = active && credit && words_sent != words_total && source_valid;
+  assign send = feed_valid && (direct || (div_ready && !hold_valid));
   assign coef_in_ready = from_stream && active && credit && words_sent != words_total && div_ready &&
                          !hold_valid;
-  assign div_valid = hold_valid || feed_valid;
+  assign f64_in_ready = from_f64 && active && credit && words_sent != words_total;
+  assign div_valid = hold_valid || (feed_valid && !direct);
   assign div_req = hold_valid ? hold_req : feed_req;
   assign accept = div_valid && div_ready;
 
@@ -163,7 +204,7 @@ module rf_fft_feed #(
     else if (div_ready) hold_req <= '0;
   end
 
-  assign fill_pop = send && !from_stream && (word == words_per_row - 1'b1);
+  assign fill_pop = send && from_mem && (word == words_per_row - 1'b1);
 
   always_comb begin
     feed_req = '0;
@@ -173,6 +214,21 @@ module rf_fft_feed #(
         feed_req.op = rf_pkg::RF_FDIV_DIV;
         feed_req.a  = FFT_ONE;
         feed_req.b  = word_value;
+      end
+      FFT_FEED_DIV, FFT_FEED_SUM: begin
+        feed_req.op = rf_pkg::RF_FDIV_DIV;
+        feed_req.a  = phase.scalar;
+        feed_req.b  = word_value;
+      end
+      // an out-of-range factor is sent as zero, which gives its zero beat
+      FFT_FEED_K_RE, FFT_FEED_K_IM: begin
+        feed_req.op = rf_pkg::RF_FDIV_F2I_RNE;
+        feed_req.a  = out_of_range ? FFT_ZERO : word_value;
+      end
+      FFT_FEED_CMP: begin
+        feed_req.op = rf_pkg::RF_FDIV_CMP_LE;
+        feed_req.a  = word_value;
+        feed_req.b  = phase.scalar;
       end
       FFT_FEED_SQRT: begin
         feed_req.op = rf_pkg::RF_FDIV_SQRT;
@@ -189,8 +245,15 @@ module rf_fft_feed #(
     endcase
   end
 
-  // results: rows for the pipe or beats for the coefficient stream
-  assign take = div_rsp_valid && div_drop == '0;
+  // results: rows for the pipe, beats for the coefficient stream, the sum or the flag
+  assign rsp_take = div_rsp_valid && div_drop == '0;
+  assign take = rsp_take || (send && direct);
+
+  always_comb begin
+    if (from_acc) result = acc;
+    else if (from_f64) result = f64_in.value;
+    else result = div_rsp.y;
+  end
   assign dropping = div_drop != '0 || hold_valid;
 
   // results of operations issued before a flush are dropped by count
@@ -208,13 +271,14 @@ module rf_fft_feed #(
     end
   end
 
-  assign build_push = take && !to_stream && (build_word == words_per_row - 1'b1);
+  assign build_push = take && to_rows && (build_word == words_per_row - 1'b1);
   assign out_push   = take && to_stream;
 
   always_comb begin
     out_beat = '0;
     out_beat.value = div_rsp.y[31:0];
-    out_beat.last = (mode == FFT_FEED_F2I_IM) && (words_back + 1'b1 == words_total);
+    out_beat.last = (mode inside {FFT_FEED_F2I_IM, FFT_FEED_K_IM}) &&
+                    (words_back + 1'b1 == words_total);
   end
 
   rf_fifo #(
@@ -237,12 +301,12 @@ module rf_fft_feed #(
   always_comb begin
     build_next = build;
     if (two_words) begin
-      if (build_word[0]) build_next[1'(build_word>>1)].im = div_rsp.y;
-      else build_next[1'(build_word>>1)].re = div_rsp.y;
-    end else if (mode == FFT_FEED_I2F_IM) begin
-      build_next[1'(build_word)] = '{re: '0, im: div_rsp.y};
+      if (build_word[0]) build_next[1'(build_word>>1)].im = result;
+      else build_next[1'(build_word>>1)].re = result;
+    end else if (mode inside {FFT_FEED_I2F_IM, FFT_FEED_F64_IM}) begin
+      build_next[1'(build_word)] = '{re: '0, im: result};
     end else begin
-      build_next[1'(build_word)] = '{re: div_rsp.y, im: '0};
+      build_next[1'(build_word)] = '{re: result, im: '0};
     end
   end
 
@@ -311,7 +375,7 @@ module rf_fft_feed #(
       if (active && words_sent == words_total && !send) active <= 1'b0;
       words_held <= words_held + $bits(
           words_held
-      )'(send && !to_stream) - ((row_valid && row_ready) ? $bits(
+      )'(send && to_rows) - ((row_valid && row_ready) ? $bits(
           words_held
       )'(words_per_row) : '0);
       outs_held <= outs_held + $bits(
@@ -324,7 +388,42 @@ module rf_fft_feed #(
 
   always_ff @(posedge clk) begin
     if (flush) build <= '0;
-    else if (take && !to_stream) build <= build_next;
+    else if (take && to_rows) build <= build_next;
+  end
+
+  // sum in the order of the entries, one addition at a time
+  assign sum_in = rsp_take && to_sum;
+
+  rf_fp_add u_sum (
+      .clk(clk),
+      .clear(flush),
+      .a(sum_in ? acc : '0),
+      .b(sum_in ? div_rsp.y : '0),
+      .sub(1'b0),
+      .y(sum_y)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid <= '0;
+      acc <= '0;
+    end else if (flush) begin
+      sum_valid <= '0;
+      acc <= '0;
+    end else begin
+      sum_valid <= {sum_valid[rf_fp_pkg::RF_FP_ADD_STAGES-2:0], sum_in};
+      if (start && to_sum) acc <= FFT_ZERO;
+      else if (sum_valid[rf_fp_pkg::RF_FP_ADD_STAGES-1]) acc <= sum_y;
+    end
+  end
+
+  // flag of a factor range check or a comparison, kept over the two halves of a rounding
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flag <= 1'b0;
+    else if (flush) flag <= 1'b0;
+    else if (start) flag <= (mode == FFT_FEED_K_IM) && flag;
+    else if (send && range_check && out_of_range) flag <= 1'b1;
+    else if (rsp_take && to_flag) flag <= div_rsp.y[0];
   end
 
 `ifndef SYNTHESIS
@@ -346,9 +445,23 @@ module rf_fft_feed #(
   assert property (@(posedge clk) disable iff (!rst_n)
     coef_in_valid && coef_in_ready && mode == FFT_FEED_I2F_IM && words_sent + 1'b1 == words_total |->
       coef_in.last);
+  a_f64_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    f64_in_valid && f64_in_ready && f64_in.last |->
+      mode == FFT_FEED_F64_IM && words_sent + 1'b1 == words_total);
+  a_f64_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    f64_in_valid && f64_in_ready && mode == FFT_FEED_F64_IM && words_sent + 1'b1 == words_total |->
+      f64_in.last);
   a_div_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take |-> words_back != words_sent && div_rsp.tag == words_back[7:0]);
+    rsp_take |-> words_back != words_sent && div_rsp.tag == words_back[7:0]);
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rsp_take && send && direct));
+  a_sum_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_in |-> sum_valid == '0);
+  a_sum_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_valid != '0 |-> mode == FFT_FEED_SUM);
   a_div_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) div_inflight != '1);
   a_div_hold :

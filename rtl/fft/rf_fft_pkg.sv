@@ -33,17 +33,26 @@ package rf_fft_pkg;
     FFT_X_SLOT = 3'd1,
     FFT_X_FEED = 3'd2,
     FFT_X_TWIDDLE = 3'd3,
-    FFT_X_SCALAR = 3'd4
+    FFT_X_SCALAR = 3'd4,
+    FFT_X_MERGE = 3'd5
   } rf_fft_xsel_e;
 
-  typedef enum logic [2:0] {
-    FFT_FEED_NONE   = 3'd0,
-    FFT_FEED_I2F_RE = 3'd1,
-    FFT_FEED_I2F_IM = 3'd2,
-    FFT_FEED_RECIP  = 3'd3,
-    FFT_FEED_SQRT   = 3'd4,
-    FFT_FEED_F2I_RE = 3'd5,
-    FFT_FEED_F2I_IM = 3'd6
+  typedef enum logic [3:0] {
+    FFT_FEED_NONE   = 4'd0,
+    FFT_FEED_I2F_RE = 4'd1,
+    FFT_FEED_I2F_IM = 4'd2,
+    FFT_FEED_RECIP  = 4'd3,
+    FFT_FEED_SQRT   = 4'd4,
+    FFT_FEED_F2I_RE = 4'd5,
+    FFT_FEED_F2I_IM = 4'd6,
+    FFT_FEED_DIV    = 4'd7,
+    FFT_FEED_F64_RE = 4'd8,
+    FFT_FEED_F64_IM = 4'd9,
+    FFT_FEED_K_RE   = 4'd10,
+    FFT_FEED_K_IM   = 4'd11,
+    FFT_FEED_SUM    = 4'd12,
+    FFT_FEED_ACC    = 4'd13,
+    FFT_FEED_CMP    = 4'd14
   } rf_fft_feed_e;
 
   typedef struct packed {
@@ -121,6 +130,9 @@ package rf_fft_pkg;
   } rf_fft_desc_t;
 
   localparam rf_pkg::rf_f64_t FFT_ONE = 64'h3ff0_0000_0000_0000;
+  localparam rf_pkg::rf_f64_t FFT_ZERO = 64'h0000_0000_0000_0000;
+  // 2^31 - 1, a scaled factor of this magnitude or more does not fit its word
+  localparam rf_pkg::rf_f64_t FFT_K_LIMIT = 64'h41df_ffff_ffc0_0000;
 
   // A phase that only moves work-memory rows through the pipes may start while
   // the phase before it still writes. Feeder, clear and region-result phases
@@ -128,6 +140,13 @@ package rf_fft_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic rf_fft_chainable(rf_fft_phase_t ph);
     return ph.kind == FFT_KIND_PIPE && ph.feed == FFT_FEED_NONE && !ph.dest[0].region;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the last phase of a pass that reports the feeder flag with its completion
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic rf_fft_flagged(rf_fft_phase_t ph);
+    return ph.feed inside {FFT_FEED_K_IM, FFT_FEED_CMP};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -419,6 +438,83 @@ package rf_fft_pkg;
         ph.one_lane = (lp == 1) && (logn == 0);
         ph.slot[0] = slot_linear(FFT_SLOT_WORK, cmd.a, ph.one_lane);
         ph.dest[0].enable = 1'b0;
+      end
+
+      rf_pkg::RF_PASS_LOAD_F64: begin
+        ph.dest[0] = dest_linear(1'b0, cmd.a, single, 1'b0);
+        if (step == '0) begin
+          ph.xsel[0] = FFT_X_FEED;
+          ph.feed = FFT_FEED_F64_RE;
+          ph.last = 1'b0;
+        end else begin
+          ph.slot[0] = slot_linear(FFT_SLOT_WORK, cmd.a, single);
+          ph.xsel[0] = FFT_X_MERGE;
+          ph.feed = FFT_FEED_F64_IM;
+        end
+      end
+
+      rf_pkg::RF_PASS_RDIV: begin
+        ph.xsel[0] = FFT_X_FEED;
+        ph.feed = FFT_FEED_DIV;
+        ph.feed_base = cmd.a;
+        ph.feed_swap = single && cmd.a[0];
+      end
+
+      rf_pkg::RF_PASS_VSCALE: begin
+        ph.op = rf_pkg::RF_FPU_SCALE;
+        ph.slot[0].src = slot_src(cmd.src_a);
+        ph.slot[2] = slot_linear(slot_src(cmd.src_b), cmd.b, single);
+        ph.xsel[0] = FFT_X_SLOT;
+        ph.xsel[2] = FFT_X_SLOT;
+      end
+
+      rf_pkg::RF_PASS_STORE_K: begin
+        // the scaled values stay at a, the rounding reads them back
+        if (step == '0) begin
+          ph.op = rf_pkg::RF_FPU_SCALE;
+          ph.slot[0] = slot_linear(FFT_SLOT_WORK, cmd.a, single);
+          ph.xsel[0] = FFT_X_SLOT;
+          ph.xsel[2] = FFT_X_SCALAR;
+          ph.dest[0] = dest_linear(1'b0, cmd.a, single, 1'b0);
+          ph.last = 1'b0;
+        end else begin
+          ph.kind = FFT_KIND_FEED;
+          ph.dest[0].enable = 1'b0;
+          ph.feed_base = cmd.a;
+          ph.feed_swap = single && cmd.a[0];
+          ph.feed = (step == 4'd1) ? FFT_FEED_K_RE : FFT_FEED_K_IM;
+          ph.last = step != 4'd1;
+        end
+      end
+
+      rf_pkg::RF_PASS_GS_SUM: begin
+        if (step == '0) begin
+          ph.kind = FFT_KIND_FEED;
+          ph.dest[0].enable = 1'b0;
+          ph.feed = FFT_FEED_SUM;
+          ph.feed_base = cmd.a;
+          ph.feed_swap = single && cmd.a[0];
+          ph.last = 1'b0;
+        end else begin
+          ph.op = rf_pkg::RF_FPU_SCALE;
+          ph.count = COUNT_W'(1);
+          ph.one_lane = lp == 1;
+          ph.xsel[0] = FFT_X_FEED;
+          ph.xsel[2] = FFT_X_SCALAR;
+          ph.feed = FFT_FEED_ACC;
+          ph.scalar = ifft_scale(cmd.logn);
+          ph.dest[0] = dest_linear(1'b0, cmd.y0, lp == 1, 1'b0);
+        end
+      end
+
+      rf_pkg::RF_PASS_CMP_LE: begin
+        ph.kind = FFT_KIND_FEED;
+        ph.count = COUNT_W'(1);
+        ph.one_lane = lp == 1;
+        ph.dest[0].enable = 1'b0;
+        ph.feed = FFT_FEED_CMP;
+        ph.feed_base = cmd.a;
+        ph.feed_swap = (lp == 1) && cmd.a[0];
       end
 
       default: ph.kind = FFT_KIND_SKIP;

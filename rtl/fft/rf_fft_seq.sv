@@ -23,7 +23,8 @@ module rf_fft_seq #(
     output logic busy,
     // completion of a pass that ends on an empty engine
     output logic done_valid,
-    output logic [7:0] done_tag
+    output logic [7:0] done_tag,
+    output logic done_flagged
 );
 
   import rf_fft_pkg::*;
@@ -114,6 +115,7 @@ module rf_fft_seq #(
       starting <= 1'b0;
       done_valid <= 1'b0;
       done_tag <= '0;
+      done_flagged <= 1'b0;
       phase <= '0;
       tag <= '0;
     end else if (flush) begin
@@ -121,12 +123,14 @@ module rf_fft_seq #(
       starting <= 1'b0;
       done_valid <= 1'b0;
       done_tag <= '0;
+      done_flagged <= 1'b0;
       phase <= '0;
       tag <= '0;
     end else begin
       starting <= load;
       done_valid <= retire && phase.last && !chain_now;
       if (retire) done_tag <= tag;
+      if (retire) done_flagged <= rf_fft_flagged(phase);
       if (retire) live <= 1'b0;
       if (load) begin
         live  <= 1'b1;

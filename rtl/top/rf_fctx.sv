@@ -392,6 +392,10 @@ module rf_fctx #(
   logic fft_coef_out_valid;
   logic fft_coef_out_ready;
   rf_coef_beat_t fft_coef_out;
+  // no flow issues RF_PASS_LOAD_F64 yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fft_f64_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic keyx_coef_valid;
   rf_coef_beat_t keyx_coef;
   logic sign_coef_valid;
@@ -440,7 +444,10 @@ module rf_fctx #(
       .coef_in(fft_coef_in),
       .coef_out_valid(fft_coef_out_valid),
       .coef_out_ready(fft_coef_out_ready),
-      .coef_out(fft_coef_out)
+      .coef_out(fft_coef_out),
+      .f64_in_valid(1'b0),
+      .f64_in_ready(fft_f64_ready),
+      .f64_in('0)
   );
 
   // ffSampling walker and the samplers

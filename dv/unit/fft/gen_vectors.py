@@ -16,6 +16,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
 from rfmodel import fpmath  # noqa: E402
+from rfmodel import keygen  # noqa: E402
 
 MAX_LOGN = 10
 WORK_ENTRIES = 4 << MAX_LOGN
@@ -24,12 +25,20 @@ OPS = {
     "FFT": 0, "IFFT": 1, "SPLIT": 2, "MERGE": 3, "ADD": 4, "SUB": 5, "CMUL": 6,
     "CMULJ": 7, "SCALE": 8, "HALF": 9, "TB0": 10, "NORM2": 11, "LDL": 12,
     "LEAF_NORM": 13, "LOAD_INT": 14, "STORE_RND": 15, "CLEAR": 18, "COPY": 19,
+    "LOAD_F64": 20, "RDIV": 21, "VSCALE": 22, "STORE_K": 23, "GS_SUM": 24, "CMP_LE": 25,
 }
 WORK, REGION, CONST = 0, 1, 2
 
 
 def bits(x):
     return struct.unpack("<Q", struct.pack("<d", x))[0]
+
+
+def from_bits(word):
+    return struct.unpack("<d", struct.pack("<Q", word))[0]
+
+
+QNAN = from_bits(0x7FF8000000000000)
 
 
 class Script:
@@ -158,6 +167,12 @@ class Script:
             self.put(dst, y0, out)
         elif op == "CLEAR":
             self.put(WORK, a, [(0.0, 0.0)] * (1 << logn))
+        elif op == "RDIV":
+            self.put(dst, y0, [(fm.div(scalar, e[0]), 0.0) for e in self.get(src[0], a, hn)])
+        elif op == "VSCALE":
+            x = self.get(src[0], a, hn)
+            y = self.get(src[1], b, hn)
+            self.put(dst, y0, [(fm.mul(u[0], v[0]), fm.mul(u[1], v[0])) for u, v in zip(x, y)])
         else:
             raise ValueError(op)
 
@@ -191,6 +206,53 @@ class Script:
         for k, w in enumerate(words):
             v = fpmath.rint(w)
             self.lines.append("O %d %d" % (v & 0xFFFFFFFF, int(k == len(words) - 1)))
+
+
+    # passes of the key generation
+
+    def command(self, op, logn, a=0, y0=0, scalar=0.0, flag=False):
+        self.tag = (self.tag + 1) & 0xFF
+        self.cmds += 1
+        if flag:
+            self.lines.append("Z 1")
+        self.lines.append("C %d %d 0 0 0 0 %d 0 0 0 %d 0 %016x %d" % (
+            OPS[op], logn, a, y0, bits(scalar), self.tag))
+
+    def load_f64(self, logn, a, coefs):
+        n = 1 << logn
+        assert len(coefs) == n
+        self.command("LOAD_F64", logn, a=a)
+        for k, v in enumerate(coefs):
+            self.lines.append("L %016x %d" % (bits(v), int(k == n - 1)))
+        self.put(WORK, a, [(coefs[k], coefs[k + n // 2]) for k in range(n // 2)])
+
+    def store_k(self, logn, a, scalar):
+        hn = 1 << (logn - 1)
+        scaled = [(fpmath.mul(e[0], scalar), fpmath.mul(e[1], scalar)) for e in self.get(WORK, a, hn)]
+        words = fpmath.to_coefs(scaled)
+        limit = keygen.K_LIMIT
+        flag = not all(-limit < x < limit for x in words)
+        self.command("STORE_K", logn, a=a, scalar=scalar, flag=flag)
+        for k, x in enumerate(words):
+            v = fpmath.rint(x) if -limit < x < limit else 0
+            self.lines.append("O %d %d" % (v & 0xFFFFFFFF, int(k == len(words) - 1)))
+        self.put(WORK, a, scaled)
+        return flag
+
+    def gs_sum(self, logn, a, y0, scalar):
+        hn = 1 << (logn - 1)
+        acc = 0.0
+        for e in self.get(WORK, a, hn):
+            acc = fpmath.add(acc, fpmath.div(scalar, e[0]))
+        gs = fpmath.mul(acc, math.ldexp(1.0, 1 - logn))
+        self.command("GS_SUM", logn, a=a, y0=y0, scalar=scalar)
+        self.put(WORK, y0, [(gs, 0.0)])
+        return gs
+
+    def cmp_le(self, logn, a, scalar):
+        flag = self.work[a][0] <= scalar
+        self.command("CMP_LE", logn, a=a, scalar=scalar, flag=flag)
+        return flag
 
 
 def aligned(rng, logn, avoid=()):
@@ -520,8 +582,213 @@ def build(seed):
     s.wait()
     s.check(0, WORK_ENTRIES)
 
+    keygen_passes(s)
     s.lines.append("END")
     return s
+
+
+def spread(rng, count):
+    """Integers as binary64 over a wide range of sizes, as the approximations are."""
+    return [float(rng.randint(-(1 << 52), 1 << 52) >> rng.randint(0, 50)) for _ in range(count)]
+
+
+def keygen_passes(s):
+    rng = s.rng
+    logns = list(range(1, MAX_LOGN + 1))
+    limit = keygen.K_LIMIT
+    below = math.nextafter(limit, 0.0)
+
+    s.comment("binary64 stream into the work memory")
+    specials = [-0.0, math.inf, -math.inf, QNAN, from_bits(0x7FF0000000001234),
+                from_bits(0xFFF8000000000abc), 5e-324, -2.2250738585072009e-308, 1.7976931348623157e308]
+    for logn in logns:
+        n = 1 << logn
+        a = aligned(rng, logn)
+        coefs = [s.value() for _ in range(n)]
+        for v in rng.sample(specials, min(n, 3)):
+            coefs[rng.randrange(n)] = v
+        s.load_f64(logn, a, coefs)
+        s.wait()
+        s.check(a, n // 2)
+
+    s.comment("divisions of a scalar by the real parts")
+    for logn in logns:
+        hn = 1 << (logn - 1)
+        a = aligned(rng, logn)
+        y = aligned(rng, logn, [(a, hn)])
+        entries = s.poly(hn)
+        for k in rng.sample(range(hn), min(hn, 2)):
+            entries[k] = (rng.choice([0.0, -0.0, QNAN, math.inf, 5e-324]), entries[k][1])
+        s.load(a, entries)
+        scalar = rng.choice([1.0, keygen.Q_SQUARED, s.value()])
+        s.cmd("RDIV", logn, a=a, y0=y, scalar=scalar)
+        s.wait()
+        s.check(y, hn)
+
+    s.comment("scaling by the real parts of a second polynomial")
+    for logn in logns:
+        hn = 1 << (logn - 1)
+        a = aligned(rng, logn)
+        b = aligned(rng, logn, [(a, hn)])
+        y = aligned(rng, logn, [(a, hn), (b, hn)])
+        s.load(a, s.poly(hn))
+        s.load(b, s.poly(hn))
+        s.cmd("VSCALE", logn, a=a, b=b, y0=y)
+        s.wait()
+        s.check(y, hn)
+        s.cmd("VSCALE", logn, a=a, b=b, y0=a)
+        s.wait()
+        s.check(a, hn)
+
+    s.comment("scaled and range-checked rounding of the factors")
+    for logn in logns:
+        n = 1 << logn
+        hn = n // 2
+        for case in ("in range", "limit", "special", "rounded product"):
+            a = aligned(rng, logn)
+            e = rng.randint(-30, 60)
+            scalar = math.ldexp(1.0, -e)
+            coefs = []
+            for _ in range(n):
+                base = rng.randint(-(1 << 30), 1 << 30) >> rng.randint(0, 30)
+                frac = rng.choice([0.0, 0.5, -0.5, 0.25, rng.random()])
+                coefs.append(math.ldexp(base + frac, e))
+            if case == "limit":
+                # just inside the limit on both signs, and exactly on it once
+                places = rng.sample(range(n), min(n, 3))
+                values = [math.ldexp(below, e), math.ldexp(-below, e),
+                          math.ldexp(rng.choice([limit, -limit]), e)]
+                for k, v in zip(places, values):
+                    coefs[k] = v
+            elif case == "special":
+                coefs[rng.randrange(n)] = rng.choice([QNAN, math.inf, -math.inf, math.ldexp(1.0, e + 40)])
+            elif case == "rounded product":
+                scalar = s.value()
+                coefs = [rng.gauss(0.0, 1e6) for _ in range(n)]
+            s.load(a, [(coefs[k], coefs[k + hn]) for k in range(hn)])
+            s.store_k(logn, a, scalar)
+            s.wait()
+            s.check(a, hn)
+
+    s.comment("a raised flag is not carried to the next completions")
+    a = aligned(rng, 3)
+    s.load(a, [(math.inf, 1.0)] + s.poly(3))
+    s.store_k(3, a, 1.0)
+    s.cmd("FFT", 1, a=a)
+    s.cmd("COPY", 3, a=a, y0=aligned(rng, 3, [(a, 4)]))
+    s.wait()
+    s.store_rnd(2, aligned(rng, 2, [(a, 4)]))
+    s.wait()
+
+    s.comment("gram-schmidt sums on either side of the bound, and comparisons")
+    for logn in logns:
+        n = 1 << logn
+        hn = n // 2
+        sigma = 1.17 * math.sqrt(12289 / (2 * n))
+        found = {}
+        for _ in range(400):
+            factor = rng.uniform(0.6, 1.6)
+            f = [round(rng.gauss(0.0, sigma * factor)) for _ in range(n)]
+            g = [round(rng.gauss(0.0, sigma * factor)) for _ in range(n)]
+            if not any(f) or not any(g):
+                continue
+            gs = keygen.gram_schmidt_sum(f, g, logn)
+            side = gs <= keygen.GS_BOUND
+            if side not in found:
+                found[side] = (f, g, gs)
+            if len(found) == 2:
+                break
+        if len(found) != 2:
+            raise SystemExit("no candidate on one side of the bound at logn %d" % logn)
+        for side in sorted(found):
+            f, g, gs = found[side]
+            fa = aligned(rng, logn)
+            ga = aligned(rng, logn, [(fa, hn)])
+            d = aligned(rng, logn, [(fa, hn), (ga, hn)])
+            y = aligned(rng, 1, [(fa, hn), (ga, hn), (d, hn)])
+            s.load(fa, fpmath.fft(fpmath.from_coefs(f), logn))
+            s.load(ga, fpmath.fft(fpmath.from_coefs(g), logn))
+            s.cmd("NORM2", logn, a=fa, b=ga, y0=d)
+            got = s.gs_sum(logn, d, y, keygen.Q_SQUARED)
+            assert got == gs
+            assert s.cmp_le(logn, y, keygen.GS_BOUND) == side
+            s.wait()
+            s.check(d, hn)
+            s.check(y, 1)
+            s.cmp_le(logn, y, gs)
+            s.cmp_le(logn, y, math.nextafter(gs, -math.inf))
+            s.cmp_le(logn, y, math.nextafter(gs, math.inf))
+            s.wait()
+
+    s.comment("comparisons of signed zeros, infinities and NaN, at even and odd entries")
+    cases = [(QNAN, 1.0), (1.0, QNAN), (-0.0, 0.0), (0.0, -0.0), (math.inf, math.inf),
+             (-math.inf, -1e308), (1e308, math.inf), (-1.0, -2.0), (5e-324, 0.0), (-5e-324, 0.0)]
+    for k, (x, bound) in enumerate(cases):
+        a = aligned(rng, 2) + (k & 1)
+        s.load(a, [(x, s.value())])
+        s.cmp_le(rng.choice(logns), a, bound)
+        s.wait()
+
+    s.comment("flush while the sum divides, then the sum again")
+    logn = 6
+    hn = 1 << (logn - 1)
+    a = aligned(rng, logn)
+    y = aligned(rng, 1, [(a, hn)])
+    s.load(a, [(abs(s.value()) + 1.0, 0.0) for _ in range(hn)])
+    s.tag = (s.tag + 1) & 0xFF
+    s.lines.append("C %d %d 0 0 0 0 %d 0 0 0 %d 0 %016x %d" % (
+        OPS["GS_SUM"], logn, a, y, bits(keygen.Q_SQUARED), s.tag))
+    s.lines.append("F %d" % 400)
+    s.gs_sum(logn, a, y, keygen.Q_SQUARED)
+    s.wait()
+    s.check(y, 1)
+
+    s.comment("one reduction step, issued back to back")
+    for logn in logns:
+        n = 1 << logn
+        hn = n // 2
+        used = []
+        bases = []
+        for _ in range(8):
+            base = aligned(rng, logn, used)
+            used.append((base, hn))
+            bases.append(base)
+        pa, pb, pw, pf, pg, t1, t2, v = bases
+        f, g, big_f, big_g = (spread(rng, n) for _ in range(4))
+        # the exponent that brings the largest factor near 2^20
+        probe = Script(0)
+        probe.work = list(s.work)
+        for pol, base in ((f, pa), (g, pb), (big_f, pf), (big_g, pg)):
+            probe.put(WORK, base, fpmath.from_coefs([int(x) for x in pol]))
+        for run in (probe, s):
+            if run is s:
+                for pol, base in ((f, pa), (g, pb)):
+                    s.load_f64(logn, base, pol)
+            if logn > 1:
+                run.cmd("FFT", logn, a=pa)
+                run.cmd("FFT", logn, a=pb)
+            run.cmd("NORM2", logn, a=pa, b=pb, y0=pw)
+            run.cmd("RDIV", logn, a=pw, y0=pw, scalar=1.0)
+            if run is s:
+                for pol, base in ((big_f, pf), (big_g, pg)):
+                    s.load_f64(logn, base, pol)
+            if logn > 1:
+                run.cmd("FFT", logn, a=pf)
+                run.cmd("FFT", logn, a=pg)
+            run.cmd("CMULJ", logn, a=pf, b=pa, y0=t1)
+            run.cmd("CMULJ", logn, a=pg, b=pb, y0=t2)
+            run.cmd("ADD", logn, a=t1, b=t2, y0=v)
+            run.cmd("VSCALE", logn, a=v, b=pw, y0=v)
+            if logn > 1:
+                run.cmd("IFFT", logn, a=v)
+            if run is probe:
+                top = max(abs(x) for x in fpmath.to_coefs(probe.get(WORK, v, hn)))
+                exponent = math.frexp(top)[1] - 20 if top > 0.0 and math.isfinite(top) else 0
+                probe.lines = []
+        s.store_k(logn, v, math.ldexp(1.0, -exponent))
+        s.wait()
+        s.check(pw, hn)
+        s.check(v, hn)
 
 
 def main():

@@ -37,7 +37,10 @@ module rf_fft_p1 (
   input  rf_pkg::rf_coef_beat_t coef_in,
   output logic coef_out_valid,
   input  logic coef_out_ready,
-  output rf_pkg::rf_coef_beat_t coef_out
+  output rf_pkg::rf_coef_beat_t coef_out,
+  input  logic f64_in_valid,
+  output logic f64_in_ready,
+  input  rf_pkg::rf_f64_beat_t f64_in
 );
 
   localparam rf_pkg::rf_cfg_t CFG = '{sampler_lanes: 2, fp_pipes: 1, key_slots: 2, max_logn: 9};
@@ -82,7 +85,10 @@ module rf_fft_p1 (
     .coef_in(coef_in),
     .coef_out_valid(coef_out_valid),
     .coef_out_ready(coef_out_ready),
-    .coef_out(coef_out)
+    .coef_out(coef_out),
+    .f64_in_valid(f64_in_valid),
+    .f64_in_ready(f64_in_ready),
+    .f64_in(f64_in)
   );
 
 endmodule

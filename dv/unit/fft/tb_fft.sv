@@ -49,6 +49,9 @@ module tb_fft;
   logic coef_out_valid;
   logic coef_out_ready = 1'b0;
   rf_coef_beat_t coef_out;
+  logic f64_in_valid = 1'b0;
+  logic f64_in_ready;
+  rf_f64_beat_t f64_in = '0;
 
   rf_fft #(
     .CFG(CFG)
@@ -90,7 +93,10 @@ module tb_fft;
     .coef_in(coef_in),
     .coef_out_valid(coef_out_valid),
     .coef_out_ready(coef_out_ready),
-    .coef_out(coef_out)
+    .coef_out(coef_out),
+    .f64_in_valid(f64_in_valid),
+    .f64_in_ready(f64_in_ready),
+    .f64_in(f64_in)
   );
 
   // the leaf engine side of the pipes takes a cycle now and then, which stalls the pass engine
@@ -172,7 +178,9 @@ module tb_fft;
   // coefficient streams
   rf_coef_beat_t coef_in_queue[$];
   rf_coef_beat_t coef_out_queue[$];
+  rf_f64_beat_t f64_in_queue[$];
   logic coef_in_fire = 1'b0;
+  logic f64_in_fire = 1'b0;
   int errors = 0;
   int checks = 0;
 
@@ -183,9 +191,15 @@ module tb_fft;
     end
     coef_in <= (coef_in_queue.size() != 0) ? coef_in_queue[0] : '0;
     coef_out_ready <= $urandom_range(99) < 75;
+    if (f64_in_fire) void'(f64_in_queue.pop_front());
+    if (f64_in_fire || !f64_in_valid) begin
+      f64_in_valid <= ($urandom_range(99) < 80) && f64_in_queue.size() != 0;
+    end
+    f64_in <= (f64_in_queue.size() != 0) ? f64_in_queue[0] : '0;
   end
 
   always_ff @(posedge clk) begin
+    f64_in_fire <= f64_in_valid && f64_in_ready;
     coef_in_fire <= coef_in_valid && coef_in_ready;
     if (coef_out_valid && coef_out_ready) begin
       checks++;
@@ -229,8 +243,12 @@ module tb_fft;
     end
   end
 
-  // completions in command order
+  // completions in command order, each with the flag it must carry
   logic [7:0] tag_queue[$];
+  bit flag_queue[$];
+  bit next_flag = 1'b0;
+  int flags_raised = 0;
+  int flags_clear = 0;
   int unsigned start_time[$];
   int unsigned last_duration = 0;
   logic [7:0] tag_seen = '0;
@@ -247,6 +265,13 @@ module tb_fft;
           $display("ERROR completion tag %0d expected %0d", done.tag, tag_queue[0]);
           errors++;
         end
+        if (done.flag !== flag_queue[0]) begin
+          $display("ERROR completion tag %0d flag %b expected %b", done.tag, done.flag, flag_queue[0]);
+          errors++;
+        end
+        if (done.flag === 1'b1) flags_raised++;
+        else flags_clear++;
+        void'(flag_queue.pop_front());
         last_duration <= now - start_time[0];
         tag_seen <= done.tag;
         if (verbose) $display("pass tag %0d done after %0d cycles", done.tag, now - start_time[0]);
@@ -301,6 +326,8 @@ module tb_fft;
       #2;
     end
     tag_queue.push_back(value.tag);
+    flag_queue.push_back(next_flag);
+    next_flag = 1'b0;
     start_time.push_back(now + 1);
     @(negedge clk);
     cmd_valid = 1'b0;
@@ -311,12 +338,12 @@ module tb_fft;
     int unsigned limit;
     limit = now + TIMEOUT;
     while ((tag_queue.size() != 0 || cmd_valid || leaf_expect.size() != 0 ||
-            coef_out_queue.size() != 0) && now < limit) begin
+            coef_out_queue.size() != 0 || f64_in_queue.size() != 0) && now < limit) begin
       @(negedge clk);
     end
     if (now >= limit) begin
-      $display("ERROR time-out with %0d passes, %0d reads and %0d coefficients outstanding",
-               tag_queue.size(), leaf_expect.size(), coef_out_queue.size());
+      $display("ERROR time-out with %0d passes, %0d reads, %0d coefficients and %0d binary64 beats outstanding",
+               tag_queue.size(), leaf_expect.size(), coef_out_queue.size(), f64_in_queue.size());
       $fatal(1, "TEST FAILED");
     end
   endtask
@@ -390,6 +417,14 @@ module tb_fft;
           code = $fscanf(fd, "%d %d", value, last);
           coef_out_queue.push_back('{value: value, last: last[0]});
         end
+        "L": begin
+          code = $fscanf(fd, "%h %d", word_re, last);
+          f64_in_queue.push_back('{value: word_re, last: last[0]});
+        end
+        "Z": begin
+          code = $fscanf(fd, "%d", value);
+          next_flag = value[0];
+        end
         "C": begin
           for (int i = 0; i < 12; i++) code = $fscanf(fd, "%d", fields[i]);
           code = $fscanf(fd, "%h %d", scalar, value);
@@ -416,6 +451,7 @@ module tb_fft;
           repeat (value) @(negedge clk);
           flush = 1'b1;
           tag_queue.delete();
+          flag_queue.delete();
           start_time.delete();
           @(negedge clk);
           flush = 1'b0;
@@ -445,8 +481,10 @@ module tb_fft;
              overlapped, held_reads, held_leaf);
     $display("region responses dropped after a flush %0d", dropped_region);
     $display("urgent leaf grants %0d, longest leaf wait %0d cycles", urgent_leaf, leaf_wait_max);
+    $display("completions with the flag raised %0d, clear %0d", flags_raised, flags_clear);
     if (errors != 0 || checks == 0 || leaf_during_pass == 0 || delayed_writes == 0 ||
-        overlapped == 0 || held_reads == 0 || held_leaf == 0 || dropped_region == 0 || urgent_leaf == 0)
+        overlapped == 0 || held_reads == 0 || held_leaf == 0 || dropped_region == 0 || urgent_leaf == 0 ||
+        flags_raised == 0)
       $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;

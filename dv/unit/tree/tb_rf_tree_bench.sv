@@ -147,6 +147,7 @@ module tb_rf_tree_bench #(
   logic coef_in_ready;
   logic coef_out_valid;
   rf_coef_beat_t coef_out;
+  logic f64_in_ready;
 
   rf_fft #(
     .CFG(CFG)
@@ -188,7 +189,10 @@ module tb_rf_tree_bench #(
     .coef_in('0),
     .coef_out_valid(coef_out_valid),
     .coef_out_ready(1'b1),
-    .coef_out(coef_out)
+    .coef_out(coef_out),
+    .f64_in_valid(1'b0),
+    .f64_in_ready(f64_in_ready),
+    .f64_in('0)
   );
 
   rf_fpu #(
