@@ -306,8 +306,8 @@ order one pipe latency later. The engine takes the next command while earlier
 passes are still in flight, so ``cmd_ready`` can be high with up to two
 commands queued behind the running phase. A phase that only moves work-memory
 rows through the pipes starts as soon as the phase before it has issued its
-last item. Phases that use the divider or a coefficient stream, clear phases
-and phases with key-region results start and end on an empty engine. Every
+last item. Phases that use the divider or a stream, clear phases and phases
+with key-region results start and end on an empty engine. Every
 accepted pass returns exactly one ``done_valid``, carrying the tag of its
 command, in the order the commands were accepted. A pass that ends in a chained
 phase completes the cycle after its last item is written back, and any other
@@ -358,6 +358,74 @@ after the last cycle of ``flush``, once the key region has answered its reads
 that were outstanding. A new pass can be issued at once, because dropped
 results are counted off and never written. The work memory keeps its contents
 until a clear pass.
+
+The key generation adds the passes below. They run at every logn from 1 to
+``MAX_LOGN``, where ``m = 2^logn`` is the number of real coefficients and the
+polynomial has ``m/2`` entries, so a polynomial of logn 1 is a single entry.
+The solver issues no FFT or inverse FFT at that size, because both leave a
+single entry unchanged. The binary64 steps follow doc/falcon_math.rst, each
+rounded once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Pass
+     - Result
+     - Phases and rate
+   * - ``RF_PASS_LOAD_F64``
+     - The ``m`` values of the binary64 stream ``f64_in``, coefficient 0
+       first, are written at ``a`` in the layout of ``RF_PASS_LOAD_INT``. The
+       beat of coefficient ``m - 1`` carries ``last``. Every value is stored
+       bit for bit, signed zeros and NaN payloads included.
+     - A phase for the real parts and one for the imaginary parts, which
+       merges its values into the rows of the first without arithmetic. One
+       value a cycle.
+   * - ``RF_PASS_RDIV``
+     - ``y0[j] = (div(scalar, a[j].re), +0)``. ``y0`` may equal ``a``.
+     - One divider phase, one division every 31 cycles.
+   * - ``RF_PASS_VSCALE``
+     - ``y0[j] = (mul(a[j].re, b[j].re), mul(a[j].im, b[j].re))``.
+     - One pipe phase, at the rate of the other pointwise passes.
+   * - ``RF_PASS_STORE_K``
+     - Each coefficient ``x`` of the polynomial at ``a`` becomes
+       ``mul(x, scalar)``. In coefficient order, ``rint(x)`` then leaves on
+       ``coef_out`` as a 32-bit two's complement value, and the beat of
+       coefficient ``m - 1`` carries ``last``. An ``x`` whose magnitude is
+       ``2^31 - 1`` or more, an infinity or NaN gives a zero beat and sets
+       ``done.flag``. The scaled polynomial is left at ``a``.
+     - A pipe phase that scales in place, then two conversion phases as for
+       ``RF_PASS_STORE_RND``. Four beats every five cycles while
+       ``coef_out_ready`` stays high.
+   * - ``RF_PASS_GS_SUM``
+     - ``acc = +0``, then ``acc = add(acc, div(scalar, a[j].re))`` for
+       ``j = 0 .. m/2 - 1`` in that order, and
+       ``y0[0] = (mul(acc, 2^(1 - logn)), +0)``. No other entry is written.
+     - A divider phase whose quotients go to an adder in the feeder, then a
+       phase of one item that scales the sum on pipe 0. One division every 31
+       cycles.
+   * - ``RF_PASS_CMP_LE``
+     - ``done.flag = (a[0].re <= scalar)``, clear when either is NaN. Nothing
+       is written.
+     - One comparison on the conversion path of the divider, 9 cycles on an
+       idle engine.
+
+``done.flag`` is clear for every other pass. The Gram-Schmidt check of the
+candidate checks is ``RF_PASS_NORM2`` of ``FFT(f)`` and ``FFT(g)``, then
+``RF_PASS_GS_SUM`` with ``q^2`` as its scalar and ``RF_PASS_CMP_LE`` against
+``GS_BOUND``. ``RF_PASS_NORM2`` with two operands forms
+``add(norm2(a).re, norm2(b).re)`` with ``+0`` as the imaginary part, which is
+also the sum whose reciprocal the Babai reduction takes with
+``RF_PASS_RDIV`` and the scalar 1.0.
+
+The sum of ``RF_PASS_GS_SUM`` never runs on the pipes, so its order does not
+depend on ``FP_PIPES``. The quotients arrive one at a time, and the adder (4
+cycles) finishes before the next quotient, which an assertion checks. The range
+check of ``RF_PASS_STORE_K`` compares the magnitude bits of ``x`` with those of
+``2^31 - 1``, an order that places the infinities and NaN above the limit. An
+out-of-range value is replaced by zero before its conversion. ``RF_PASS_RDIV``
+and ``RF_PASS_GS_SUM`` take at most ``(m/2) x 31 + 64`` cycles, which
+``make test-fft`` checks at logn 10.
 
 ``rf_tree`` walks the tree iteratively with a stack of logn + 1 frames. Above
 logn 2 it issues split, merge and tb0 passes to ``rf_fft``. A node of logn 2 is
@@ -568,7 +636,7 @@ built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
      - ``rf_ntru``, ``rf_fft``
      - Approximations into the work memory (``RF_PASS_LOAD_F64``). The
        rounded factors k return on the coefficient stream of
-       ``RF_PASS_STORE_RND`` (``rf_coef_beat_t``).
+       ``RF_PASS_STORE_K`` (``rf_coef_beat_t``).
    * - ``rf_prime_req_t``, ``rf_prime_t``
      - ``rf_ntru``, ``rf_const``
      - One prime of the table with its seven constants, two cycles after the
@@ -1136,8 +1204,9 @@ the model:
 
 * ``rf_kgen`` and the whole flow of the job before and after the solve.
 * The multiply-subtract of a scaled small polynomial in ``rf_ntru``.
-* The binary64 approximations of the Babai reduction and their passes in
-  ``rf_fft``.
+* The binary64 approximations of the Babai reduction. Their passes in
+  ``rf_fft`` are built, and ``rf_fctx`` holds the binary64 stream of
+  ``rf_fft`` idle.
 * The solver controller that runs the schedule of doc/falcon_math.rst over
   the operations above, fetches primes and schedule rows from ``rf_const``
   and forms the per-prime constants such as the 1/n scale.

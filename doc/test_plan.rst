@@ -195,7 +195,14 @@ Unit tests
      - Every pass command against ``rfmodel.fpmath`` at one and two pipes.
        FFT, inverse FFT, split and merge at logn 2 to 10, pointwise passes,
        LDL and leaf normalization at logn 1 to 9, coefficient streams, and
-       key-region and constant operands. Dependent passes back to back,
+       key-region and constant operands. The key generation passes at logn 1
+       to 10, each with its ``done.flag``: the binary64 stream with signed
+       zeros, infinities and NaN payloads, divisions by zero, the rounding of
+       factors on both sides of and exactly at 2^31 - 1, with infinities and
+       NaN, Gram-Schmidt sums of candidates on either side of ``GS_BOUND``
+       compared at, just above and just below the sum, and one reduction step
+       issued back to back. The flag of one pass is not carried to the next,
+       and a flush during a sum is followed by the sum again. Dependent passes back to back,
        leaf-port traffic during a logn 10 FFT, also leaf reads back to back
        of which some must wait long enough to be granted ahead of the pass
        reads, a flush in mid-pass, a flush while key-region reads are

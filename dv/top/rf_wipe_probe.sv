@@ -297,7 +297,8 @@ module rf_wipe_probe #(
       zero = u_fctx.u_fft.u_feed.build == '0 && u_fctx.u_fft.u_feed.hold_req == '0 &&
         u_fctx.u_fft.u_wb.wb_y0 == '0 && u_fctx.u_fft.u_wb.wb_y1 == '0 &&
         u_fctx.u_fft.u_wb.dly_data == '0 && u_fctx.u_fft.u_wb.half_data == '0 &&
-        u_fctx.u_fft.u_ports.leaf_rsp_q == '0;
+        u_fctx.u_fft.u_ports.leaf_rsp_q == '0 && u_fctx.u_fft.u_feed.acc == '0 &&
+        `RF_PROBE_ADD(u_fctx.u_fft.u_feed.u_sum);
       foreach (u_fctx.u_fft.u_feed.u_fill.store[i]) begin
         if (u_fctx.u_fft.u_feed.u_fill.store[i] != '0) zero = 1'b0;
       end

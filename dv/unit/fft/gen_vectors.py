@@ -20,6 +20,8 @@ from rfmodel import keygen  # noqa: E402
 
 MAX_LOGN = 10
 WORK_ENTRIES = 4 << MAX_LOGN
+# one division of the iterative unit, RF_FP_DIV_STEPS + 3
+DIV_CYCLES = 31
 
 OPS = {
     "FFT": 0, "IFFT": 1, "SPLIT": 2, "MERGE": 3, "ADD": 4, "SUB": 5, "CMUL": 6,
@@ -623,6 +625,8 @@ def keygen_passes(s):
         scalar = rng.choice([1.0, keygen.Q_SQUARED, s.value()])
         s.cmd("RDIV", logn, a=a, y0=y, scalar=scalar)
         s.wait()
+        if logn == MAX_LOGN:
+            s.lines.append("T 0 %d" % (hn * DIV_CYCLES + 64))
         s.check(y, hn)
 
     s.comment("scaling by the real parts of a second polynomial")
@@ -709,8 +713,13 @@ def keygen_passes(s):
             s.load(fa, fpmath.fft(fpmath.from_coefs(f), logn))
             s.load(ga, fpmath.fft(fpmath.from_coefs(g), logn))
             s.cmd("NORM2", logn, a=fa, b=ga, y0=d)
+            if logn == MAX_LOGN:
+                s.wait()
             got = s.gs_sum(logn, d, y, keygen.Q_SQUARED)
             assert got == gs
+            if logn == MAX_LOGN:
+                s.wait()
+                s.lines.append("T 0 %d" % (hn * DIV_CYCLES + 64))
             assert s.cmp_le(logn, y, keygen.GS_BOUND) == side
             s.wait()
             s.check(d, hn)

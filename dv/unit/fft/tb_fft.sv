@@ -101,6 +101,9 @@ module tb_fft;
 
   // the leaf engine side of the pipes takes a cycle now and then, which stalls the pass engine
   int unsigned leaf_issue_percent = 10;
+  // stream beats offered and taken in this share of cycles, plusarg stream=100 for throughput runs
+  int unsigned stream_valid_percent = 80;
+  int unsigned stream_ready_percent = 75;
   logic [PIPES-1:0] fpu_leaf_valid;
   logic [PIPES-1:0] fpu_leaf_ready;
   rf_fpu_req_t fpu_leaf_req[PIPES];
@@ -187,13 +190,13 @@ module tb_fft;
   always @(negedge clk) begin
     if (coef_in_fire) void'(coef_in_queue.pop_front());
     if (coef_in_fire || !coef_in_valid) begin
-      coef_in_valid <= ($urandom_range(99) < 80) && coef_in_queue.size() != 0;
+      coef_in_valid <= ($urandom_range(99) < stream_valid_percent) && coef_in_queue.size() != 0;
     end
     coef_in <= (coef_in_queue.size() != 0) ? coef_in_queue[0] : '0;
-    coef_out_ready <= $urandom_range(99) < 75;
+    coef_out_ready <= $urandom_range(99) < stream_ready_percent;
     if (f64_in_fire) void'(f64_in_queue.pop_front());
     if (f64_in_fire || !f64_in_valid) begin
-      f64_in_valid <= ($urandom_range(99) < 80) && f64_in_queue.size() != 0;
+      f64_in_valid <= ($urandom_range(99) < stream_valid_percent) && f64_in_queue.size() != 0;
     end
     f64_in <= (f64_in_queue.size() != 0) ? f64_in_queue[0] : '0;
   end
@@ -366,6 +369,7 @@ module tb_fft;
 
     if (!$value$plusargs("vectors=%s", path)) path = "fft_script.txt";
     void'($value$plusargs("leaf_issue=%d", leaf_issue_percent));
+    if ($value$plusargs("stream=%d", stream_valid_percent)) stream_ready_percent = stream_valid_percent;
     $readmemh("twiddles.hex", gm);
     if (gm[0] !== '{re: 64'h3ff0_0000_0000_0000, im: 64'h0} || $isunknown(gm[1023]))
       $fatal(1, "TEST FAILED: twiddle table twiddles.hex missing or short");
