@@ -20,7 +20,7 @@ SCOPES = ("unit", "top")
 # paths between units, drawn by file and line range for the top-level run
 REGIONS = {
     "seq_share": [("rtl/seq/rf_seq.sv", 143, 705)],
-    "fctx_arb": [("rtl/top/rf_fctx.sv", 127, 762)],
+    "fctx_arb": [("rtl/top/rf_fctx.sv", 127, 769)],
     "cycle_count": [("rtl/hostq/rf_hostq.sv", 445, 510), ("rtl/hostq/rf_hostq_cpl.sv", 90, 140)],
     "cpl_writer": [("rtl/hostq/rf_hostq_cpl.sv", 90, 155)],
     "abort_wipe": [("rtl/top/rf_fctx_job.sv", 1, 246), ("rtl/keyx/rf_key_regions.sv", 58, 140)],
