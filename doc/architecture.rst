@@ -380,7 +380,9 @@ rounded once.
        bit for bit, signed zeros and NaN payloads included.
      - A phase for the real parts and one for the imaginary parts, which
        merges its values into the rows of the first without arithmetic. One
-       value a cycle.
+       value a cycle, except that ``f64_in_ready`` stays low between the
+       halves while the first phase drains, and while the leaf engine holds
+       the pipes and the row buffer is full.
    * - ``RF_PASS_RDIV``
      - ``y0[j] = (div(scalar, a[j].re), +0)``. ``y0`` may equal ``a``.
      - One divider phase, one division every 31 cycles.
