@@ -396,9 +396,8 @@ rounded once.
        coefficient ``m - 1`` carries ``last``. An ``x`` whose magnitude is
        ``2^31 - 1`` or more, an infinity or NaN gives a zero beat and sets
        ``done.flag``. The scaled polynomial is left at ``a``.
-     - A pipe phase that scales in place, then two conversion phases as for
-       ``RF_PASS_STORE_RND``. Four beats every five cycles while
-       ``coef_out_ready`` stays high.
+     - A pipe phase that scales in place, then the two conversion phases of
+       ``RF_PASS_STORE_RND``, at most one beat a cycle.
    * - ``RF_PASS_GS_SUM``
      - ``acc = +0``, then ``acc = add(acc, div(scalar, a[j].re))`` for
        ``j = 0 .. m/2 - 1`` in that order, and
@@ -410,7 +409,7 @@ rounded once.
      - ``done.flag = (a[0].re <= scalar)``, clear when either is NaN. Nothing
        is written.
      - One comparison on the conversion path of the divider, 9 cycles on an
-       idle engine.
+       idle engine, which ``make test-fft`` checks.
 
 ``done.flag`` is clear for every other pass. The Gram-Schmidt check of the
 candidate checks is ``RF_PASS_NORM2`` of ``FFT(f)`` and ``FFT(g)``, then

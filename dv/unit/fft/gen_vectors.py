@@ -737,6 +737,8 @@ def keygen_passes(s):
         s.load(a, [(x, s.value())])
         s.cmp_le(rng.choice(logns), a, bound)
         s.wait()
+        if k == 0:
+            s.lines.append("T 0 9")
 
     s.comment("flush while the sum divides, then the sum again")
     logn = 6
