@@ -394,9 +394,10 @@ module rf_fft_feed #(
   // sum in the order of the entries, one addition at a time
   assign sum_in = rsp_take && to_sum;
 
+  // the adder is held clear while idle, so no operand stays in its stages
   rf_fp_add u_sum (
       .clk(clk),
-      .clear(flush),
+      .clear(flush || (!sum_in && sum_valid == '0)),
       .a(sum_in ? acc : '0),
       .b(sum_in ? div_rsp.y : '0),
       .sub(1'b0),
