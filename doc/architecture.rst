@@ -348,8 +348,8 @@ because a phase with region results drains before the next phase starts.
 
 ``flush`` takes effect at the next clock edge. From the following cycle the
 command queue, planner, operand buffer, pending-write table and write-back
-stages are empty, no ``done_valid`` is raised for a dropped pass, and
-``cmd_ready`` is high. Pipe results of items issued before the flush are
+stages are empty, the sum register of the feeder is zero, no ``done_valid``
+is raised for a dropped pass, and ``cmd_ready`` is high. Pipe results of items issued before the flush are
 discarded by count within ``RF_FPU_LATENCY`` (17) cycles. A divider request
 that was waiting at the flush stays up until the divider takes it, because the
 divider requires a request to be held, and its result is discarded with the one

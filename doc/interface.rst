@@ -1632,9 +1632,10 @@ hold zero:
        and norm registers of the F NTT port and the F registers of the NTT core,
        sponges 0 and 2 with their output FIFOs and reduction stages, the
        ffSampling stack and leaf registers, the sampler, lane and tape
-       registers, the FP pipes and the divider, the row buffers and
-       write-back registers of rf_fft, the squared-norm accumulator of
-       rf_sign, and the key and seed registers of rf_keyx and rf_sign.
+       registers, the FP pipes and the divider, the row buffers, sum
+       register and write-back registers of rf_fft, the squared-norm
+       accumulator of rf_sign, and the key and seed registers of rf_keyx and
+       rf_sign.
    * - V
      - The V partition of the NTT memory (all 4 x 2^MAX_LOGN coefficients)
        and sponge 1.

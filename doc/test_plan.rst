@@ -131,8 +131,9 @@ probe reads the flop model of the RAM wrappers and does not build with
        rf_fpu, are zero.
    * - ``fft_registers_zero``
      - The row buffers of the feed and operand FIFOs, the region write FIFO,
-       the held divider request, the write-back, delayed and half rows and
-       the leaf response register of rf_fft are zero.
+       the held divider request, the write-back, delayed and half rows, the
+       leaf response register, and the sum register and adder stages of the
+       feeder of rf_fft are zero.
    * - ``norm_zero``
      - The squared-norm accumulator of rf_sign, its square and magnitude
        stages and its flags are zero.
