@@ -648,7 +648,7 @@ def keygen_passes(s):
     for logn in logns:
         n = 1 << logn
         hn = n // 2
-        for case in ("in range", "limit", "special", "rounded product"):
+        for case in ("in range", "limit", "special", "lower half", "upper half", "rounded product"):
             a = aligned(rng, logn)
             e = rng.randint(-30, 60)
             scalar = math.ldexp(1.0, -e)
@@ -666,6 +666,10 @@ def keygen_passes(s):
                     coefs[k] = v
             elif case == "special":
                 coefs[rng.randrange(n)] = rng.choice([QNAN, math.inf, -math.inf, math.ldexp(1.0, e + 40)])
+            elif case in ("lower half", "upper half"):
+                # the flag of the real parts must last through the imaginary parts, and the reverse
+                low = 0 if case == "lower half" else hn
+                coefs[low + rng.randrange(hn)] = math.ldexp(rng.choice([limit, -limit]), e)
             elif case == "rounded product":
                 scalar = s.value()
                 coefs = [rng.gauss(0.0, 1e6) for _ in range(n)]
