@@ -199,8 +199,8 @@ Unit tests
        key-region and constant operands. The key generation passes at logn 1
        to 10, each with its ``done.flag``: the binary64 stream with signed
        zeros, infinities and NaN payloads, divisions by zero, the rounding of
-       factors on both sides of and exactly at 2^31 - 1, with infinities and
-       NaN, Gram-Schmidt sums of candidates on either side of ``GS_BOUND``
+       factors on both sides of and exactly at 2^31 - 1 in either half, with
+       infinities and NaN, Gram-Schmidt sums of candidates on either side of ``GS_BOUND``
        compared at, just above and just below the sum, and one reduction step
        issued back to back. The flag of one pass is not carried to the next,
        and a flush during a sum is followed by the sum again. Dependent passes back to back,
