@@ -83,7 +83,9 @@ def main():
         hold = float(timing["hold_wns"])
         if int(summary["macros"]) != len(macros):
             raise ReportError(f"{args.report}: macro count does not match the macro list")
-        if not units or not paths:
+        # a unit synthesized alone is flat, so only the whole engine lists units
+        whole = summary["design"] == "rf_falcon_build"
+        if (whole and not units) or not paths:
             raise ReportError(f"{args.report}: no units or no paths")
     except (OSError, ReportError) as error:
         print(f"synth report: {error}", file=sys.stderr)
@@ -97,19 +99,21 @@ def main():
     print(f"design {summary['design']}, corner {summary['corner']}")
     print(f"cells {cells}, area {area:.1f} um2, macros {len(macros)}")
     print(f"setup worst slack {worst:.1f} ps, WNS {wns:.1f} ps, TNS {tns:.1f} ps, clock {period:.0f} ps")
-    print(f"paths from the reset synchronizer left out, with them the worst slack is {worst_reset:.1f} ps")
+    reset_source = "the reset synchronizer" if whole else "the rst_n port"
+    print(f"paths from {reset_source} left out, with them the worst slack is {worst_reset:.1f} ps")
     print(f"hold WNS {hold:.1f} ps before the clock tree")
     print()
-    print(f"{'unit':<40} {'cells':>8} {'area um2':>11} {'share':>6} {'flops':>7} {'macros':>6}")
-    for prefix, unit_cells, unit_area, flops, unit_macros in units:
-        if listed(prefix):
-            print(f"{prefix:<40} {unit_cells:>8} {unit_area:>11.1f} {100 * unit_area / area:>5.1f}% "
-                  f"{flops:>7} {unit_macros:>6}")
-    top_cells = sum(unit[1] for unit in units if unit[0].count("/") == 0)
-    top_area = sum(unit[2] for unit in units if unit[0].count("/") == 0)
-    print(f"{'cells outside the units':<40} {cells - top_cells:>8} {area - top_area:>11.1f} "
-          f"{100 * (area - top_area) / area:>5.1f}%")
-    print()
+    if whole:
+        print(f"{'unit':<40} {'cells':>8} {'area um2':>11} {'share':>6} {'flops':>7} {'macros':>6}")
+        for prefix, unit_cells, unit_area, flops, unit_macros in units:
+            if listed(prefix):
+                print(f"{prefix:<40} {unit_cells:>8} {unit_area:>11.1f} {100 * unit_area / area:>5.1f}% "
+                      f"{flops:>7} {unit_macros:>6}")
+        top_cells = sum(unit[1] for unit in units if unit[0].count("/") == 0)
+        top_area = sum(unit[2] for unit in units if unit[0].count("/") == 0)
+        print(f"{'cells outside the units':<40} {cells - top_cells:>8} {area - top_area:>11.1f} "
+              f"{100 * (area - top_area) / area:>5.1f}%")
+        print()
     masters = {}
     for _, master, macro_area in macros:
         count, total = masters.get(master, (0, 0.0))
