@@ -1,6 +1,7 @@
 module rf_formal_kgen
   import rf_pkg::*;
   import rf_kgen_pkg::*;
+  import rf_kgen_sample_pkg::*;
 #(
     parameter int unsigned MAX_LOGN = 2
 ) (

@@ -1,5 +1,6 @@
 module rf_kgen_sample
   import rf_kgen_pkg::*;
+  import rf_kgen_sample_pkg::*;
 #(
     parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
     parameter type beat_t = rf_pkg::rf_byte_beat_t,

@@ -3,6 +3,7 @@
 module tb_rf_kgen_sample
   import rf_pkg::*;
   import rf_kgen_pkg::*;
+  import rf_kgen_sample_pkg::*;
 #(
     parameter int unsigned MAX_LOGN = RF_CFG_DEFAULT.max_logn
 );
