@@ -24,4 +24,15 @@ package rf_kgen_pkg;
 
   typedef struct packed {logic [rf_pkg::RF_COEF_W-1:0] value;} rf_kgen_read_rsp_t;
 
+  // candidate checks after sampling
+  typedef enum logic [1:0] {
+    KGEN_CHECK_PASS         = 2'd0,
+    KGEN_CHECK_GRAM_SCHMIDT = 2'd1,
+    KGEN_CHECK_INVERTIBLE   = 2'd2
+  } rf_kgen_check_reason_e;
+
+  typedef struct packed {logic [KGEN_LOGN_W-1:0] logn;} rf_kgen_check_cmd_t;
+
+  typedef struct packed {rf_kgen_check_reason_e reason;} rf_kgen_check_done_t;
+
 endpackage
