@@ -1,12 +1,16 @@
-LINT_BUILDS += rtl/kgen.f:rf_kgen_sample
-ELAB_TOPS += rtl/kgen.f:rf_kgen_sample
-TEST_TARGETS += test-kgen-sample
+LINT_BUILDS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check
+ELAB_TOPS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check
+TEST_TARGETS += test-kgen-sample test-kgen-check
+TEST_SLOW_TARGETS += test-kgen-check-slow
 FORMAL_TARGETS += formal-kgen
 
 KGEN_DV := $(ROOT)/dv/unit/kgen
 KGEN_SAMPLE_TB := -f $(ROOT)/rtl/kgen.f $(KGEN_DV)/tb_rf_kgen_sample.sv
 
-.PHONY: test-kgen-sample formal-kgen
+KGEN_CHECK_TB := -f $(ROOT)/rtl/kgen.f -f $(ROOT)/rtl/kgen_check.f -f $(ROOT)/rtl/fft.f -f $(ROOT)/rtl/ntt.f \
+  $(KGEN_DV)/tb_rf_kgen_check.sv
+
+.PHONY: test-kgen-sample test-kgen-check test-kgen-check-slow formal-kgen
 
 # the default build, then the runs of logn 2 to 9 on a build of MAX_LOGN 9
 test-kgen-sample:
@@ -18,3 +22,17 @@ test-kgen-sample:
 formal-kgen:
 	mkdir -p $(FORMAL_OUT)
 	$(call rf_sby,kgen,prove cover)
+
+# candidates of logn 2 to 8 through the sampler, rf_fft, rf_fpu and rf_ntt
+test-kgen-check:
+	$(PYTHON) $(KGEN_DV)/gen_check_cases.py $(BUILD)/kgen_check/cases.txt --require-all
+	$(call rf_verilate,kgen_check,$(KGEN_CHECK_TB),tb_rf_kgen_check,,+cases=cases.txt)
+
+# a few candidates of logn 9 and 10, then of logn 9 on a build of MAX_LOGN 9
+test-kgen-check-slow:
+	$(PYTHON) $(KGEN_DV)/gen_check_cases.py $(BUILD)/kgen_check_slow/cases.txt --require-all \
+	  --logn 9 10 --invertible-logn 9 10
+	$(call rf_verilate,kgen_check_slow,$(KGEN_CHECK_TB),tb_rf_kgen_check,,+cases=cases.txt)
+	$(PYTHON) $(KGEN_DV)/gen_check_cases.py $(BUILD)/kgen_check_max9/cases.txt --require-all \
+	  --logn 9 --invertible-logn 9 --max-logn 9
+	$(call rf_verilate,kgen_check_max9,$(KGEN_CHECK_TB),tb_rf_kgen_check,-GMAX_LOGN=9,+cases=cases.txt)
