@@ -561,9 +561,10 @@ version, whose build completes the opcode ``INVALID``. The arithmetic of
 ``rtl/ntru`` and tested as units (``rtl/ntru.f`` and ``rtl/ntru_gcd.f``, which
 ``rtl/rf_falcon.f`` does not include). The subsections from Solver memory to
 Stopping and wiping describe them as built. The candidate sampler of
-``rf_kgen``, ``rf_kgen_sample``, is built in ``rtl/kgen`` and tested as a unit
-(``rtl/kgen.f``, also outside ``rtl/rf_falcon.f``), and Candidate sampler
-describes it. The rest of this section gives the
+``rf_kgen``, ``rf_kgen_sample``, and its Gram-Schmidt and invertibility
+checks, ``rf_kgen_check``, are built in ``rtl/kgen`` and tested as units
+(``rtl/kgen.f`` and ``rtl/kgen_check.f``, also outside ``rtl/rf_falcon.f``),
+and Candidate sampler and Candidate checks describe them. The rest of this section gives the
 planned structure and budgets of the whole job, and Parts not yet built lists
 what remains.
 
@@ -612,8 +613,9 @@ Interfaces
 
 The types below are in ``rf_pkg`` and are passed as type parameters. The
 ``rf_kgen`` and ``rf_ntru`` ends of these connections are not built yet,
-except the constant inputs of ``rf_kgen_sample`` (``rf_kg_scalars_t`` and
-``rf_kg_cdt_t``). The
+except the constant inputs of ``rf_kgen_sample`` and ``rf_kgen_check``
+(``rf_kg_scalars_t`` and ``rf_kg_cdt_t``) and the ports of ``rf_kgen_check``
+to ``rf_fft`` and ``rf_ntt``. The
 built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
 ``rf_ntru_gcd_pkg``, which the subsections that follow describe.
 
@@ -794,6 +796,190 @@ buffer and every pipeline and check register are cleared. The buffer may hold
 a word of the abandoned stream, so the flow must flush the sampler whenever it
 flushes sponge 0. A flush during a wipe leaves the wipe incomplete, and the
 wipe must then be started again.
+
+Candidate checks
+~~~~~~~~~~~~~~~~
+
+``rf_kgen_check`` applies the Gram-Schmidt and invertibility checks of
+doc/falcon_math.rst to the candidate that ``rf_kgen_sample`` holds in its
+store. The Gram-Schmidt norm runs as a chain of ``rf_fft`` passes, and only a
+candidate that meets its bound goes on to the NTT of f in the F partition of
+``rf_ntt``. The unit holds no copy of f or g. It reads them through the
+sampler's read port as the passes and the NTT need them. Its types are in
+``rf_kgen_pkg`` and are passed as type parameters, and it has its own file
+list (``rtl/kgen_check.f``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Abandons the checks
+   * - ``wipe``, ``wipe_done``
+     - in, out
+     - Clears the registers while ``busy`` and ``flush`` are low.
+       ``wipe_done`` pulses in the next cycle.
+   * - ``busy``
+     - out
+     - A check or a store read is in progress
+   * - ``scalars``
+     - in
+     - Keygen scalars of the job's logn (``rf_kg_scalars_t``), of which
+       ``q_squared`` and ``gs_bound`` are used
+   * - ``start_valid``, ``start_ready``, ``start``
+     - in, out, in
+     - Starts the checks of the stored candidate at logn 2 to ``MAX_LOGN``
+       (``rf_kgen_check_cmd_t``). Ready only while idle.
+   * - ``done_valid``, ``done``
+     - out
+     - One-cycle pulse at the end with the result (``rf_kgen_check_done_t``)
+   * - ``read_valid``, ``read_ready``, ``read_req``, ``read_rvalid``,
+       ``read_rsp``
+     - out, in, out, in, in
+     - Read port of the sampler's store
+   * - ``pass_valid``, ``pass_ready``, ``pass_cmd``, ``pass_done_valid``,
+       ``pass_done``
+     - out, in, out, in, in
+     - Pass commands and completions of ``rf_fft`` (``rf_pass_cmd_t``,
+       ``rf_pass_done_t``)
+   * - ``coef_valid``, ``coef_ready``, ``coef``
+     - out, in, out
+     - Coefficient stream into ``rf_fft`` (``rf_coef_beat_t``)
+   * - ``ntt_cmd_valid``, ``ntt_cmd_ready``, ``ntt_cmd``, ``ntt_done_valid``,
+       ``ntt_done``
+     - out, in, out, in, in
+     - Commands of the F partition of ``rf_ntt``, as ``rf_keyx`` issues them
+   * - ``ntt_load_valid``, ``ntt_load_ready``, ``ntt_load``
+     - out, in, out
+     - Coefficients of f into the F partition
+   * - ``ntt_store_valid``, ``ntt_store_ready``, ``ntt_store``
+     - in, out, in
+     - Coefficients of NTT(f) out of the F partition
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - ``reason``
+     - Condition
+   * - ``KGEN_CHECK_PASS`` (0)
+     - Both checks are met
+   * - ``KGEN_CHECK_GRAM_SCHMIDT`` (1)
+     - The squared Gram-Schmidt norm is not at most ``gs_bound``, a NaN
+       included
+   * - ``KGEN_CHECK_INVERTIBLE`` (2)
+     - A coefficient of NTT(f) mod q is zero
+
+The chain is issued as soon as ``rf_fft`` takes each command, without waiting
+for completions, because the engine resolves the hazards between passes. With
+H = n/2 entries of work memory a polynomial:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Tag
+     - Pass
+     - Operands
+   * - 0
+     - ``RF_PASS_LOAD_INT``
+     - f from the coefficient stream to entry 0
+   * - 1
+     - ``RF_PASS_LOAD_INT``
+     - g from the coefficient stream to entry H
+   * - 2
+     - ``RF_PASS_FFT``
+     - f in place
+   * - 3
+     - ``RF_PASS_FFT``
+     - g in place
+   * - 4
+     - ``RF_PASS_NORM2``
+     - a = f, b = g, D to entry 2H
+   * - 5
+     - ``RF_PASS_GS_SUM``
+     - a = D, the norm to entry 3H, scalar ``q_squared`` (151019521.0)
+   * - 6
+     - ``RF_PASS_CMP_LE``
+     - a = the norm, scalar ``gs_bound``. ``done.flag`` set means the check
+       is met.
+
+The completions arrive in tag order, and only the comparison may carry a
+flag (both asserted). The coefficient stream carries the 2n coefficients of f
+and then g, with ``last`` on the n-th coefficient of each. After a met
+comparison the unit issues three commands to ``rf_ntt``, each after the
+completion of the one before: ``RF_NTT_LOAD`` of f as signed values at
+coefficient 0 of the F partition, ``RF_NTT_FWD`` in place and
+``RF_NTT_STORE``. Every one of the n coefficients that the store returns is
+compared with zero, and the result is taken at the completion of the store,
+so the time does not depend on where a zero lies.
+
+The store is read one coefficient a cycle for both streams. The sampler must
+be idle, because its read port is ready only then. A response
+arrives three cycles after its request and waits in a FIFO of five entries
+(``rf_fifo``, cleared on flush), and a read is issued only while the requests
+in flight and the FIFO entries together are fewer than five. A response is
+taken only for a request of the current check, so a response to a read made
+before a flush is dropped.
+
+On an idle engine the checks take a fixed number of cycles from the start
+handshake to ``done_valid``, by logn and by whether the comparison is met.
+``rf_fft`` issues some phases on one parity of its free-running cycle count,
+so the count is one cycle higher when the start handshake falls on an odd
+cycle of ``rf_fft``. The table gives the count from an even cycle at
+``FP_PIPES`` 2, as ``make test-kgen-check`` (logn 2 to 8) and
+``make test-kgen-check-slow`` (logn 9 and 10) measure and check it for every
+candidate. A pass and an invertibility failure take the same time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - logn
+     - Gram-Schmidt failure
+     - Pass or invertibility failure
+   * - 2
+     - 263
+     - 316
+   * - 3
+     - 378
+     - 454
+   * - 4
+     - 568
+     - 681
+   * - 5
+     - 903
+     - 1,083
+   * - 6
+     - 1,545
+     - 1,856
+   * - 7
+     - 2,776
+     - 3,354
+   * - 8
+     - 5,306
+     - 6,439
+   * - 9
+     - 10,467
+     - 12,763
+   * - 10
+     - 20,912
+     - 25,651
+
+A ``flush`` takes effect at the next clock edge. The unit is idle and
+``start_ready`` is high in the cycle after the flush, no ``done_valid`` is
+raised and no request follows. The flow must flush ``rf_fft`` and the F
+partition of ``rf_ntt`` in the same cycle, because their passes and commands
+are not cancelled by this unit, and must leave ``rf_fft`` its
+``FLUSH_CYCLES`` before the next check if the count above is to hold. Every
+register that held a coefficient or a count, the FIFO entries included, is
+zero in the cycle of ``done_valid`` and in the cycle after a flush, and
+``done`` is zero in the cycle after ``done_valid``. A wipe clears them again. The
+work memory and the F partition keep f, g and NTT(f) until the F wipe.
 
 Solver memory
 ~~~~~~~~~~~~~
@@ -1335,10 +1521,11 @@ Parts not yet built
 The following parts of the key generation exist only in this section and in
 the model:
 
-* The rest of ``rf_kgen`` around the candidate sampler, and the whole flow of
-  the job before and after the solve: the seed intake, the commands of
-  sponge 0, the Gram-Schmidt and invertibility passes, the solve command,
-  the key image, the output writes, the candidate count and ``KEYGEN_LIMIT``.
+* The rest of ``rf_kgen`` around the candidate sampler and the candidate
+  checks, and the whole flow of the job before and after the solve: the seed
+  intake, the commands of sponge 0, the hand-over of ``rf_fft`` and the F
+  partition of ``rf_ntt`` to the checks, the solve command, the key image,
+  the output writes, the candidate count and ``KEYGEN_LIMIT``.
 * The multiply-subtract of a scaled small polynomial in ``rf_ntru``.
 * The binary64 approximations of the Babai reduction. Their passes in
   ``rf_fft`` are built, and ``rf_fctx`` holds the binary64 stream of

@@ -137,8 +137,9 @@ Key generation
        (``rfmodel.keygen``), the constant page 1, the ``rf_pkg`` types, the
        arithmetic of ``rf_ntru`` (lanes, solver memory and its two
        sequencers) and ``rf_ntru_gcd`` are built, and the two units are
-       unit-tested. Neither unit is instantiated in the engine, nor is the
-       candidate sampler ``rf_kgen_sample``, which is built and unit-tested.
+       unit-tested. Neither unit is instantiated in the engine, nor are the
+       candidate sampler ``rf_kgen_sample`` and the candidate checks
+       ``rf_kgen_check``, which are built and unit-tested.
        The rest of ``rf_kgen``, the multiply-subtract, the binary64 approximations, the solver
        controller that runs the schedule, the connection of ``rf_ntru_gcd``
        to the solver memory, the batched conversion command and the hook into
@@ -187,6 +188,17 @@ Key generation
        comparison of 63 bits, a count of 26 bits, an add of 16 bits, a
        product of 13 by 13 bits or an add of 37 bits per stage), but no
        synthesis or timing run has been made on it.
+   * - ``rf_kgen_check`` is not synthesized, timed or proved
+     - Its only arithmetic is the comparison of a 16-bit coefficient with
+       zero and counters of 12 bits, but no synthesis or timing run has been
+       made on it. It has no formal harness, and its constant time rests on
+       the counts that ``make test-kgen-check`` and
+       ``make test-kgen-check-slow`` measure for every candidate.
+   * - The cycle counts of ``rf_kgen_check`` are measured at ``FP_PIPES`` 2
+       only
+     - The testbench builds ``rf_fft`` and ``rf_fpu`` with two pipes. The
+       counts at one pipe are longer and have not been measured
+       (Architecture, section Candidate checks).
    * - No cover of ``formal-kgen`` reaches the end of a candidate
      - ``done_valid`` first rises 2,056 cycles after reset, beyond the depth
        that a cover task reaches in its time limit, so the unbounded proof of

@@ -435,12 +435,45 @@ Unit tests
        ``wipe_done`` count checked. The runs of logn 2 to 9 (93 candidates)
        then run again on a build of ``MAX_LOGN`` 9.
      - passes
+   * - ``rf_kgen_check``
+     - ``test-kgen-check``
+     - 55 candidates in 14 runs at logn 2 to 8, each sampled by
+       ``rf_kgen_sample`` from a keygen stream of ``rfmodel.keygen.Stream``
+       and then checked by ``rf_kgen_check`` with the real ``rf_fft``,
+       ``rf_fpu`` (two pipes) and ``rf_ntt``, whose twiddles, q and keygen
+       scalars come from the model's constant images. The result of every
+       candidate, whatever the sampler found, against ``gram_schmidt_sum``
+       and ``is_invertible`` of the model, which the generator checks against
+       ``candidate_checks`` where the sampler passes the candidate. Each
+       result at every logn: seeds are searched for a pass and a
+       Gram-Schmidt failure where the fixed seed lacks one, and for an
+       invertibility failure at every logn (23 passes, 25 Gram-Schmidt and 7
+       invertibility failures). The cycle count of every check from the start
+       handshake against the table of Architecture, section Candidate checks,
+       plus one for a start on an odd cycle of ``rf_fft``. For the first
+       candidate of each run, a flush 20 cycles into the passes and one 3
+       cycles into the NTT (or the passes, for a Gram-Schmidt failure),
+       after which the unit must be idle with no request and its registers
+       clear, with no ``done_valid`` in the next 80 cycles, then the check
+       again with the same result and count, and a wipe. Every register that
+       held a coefficient is checked clear at ``done_valid``, and the unused
+       ports of ``rf_fft`` and ``rf_ntt`` must stay quiet.
+     - passes
+   * - ``rf_kgen_check``
+     - ``test-kgen-check-slow``
+     - The checks of ``test-kgen-check`` on 7 candidates at logn 9 and 10
+       (2 passes, 3 Gram-Schmidt and 2 invertibility failures), then on 3
+       candidates of logn 9 on a build of ``MAX_LOGN`` 9, with the same
+       counts.
+     - passes (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
 current tree. Only the default build (``MAX_LOGN`` 10) of ``rf_ntru`` and
 ``rf_ntru_gcd`` is simulated. The test keys of the other testbenches still
 come from the unchanged generator ``rfmodel.ntru``.
+``test-kgen-check-slow`` runs in ``make test-slow`` as well, because its
+checks of logn 10 take about 25,000 cycles each.
 The ``KEYGEN`` job itself is modelled by ``rfmodel.keygen``, which follows
 doc/falcon_math.rst, and ``model-test`` checks it (row ``rfmodel`` above).
 
