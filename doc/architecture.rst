@@ -933,7 +933,9 @@ so the count is one cycle higher when the start handshake falls on an odd
 cycle of ``rf_fft``. The table gives the count from an even cycle at
 ``FP_PIPES`` 2, as ``make test-kgen-check`` (logn 2 to 8) and
 ``make test-kgen-check-slow`` (logn 9 and 10) measure and check it for every
-candidate. A pass and an invertibility failure take the same time.
+candidate. A pass and an invertibility failure take the same time, and
+``make formal-kgen-check`` proves on two copies that no request and no
+handshake of the unit depends on the coefficients of f, g or NTT(f).
 
 .. list-table::
    :header-rows: 1

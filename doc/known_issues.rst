@@ -188,12 +188,10 @@ Key generation
        comparison of 63 bits, a count of 26 bits, an add of 16 bits, a
        product of 13 by 13 bits or an add of 37 bits per stage), but no
        synthesis or timing run has been made on it.
-   * - ``rf_kgen_check`` is not synthesized, timed or proved
+   * - ``rf_kgen_check`` is not synthesized or timed
      - Its only arithmetic is the comparison of a 16-bit coefficient with
        zero and counters of 12 bits, but no synthesis or timing run has been
-       made on it. It has no formal harness, and its constant time rests on
-       the counts that ``make test-kgen-check`` and
-       ``make test-kgen-check-slow`` measure for every candidate.
+       made on it.
    * - The cycle counts of ``rf_kgen_check`` are measured at ``FP_PIPES`` 2
        only
      - The testbench builds ``rf_fft`` and ``rf_fpu`` with two pipes. The

@@ -2524,6 +2524,24 @@ in Known issues.
      - ``formal-kgen``, build of ``MAX_LOGN`` 2, unbounded (``prove``, abc
        pdr)
      - passes
+   * - F10
+     - ``rf_kgen_check``
+     - Two copies that share the timing of every handshake, flush and wipe,
+       the logn of every check, the scalars and the completions of ``rf_fft``
+       with the flag of the comparison, with free coefficients from the
+       store and from ``rf_ntt``, keep every request valid and its fields
+       other than the coefficient values, ``busy``, ``wipe_done`` and
+       ``done_valid`` equal, and their results differ at most between a pass
+       and an invertibility failure. The timing of the checks therefore does
+       not depend on f, g or NTT(f). A flush leaves the unit idle with no
+       request and no ``done_valid`` in the next cycle. The completions are
+       not tied to the commands, so the proof holds for any behaviour of
+       ``rf_fft`` and ``rf_ntt`` that both copies see. Applied to a copy of
+       the tree, a store that ends on the first zero and a coefficient stream
+       that waits on one coefficient value each made the proof fail.
+     - ``formal-kgen-check``, build of ``MAX_LOGN`` 2, unbounded (``prove``,
+       abc pdr)
+     - passes
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -2614,6 +2632,11 @@ task reached them.
      - A wipe finished, a read answered, a beat of two words and one of one
        word taken, and a flush during a candidate
      - ``kgen`` ``cover``, cycles 9, 5, 3, 3 and 3
+   * - F10
+     - A pass in one copy beside an invertibility failure in the other, a
+       Gram-Schmidt failure, a wipe finished, and a flush while an NTT
+       command is offered
+     - ``kgen_check`` ``cover``, cycles 16, 10, 3 and 10
 
 No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
 reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
@@ -2697,8 +2720,8 @@ Depths of the bounded proofs:
 Wall time of each target on the eight-core machine shared with other runs.
 The first three rows were timed with ``sby -j 2``. ``formal-tree``,
 ``formal-dma`` and ``formal-sampz`` were timed with ``sby -j 1`` at a load
-average near 30, and ``formal-ntru``, ``formal-ntru-gcd`` and ``formal-kgen``
-through their make targets, which also call ``sby -j 1``.
+average near 30, and ``formal-ntru``, ``formal-ntru-gcd``, ``formal-kgen`` and
+``formal-kgen-check`` through their make targets, which also call ``sby -j 1``.
 
 .. list-table::
    :header-rows: 1
@@ -2728,6 +2751,8 @@ through their make targets, which also call ``sby -j 1``.
        ``latency2`` 78 s, ``latency3`` 152 s)
    * - ``formal-kgen``
      - 4 min 39 s at a load near 13 (``prove`` 277 s, ``cover`` 2 s)
+   * - ``formal-kgen-check``
+     - 11 s for both tasks (``prove`` 6 s, ``cover`` 10 s)
 
 Mutants
 -------

@@ -2,7 +2,7 @@ LINT_BUILDS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check
 ELAB_TOPS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check
 TEST_TARGETS += test-kgen-sample test-kgen-check
 TEST_SLOW_TARGETS += test-kgen-check-slow
-FORMAL_TARGETS += formal-kgen
+FORMAL_TARGETS += formal-kgen formal-kgen-check
 
 KGEN_DV := $(ROOT)/dv/unit/kgen
 KGEN_SAMPLE_TB := -f $(ROOT)/rtl/kgen.f $(KGEN_DV)/tb_rf_kgen_sample.sv
@@ -10,7 +10,7 @@ KGEN_SAMPLE_TB := -f $(ROOT)/rtl/kgen.f $(KGEN_DV)/tb_rf_kgen_sample.sv
 KGEN_CHECK_TB := -f $(ROOT)/rtl/kgen.f -f $(ROOT)/rtl/kgen_check.f -f $(ROOT)/rtl/fft.f -f $(ROOT)/rtl/ntt.f \
   $(KGEN_DV)/tb_rf_kgen_check.sv
 
-.PHONY: test-kgen-sample test-kgen-check test-kgen-check-slow formal-kgen
+.PHONY: test-kgen-sample test-kgen-check test-kgen-check-slow formal-kgen formal-kgen-check
 
 # the default build, then the runs of logn 2 to 9 on a build of MAX_LOGN 9
 test-kgen-sample:
@@ -22,6 +22,10 @@ test-kgen-sample:
 formal-kgen:
 	mkdir -p $(FORMAL_OUT)
 	$(call rf_sby,kgen,prove cover)
+
+formal-kgen-check:
+	mkdir -p $(FORMAL_OUT)
+	$(call rf_sby,kgen_check,prove cover)
 
 # candidates of logn 2 to 8 through the sampler, rf_fft, rf_fpu and rf_ntt
 test-kgen-check:
