@@ -927,50 +927,77 @@ taken only for a request of the current check, so a response to a read made
 before a flush is dropped.
 
 On an idle engine the checks take a fixed number of cycles from the start
-handshake to ``done_valid``, by logn and by whether the comparison is met.
-``rf_fft`` issues some phases on one parity of its free-running cycle count,
-so the count is one cycle higher when the start handshake falls on an odd
-cycle of ``rf_fft``. The table gives the count from an even cycle at
-``FP_PIPES`` 2, as ``make test-kgen-check`` (logn 2 to 8) and
-``make test-kgen-check-slow`` (logn 9 and 10) measure and check it for every
+handshake to ``done_valid``, by ``FP_PIPES``, logn and whether the comparison
+is met. ``rf_fft`` issues some phases on one parity of its free-running cycle
+count, so the count is one cycle higher when the start handshake falls on an
+odd cycle of ``rf_fft``. The table gives the count from an even cycle, as
+``make test-kgen-check`` (logn 2 to 8) and ``make test-kgen-check-slow``
+(logn 9 and 10, and every logn at one pipe) measure and check it for every
 candidate. A pass and an invertibility failure take the same time, and
 ``make formal-kgen-check`` proves on two copies that no request and no
-handshake of the unit depends on the coefficients of f, g or NTT(f).
+handshake of the unit depends on the coefficients of f, g or NTT(f). Waits
+for the read port or for ``rf_ntt`` stages of context V lengthen the count
+and leave the result unchanged.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 42 42
+   :widths: 12 22 22 22 22
 
    * - logn
-     - Gram-Schmidt failure
-     - Pass or invertibility failure
+     - Gram-Schmidt failure, two pipes
+     - Pass or invertibility failure, two pipes
+     - Gram-Schmidt failure, one pipe
+     - Pass or invertibility failure, one pipe
    * - 2
      - 263
      - 316
+     - 264
+     - 317
    * - 3
      - 378
      - 454
+     - 384
+     - 460
    * - 4
      - 568
      - 681
+     - 583
+     - 696
    * - 5
      - 903
      - 1,083
+     - 953
+     - 1,133
    * - 6
      - 1,545
      - 1,856
+     - 1,638
+     - 1,949
    * - 7
      - 2,776
      - 3,354
+     - 3,050
+     - 3,628
    * - 8
      - 5,306
      - 6,439
+     - 5,971
+     - 7,104
    * - 9
      - 10,467
      - 12,763
+     - 11,936
+     - 14,232
    * - 10
      - 20,912
      - 25,651
+     - 24,110
+     - 28,849
+
+At logn 9 and 10 a candidate that reaches the NTT takes 12,763 and 25,651
+cycles at two pipes, against the 13,400 and 27,000 derived in Solve budget
+for the Gram-Schmidt norm and invertibility of one candidate and their
+budgets of 20,000 and 40,000.
 
 A ``flush`` takes effect at the next clock edge. The unit is idle and
 ``start_ready`` is high in the cycle after the flush, no ``done_valid`` is

@@ -192,11 +192,6 @@ Key generation
      - Its only arithmetic is the comparison of a 16-bit coefficient with
        zero and counters of 12 bits, but no synthesis or timing run has been
        made on it.
-   * - The cycle counts of ``rf_kgen_check`` are measured at ``FP_PIPES`` 2
-       only
-     - The testbench builds ``rf_fft`` and ``rf_fpu`` with two pipes. The
-       counts at one pipe are longer and have not been measured
-       (Architecture, section Candidate checks).
    * - No cover of ``formal-kgen`` reaches the end of a candidate
      - ``done_valid`` first rises 2,056 cycles after reset, beyond the depth
        that a cover task reaches in its time limit, so the unbounded proof of

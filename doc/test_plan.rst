@@ -450,21 +450,29 @@ Unit tests
        invertibility failure at every logn (23 passes, 25 Gram-Schmidt and 7
        invertibility failures). The cycle count of every check from the start
        handshake against the table of Architecture, section Candidate checks,
-       plus one for a start on an odd cycle of ``rf_fft``. For the first
+       plus one for a start on an odd cycle of ``rf_fft``, with the starts
+       of a run placed on even and odd cycles in turn. For the first
        candidate of each run, a flush 20 cycles into the passes and one 3
        cycles into the NTT (or the passes, for a Gram-Schmidt failure),
        after which the unit must be idle with no request and its registers
        clear, with no ``done_valid`` in the next 80 cycles, then the check
-       again with the same result and count, and a wipe. Every register that
-       held a coefficient is checked clear at ``done_valid``, and the unused
-       ports of ``rf_fft`` and ``rf_ntt`` must stay quiet.
+       again from an odd cycle with the same result and count, and a wipe.
+       The last candidate of each run is checked once more with the read
+       port refusing about 40 % of cycles and context V of ``rf_ntt``
+       running transforms of degree ``MAX_LOGN`` back to back, and must give
+       the same result in no fewer cycles. Every register that held a
+       coefficient is checked clear at ``done_valid``, and the unused ports
+       of ``rf_fft`` and ``rf_ntt`` must stay quiet.
      - passes
    * - ``rf_kgen_check``
      - ``test-kgen-check-slow``
      - The checks of ``test-kgen-check`` on 7 candidates at logn 9 and 10
-       (2 passes, 3 Gram-Schmidt and 2 invertibility failures), then on 3
-       candidates of logn 9 on a build of ``MAX_LOGN`` 9, with the same
-       counts.
+       (2 passes, 3 Gram-Schmidt and 2 invertibility failures), on 3
+       candidates of logn 9 on a build of ``MAX_LOGN`` 9 with the same
+       counts, and on 33 candidates of logn 2 to 10 on a build of
+       ``FP_PIPES`` 1 with the counts of one pipe. The one-pipe count of a
+       candidate of logn 9 that reaches the NTT was seen only from an odd
+       start (14,233), so its even figure is that count less one.
      - passes (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,

@@ -5,12 +5,13 @@ module tb_rf_kgen_check
   import rf_kgen_pkg::*;
   import rf_kgen_sample_pkg::*;
 #(
-    parameter int unsigned MAX_LOGN = RF_CFG_DEFAULT.max_logn
+    parameter int unsigned MAX_LOGN = RF_CFG_DEFAULT.max_logn,
+    parameter int unsigned PIPES = RF_CFG_DEFAULT.fp_pipes
 );
 
   localparam rf_cfg_t CFG = '{
       sampler_lanes: RF_CFG_DEFAULT.sampler_lanes,
-      fp_pipes: RF_CFG_DEFAULT.fp_pipes,
+      fp_pipes: PIPES,
       key_slots: RF_CFG_DEFAULT.key_slots,
       max_logn: MAX_LOGN
   };
@@ -21,33 +22,15 @@ module tb_rf_kgen_check
   // idle time after a flush, above the FLUSH_CYCLES of rf_fft
   localparam int unsigned SETTLE_CYCLES = 80;
 
-  // cycles from the start handshake to done_valid on an idle engine at FP_PIPES 2, by logn,
-  // for a Gram-Schmidt failure and for a candidate that reaches the NTT (pass or invertible)
-  localparam int unsigned GS_CYCLES[11] = '{
-      0,
-      0,
-      263,
-      378,
-      568,
-      903,
-      1545,
-      2776,
-      5306,
-      10467,
-      20912
+  // cycles from the start handshake to done_valid on an idle engine, by FP_PIPES and logn, for
+  // a Gram-Schmidt failure and for a candidate that reaches the NTT (pass or invertible)
+  localparam int unsigned GS_CYCLES[2][11] = '{
+      '{0, 0, 264, 384, 583, 953, 1638, 3050, 5971, 11936, 24110},
+      '{0, 0, 263, 378, 568, 903, 1545, 2776, 5306, 10467, 20912}
   };
-  localparam int unsigned NTT_CYCLES[11] = '{
-      0,
-      0,
-      316,
-      454,
-      681,
-      1083,
-      1856,
-      3354,
-      6439,
-      12763,
-      25651
+  localparam int unsigned NTT_CYCLES[2][11] = '{
+      '{0, 0, 317, 460, 696, 1133, 1949, 3628, 7104, 14232, 28849},
+      '{0, 0, 316, 454, 681, 1083, 1856, 3354, 6439, 12763, 25651}
   };
 
   logic clk = 1'b0;
@@ -72,6 +55,8 @@ module tb_rf_kgen_check
   rf_kgen_sample_done_t sample_done;
   logic read_valid;
   logic read_ready;
+  logic sample_read_valid;
+  logic sample_read_ready;
   rf_kgen_read_req_t read_req;
   logic read_rvalid;
   rf_kgen_read_rsp_t read_rsp;
@@ -95,12 +80,21 @@ module tb_rf_kgen_check
       .stream(stream),
       .done_valid(sample_done_valid),
       .done(sample_done),
-      .read_valid(read_valid),
-      .read_ready(read_ready),
+      .read_valid(sample_read_valid),
+      .read_ready(sample_read_ready),
       .read_req(read_req),
       .read_rvalid(read_rvalid),
       .read_rsp(read_rsp)
   );
+
+  // the read port and context V of rf_ntt are shared in the contended runs
+  bit   contend = 1'b0;
+  logic read_gate = 1'b1;
+
+  always @(negedge clk) read_gate <= !contend || ($urandom_range(99) < 60);
+
+  assign sample_read_valid = read_valid && read_gate;
+  assign read_ready = sample_read_ready && read_gate;
 
   // checks under test
   logic flush = 1'b0;
@@ -290,9 +284,34 @@ module tb_rf_kgen_check
   logic [1:0][9:0] ntt_tw_index;
   logic [1:0][15:0] ntt_tw_data;
 
+  // context V runs transforms of the largest degree on its own partition while contended
+  logic v_cmd_valid = 1'b0;
+  rf_ntt_cmd_t v_cmd;
+
+  bit v_cleared = 1'b0;
+
+  always_comb begin
+    v_cmd = '0;
+    v_cmd.op = v_cleared ? RF_NTT_FWD : RF_NTT_CLEAR;
+    v_cmd.logn = 4'(CFG.max_logn);
+  end
+
+  logic v_fire = 1'b0;
+
+  always @(posedge clk) v_fire <= v_cmd_valid && ntt_cmd_ready_all[1];
+
+  always @(negedge clk) begin
+    if (v_fire) begin
+      v_cmd_valid <= 1'b0;
+      v_cleared   <= 1'b1;
+    end else if (contend && !v_cmd_valid && !u_ntt.busy[1]) begin
+      v_cmd_valid <= 1'b1;
+    end
+  end
+
   assign ntt_flush = {1'b0, flush};
-  assign ntt_cmd_valid_all = {1'b0, ntt_cmd_valid};
-  assign ntt_cmd_all = {rf_ntt_cmd_t'('0), ntt_cmd};
+  assign ntt_cmd_valid_all = {v_cmd_valid, ntt_cmd_valid};
+  assign ntt_cmd_all = {v_cmd, ntt_cmd};
   assign ntt_cmd_ready = ntt_cmd_ready_all[0];
   assign ntt_done_valid = ntt_done_valid_all[0];
   assign ntt_done = ntt_done_all[0];
@@ -358,12 +377,11 @@ module tb_rf_kgen_check
   // the checks use no key region, leaf access, output stream or V context
   a_unused_ports_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !region_req_valid && !coef_out_valid && !leaf_mem_rsp_valid && !ntt_done_valid_all[1] &&
-      !ntt_out_valid[1]);
+    !region_req_valid && !coef_out_valid && !leaf_mem_rsp_valid && !ntt_out_valid[1]);
   // the store is read only between candidates of the sampler
   a_read_sampler_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_valid |-> read_ready && u_sample.state == 0);
+    read_valid |-> sample_read_ready && u_sample.state == 0);
   a_sampler_idle :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> !sample_start_valid);
 
@@ -480,11 +498,13 @@ module tb_rf_kgen_check
   endtask
 
   // one check, timed from its start handshake
-  task automatic check_candidate(int unsigned index, output int unsigned cycles);
+  // the start is offered in a cycle of the given parity of rf_fft, or at once for -1
+  task automatic check_candidate(int unsigned index, int parity, output int unsigned cycles);
     int unsigned start_cycle;
     int unsigned earlier;
     string what;
     check(!sample_busy, "the sampler is busy at the start of the checks");
+    while (parity >= 0 && u_fft.cycle_odd != 1'(parity)) tick();
     start = '0;
     start.logn = KGEN_LOGN_W'(run_logn);
     start_valid = 1'b1;
@@ -524,8 +544,8 @@ module tb_rf_kgen_check
   function automatic void record(int unsigned index, int unsigned cycles);
     int unsigned expected;
     string what;
-    expected = (last_reason == KGEN_CHECK_GRAM_SCHMIDT) ? GS_CYCLES[run_logn] :
-        NTT_CYCLES[run_logn];
+    expected = (last_reason == KGEN_CHECK_GRAM_SCHMIDT) ? GS_CYCLES[PIPES-1][run_logn] :
+        NTT_CYCLES[PIPES-1][run_logn];
     expected += 32'(start_odd);
     what = $sformatf(
         "logn %0d candidate %0d: %0d cycles from a start of parity %0d, stated %0d",
@@ -715,6 +735,7 @@ module tb_rf_kgen_check
     int runs;
     int unsigned candidates = 0;
     int unsigned cycles;
+    int unsigned expected;
     if (!$value$plusargs("cases=%s", path)) begin
       $display("ERROR no +cases");
       $finish;
@@ -748,16 +769,28 @@ module tb_rf_kgen_check
       for (int unsigned c = 0; c < run_count; c++) begin
         sample_candidate(c);
         settle(SETTLE_CYCLES);
-        check_candidate(c, cycles);
+        check_candidate(c, c % 2, cycles);
         reason_seen[last_reason]++;
         record(c, cycles);
         // a flush in each phase, then the same check again on the idle engine
         if (c == 0) begin
           flush_at(20, 1'b0);
           flush_at(3, last_reason != KGEN_CHECK_GRAM_SCHMIDT);
-          check_candidate(c, cycles);
+          check_candidate(c, 1, cycles);
           record(c, cycles);
           do_wipe();
+        end
+        // the last candidate again with gaps on the read port and context V at work
+        if (c + 1 == run_count) begin
+          contend  = 1'b1;
+          expected = cycles;
+          check_candidate(c, -1, cycles);
+          check(cycles >= expected, $sformatf(
+                "logn %0d: %0d cycles contended, %0d alone", run_logn, cycles, expected));
+          $display("logn %0d candidate %0d contended: %0d cycles, %0d alone", run_logn, c, cycles,
+                   expected);
+          contend = 1'b0;
+          while (v_cmd_valid || u_ntt.busy[1]) tick();
         end
         candidates++;
         settle(SETTLE_CYCLES);
