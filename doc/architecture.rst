@@ -804,8 +804,8 @@ Candidate checks
 doc/falcon_math.rst to the candidate that ``rf_kgen_sample`` holds in its
 store. The Gram-Schmidt norm runs as a chain of ``rf_fft`` passes, and only a
 candidate that meets its bound goes on to the NTT of f in the F partition of
-``rf_ntt``. The unit holds no copy of f or g. It reads them through the
-sampler's read port as the passes and the NTT need them. Its types are in
+``rf_ntt``. The unit has no store of its own for f and g. It reads them
+through the sampler's read port as the passes and the NTT need them. Its types are in
 ``rf_kgen_pkg`` and are passed as type parameters, and it has its own file
 list (``rtl/kgen_check.f``).
 
@@ -908,8 +908,10 @@ H = n/2 entries of work memory a polynomial:
      - a = the norm, scalar ``gs_bound``. ``done.flag`` set means the check
        is met.
 
-The completions arrive in tag order, and only the comparison may carry a
-flag (both asserted). The coefficient stream carries the 2n coefficients of f
+The unit takes every completion of ``rf_fft`` and every done of the F
+partition as its own, so the flow must leave both to it while it runs. The
+completions arrive in tag order, and only the comparison may carry a flag
+(all three asserted). The coefficient stream carries the 2n coefficients of f
 and then g, with ``last`` on the n-th coefficient of each. After a met
 comparison the unit issues three commands to ``rf_ntt``, each after the
 completion of the one before: ``RF_NTT_LOAD`` of f as signed values at
@@ -919,8 +921,8 @@ compared with zero, and the result is taken at the completion of the store,
 so the time does not depend on where a zero lies.
 
 The store is read one coefficient a cycle for both streams. The sampler must
-be idle, because its read port is ready only then. A response
-arrives three cycles after its request and waits in a FIFO of five entries
+be idle, because its read port is ready only then. A response arrives three
+cycles after its request and waits in a FIFO of five entries
 (``rf_fifo``, cleared on flush), and a read is issued only while the requests
 in flight and the FIFO entries together are fewer than five. A response is
 taken only for a request of the current check, so a response to a read made
@@ -1007,8 +1009,8 @@ are not cancelled by this unit, and must leave ``rf_fft`` its
 ``FLUSH_CYCLES`` before the next check if the count above is to hold. Every
 register that held a coefficient or a count, the FIFO entries included, is
 zero in the cycle of ``done_valid`` and in the cycle after a flush, and
-``done`` is zero in the cycle after ``done_valid``. A wipe clears them again. The
-work memory and the F partition keep f, g and NTT(f) until the F wipe.
+``done`` is zero in the cycle after ``done_valid``. A wipe clears them again.
+The work memory and the F partition keep f, g and NTT(f) until the F wipe.
 
 Solver memory
 ~~~~~~~~~~~~~

@@ -437,7 +437,7 @@ Unit tests
      - passes
    * - ``rf_kgen_check``
      - ``test-kgen-check``
-     - 55 candidates in 14 runs at logn 2 to 8, each sampled by
+     - 61 candidates in 16 runs at logn 2 to 8, each sampled by
        ``rf_kgen_sample`` from a keygen stream of ``rfmodel.keygen.Stream``
        and then checked by ``rf_kgen_check`` with the real ``rf_fft``,
        ``rf_fpu`` (two pipes) and ``rf_ntt``, whose twiddles, q and keygen
@@ -447,8 +447,12 @@ Unit tests
        ``candidate_checks`` where the sampler passes the candidate. Each
        result at every logn: seeds are searched for a pass and a
        Gram-Schmidt failure where the fixed seed lacks one, and for an
-       invertibility failure at every logn (23 passes, 25 Gram-Schmidt and 7
-       invertibility failures). The cycle count of every check from the start
+       invertibility failure at every logn. Words written in the generator
+       leave in the store, at logn 2 and 8, an f whose NTT is zero only at
+       its first output and one zero only at its last, both meeting the
+       Gram-Schmidt bound, and f = g = 0, whose Gram-Schmidt norm is
+       infinite (23 passes, 27 Gram-Schmidt and 11 invertibility failures in
+       all). The cycle count of every check from the start
        handshake against the table of Architecture, section Candidate checks,
        plus one for a start on an odd cycle of ``rf_fft``, with the starts
        of a run placed on even and odd cycles in turn. For the first
@@ -466,10 +470,12 @@ Unit tests
      - passes
    * - ``rf_kgen_check``
      - ``test-kgen-check-slow``
-     - The checks of ``test-kgen-check`` on 7 candidates at logn 9 and 10
-       (2 passes, 3 Gram-Schmidt and 2 invertibility failures), on 3
+     - The checks of ``test-kgen-check`` on 10 candidates at logn 9 and 10
+       (2 passes, 4 Gram-Schmidt and 4 invertibility failures, with the
+       written candidates at logn 10), on 3
        candidates of logn 9 on a build of ``MAX_LOGN`` 9 with the same
-       counts, and on 33 candidates of logn 2 to 10 on a build of
+       counts, and on 39 candidates of logn 2 to 10 (with the written ones of
+       logn 2 and 8) on a build of
        ``FP_PIPES`` 1 with the counts of one pipe. The one-pipe count of a
        candidate of logn 9 that reaches the NTT was seen only from an odd
        start (14,233), so its even figure is that count less one.

@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
 """Write the rf_kgen_check testbench cases.
 
-Every run is a keygen stream of rfmodel.keygen.Stream, drawn in 2,048-word candidates as
+Most runs are a keygen stream of rfmodel.keygen.Stream, drawn in 2,048-word candidates as
 rfmodel.keygen.generate() draws them. Seeds are searched for the results that the fixed
-seeds do not give at a logn, and for an invertibility failure at every logn asked for.
+seeds do not give at a logn, and for an invertibility failure at every logn asked for. The
+edge runs use words written by gen_cases.crafted_words, so that the sampler leaves a chosen
+f and g in its store: NTT(f) zero only at its first or only at its last output, with the
+Gram-Schmidt check met, and f = g = 0, whose norm is infinite.
 
 The testbench runs the Gram-Schmidt and invertibility checks on every candidate, whatever
 the sampler found, so the expected result is that of the last two candidate checks of the
@@ -16,14 +19,17 @@ keygen scalars and the base key table) come from the model's constant images."""
 import argparse
 import bisect
 import hashlib
+import random
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from rfmodel import consts, keygen  # noqa: E402
-from rfmodel.ntt import is_invertible  # noqa: E402
+from rfmodel.ntt import is_invertible, ntt  # noqa: E402
+from gen_cases import crafted_words  # noqa: E402
 
 WORDS = 2048
 REASONS = {"pass": 0, "gram-schmidt": 1, "invertible": 2}
@@ -109,6 +115,40 @@ def search(logn, want, tag, tries, per_seed, sampler):
     return None, 0
 
 
+def zero_at(logn, position, rng):
+    """f and g with the Gram-Schmidt check met and NTT(f) zero at the one output position.
+
+    The NTT of a constant is that constant at every output, so moving f[0] by the value of
+    output position clears it."""
+    n = 1 << logn
+    # half the largest sum of the base samples of one coefficient
+    limit = 13 << (10 - logn)
+    # uniform coefficients whose squared norm lies near 12,000, where most candidates meet
+    # the Gram-Schmidt bound
+    spread = int((18000 / n) ** 0.5) + 1
+    for _ in range(100000):
+        f = [rng.randint(-spread, spread) for _ in range(n)]
+        g = [rng.randint(-spread, spread) for _ in range(n)]
+        shift = (-ntt(f)[position]) % consts.Q
+        if shift > consts.Q // 2:
+            shift -= consts.Q
+        if abs(f[0] + shift) > limit:
+            continue
+        f[0] += shift
+        zeros = [j for j, v in enumerate(ntt(f)) if v == 0]
+        if zeros == [position] and check_reason(f, g, logn) == "invertible":
+            return f, g
+    raise SystemExit("no f with NTT(f) zero at %d alone at logn %d" % (position, logn))
+
+
+def edge_run(logn, tag):
+    rng = random.Random("%s-edge-%d" % (tag, logn))
+    n = 1 << logn
+    polys = [zero_at(logn, 0, rng), zero_at(logn, n - 1, rng), ([0] * n, [0] * n)]
+    words = crafted_words(logn, polys, rng)
+    return ("%s-edge-%d" % (tag, logn), logn, len(polys), (words, polys))
+
+
 def plan(args):
     sampler = Sampler()
     runs = []
@@ -116,7 +156,7 @@ def plan(args):
     for logn in args.logn:
         count = args.count if logn <= 8 else args.big_count
         label = "%s-stream-%d" % (args.tag, logn)
-        runs.append((label, logn, count))
+        runs.append((label, logn, count, None))
         if logn > 8:
             continue
         seen = {c[0] for c in candidates_of(stream_words(logn, seed_of(label), count), logn, count)}
@@ -127,12 +167,14 @@ def plan(args):
             if found is None:
                 notes.append("no %s candidate found by search at logn %d" % (want, logn))
             else:
-                runs.append((found, logn, upto))
+                runs.append((found, logn, upto, None))
     for logn in args.invertible_logn:
         found, upto = search(logn, "invertible", args.tag, args.invertible_tries, 4, sampler)
         if found is None:
             raise SystemExit("no invertible failure found by search at logn %d" % logn)
-        runs.append((found, logn, upto))
+        runs.append((found, logn, upto, None))
+    for logn in args.edge_logn:
+        runs.append(edge_run(logn, args.tag))
     return runs, notes
 
 
@@ -169,6 +211,8 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--logn", type=int, nargs="+", default=[2, 3, 4, 5, 6, 7, 8])
     parser.add_argument("--invertible-logn", type=int, nargs="*", default=[2, 3, 4, 5, 6, 7, 8])
+    parser.add_argument("--edge-logn", type=int, nargs="*", default=[2, 8],
+                        help="logn of the runs of written words")
     parser.add_argument("--max-logn", type=int, default=10, help="MAX_LOGN of the build")
     parser.add_argument("--count", type=int, default=6, help="candidates per run at logn 2 to 8")
     parser.add_argument("--big-count", type=int, default=2,
@@ -185,9 +229,11 @@ def main():
     seen = {}
     lines = constant_lines(args.max_logn)
     lines.append("runs %d" % len(runs))
-    for label, logn, count in runs:
-        words = stream_words(logn, seed_of(label), count)
+    for label, logn, count, crafted in runs:
+        words = stream_words(logn, seed_of(label), count) if crafted is None else crafted[0]
         candidates = candidates_of(words, logn, count)
+        if crafted is not None:
+            assert [(c[2], c[3]) for c in candidates] == crafted[1], "crafted words of " + label
         lines.append("run %d %d %d" % (logn, count, len(words)))
         lines += ["%016x" % w for w in words]
         for reason, sampled, f, g in candidates:

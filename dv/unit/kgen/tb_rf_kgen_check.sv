@@ -795,7 +795,12 @@ module tb_rf_kgen_check
         candidates++;
         settle(SETTLE_CYCLES);
       end
+      // the stream of the run ends here, so sponge 0 and the sampler would be flushed
       feed_on = 1'b0;
+      stream_valid = 1'b0;
+      sample_flush = 1'b1;
+      tick();
+      sample_flush = 1'b0;
       $display("run %0d: logn %0d, %0d candidates", run, run_logn, run_count);
     end
 

@@ -36,10 +36,10 @@ test-kgen-check:
 # to 10 on a build of FP_PIPES 1
 test-kgen-check-slow:
 	$(PYTHON) $(KGEN_DV)/gen_check_cases.py $(BUILD)/kgen_check_slow/cases.txt --require-all \
-	  --logn 9 10 --invertible-logn 9 10
+	  --logn 9 10 --invertible-logn 9 10 --edge-logn 10
 	$(call rf_verilate,kgen_check_slow,$(KGEN_CHECK_TB),tb_rf_kgen_check,,+cases=cases.txt)
 	$(PYTHON) $(KGEN_DV)/gen_check_cases.py $(BUILD)/kgen_check_max9/cases.txt --require-all \
-	  --logn 9 --invertible-logn 9 --max-logn 9
+	  --logn 9 --invertible-logn 9 --edge-logn --max-logn 9
 	$(call rf_verilate,kgen_check_max9,$(KGEN_CHECK_TB),tb_rf_kgen_check,-GMAX_LOGN=9,+cases=cases.txt)
 	$(PYTHON) $(KGEN_DV)/gen_check_cases.py $(BUILD)/kgen_check_p1/cases.txt --require-all \
 	  --logn 2 3 4 5 6 7 8 9 10 --count 3 --big-count 2 --invertible-logn 2 6 10
