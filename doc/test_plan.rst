@@ -472,10 +472,9 @@ Unit tests
      - ``test-kgen-check-slow``
      - The checks of ``test-kgen-check`` on 10 candidates at logn 9 and 10
        (2 passes, 4 Gram-Schmidt and 4 invertibility failures, with the
-       written candidates at logn 10), on 3
-       candidates of logn 9 on a build of ``MAX_LOGN`` 9 with the same
-       counts, and on 39 candidates of logn 2 to 10 (with the written ones of
-       logn 2 and 8) on a build of
+       written candidates at logn 10), on 3 candidates of logn 9 on a build
+       of ``MAX_LOGN`` 9 with the same counts, and on 39 candidates of logn
+       2 to 10 (with the written ones of logn 2 and 8) on a build of
        ``FP_PIPES`` 1 with the counts of one pipe. The one-pipe count of a
        candidate of logn 9 that reaches the NTT was seen only from an odd
        start (14,233), so its even figure is that count less one.
