@@ -76,6 +76,7 @@ module rf_kgen_check
   // cycle going
   localparam int unsigned FIFO_DEPTH = KGEN_READ_LATENCY + 2;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned FLIGHT_W = $clog2(KGEN_READ_LATENCY + 1);
 
   typedef enum logic [1:0] {
     CHECK_IDLE,
@@ -133,7 +134,7 @@ module rf_kgen_check
   count_t feed_issued;
   count_t feed_taken;
   logic [KGEN_READ_LATENCY-1:0] read_pending;
-  logic [$clog2(KGEN_READ_LATENCY+1)-1:0] in_flight;
+  logic [FLIGHT_W-1:0] in_flight;
   logic read_take;
   logic fifo_push;
   logic fifo_in_ready;
@@ -163,11 +164,7 @@ module rf_kgen_check
       in_flight <= '0;
     end else begin
       read_pending <= {read_pending[KGEN_READ_LATENCY-2:0], read_take};
-      in_flight <= in_flight + $bits(
-          in_flight
-      )'(read_take) - $bits(
-          in_flight
-      )'(read_pending[KGEN_READ_LATENCY-1]);
+      in_flight <= in_flight + FLIGHT_W'(read_take) - FLIGHT_W'(read_pending[KGEN_READ_LATENCY-1]);
     end
   end
 
