@@ -435,12 +435,58 @@ Unit tests
        ``wipe_done`` count checked. The runs of logn 2 to 9 (93 candidates)
        then run again on a build of ``MAX_LOGN`` 9.
      - passes
+   * - ``rf_kgen_check``
+     - ``test-kgen-check``
+     - 61 candidates in 16 runs at logn 2 to 8, each sampled by
+       ``rf_kgen_sample`` from a keygen stream of ``rfmodel.keygen.Stream``
+       and then checked by ``rf_kgen_check`` with the real ``rf_fft``,
+       ``rf_fpu`` (two pipes) and ``rf_ntt``, whose twiddles, q and keygen
+       scalars come from the model's constant images. The result of every
+       candidate, whatever the sampler found, against ``gram_schmidt_sum``
+       and ``is_invertible`` of the model, which the generator checks against
+       ``candidate_checks`` where the sampler passes the candidate. Each
+       result at every logn: seeds are searched for a pass and a
+       Gram-Schmidt failure where the fixed seed lacks one, and for an
+       invertibility failure at every logn. Words written in the generator
+       leave in the store, at logn 2 and 8, an f whose NTT is zero only at
+       its first output and one zero only at its last, both meeting the
+       Gram-Schmidt bound, and f = g = 0, whose Gram-Schmidt norm is
+       infinite (23 passes, 27 Gram-Schmidt and 11 invertibility failures in
+       all). The cycle count of every check from the start
+       handshake against the table of Architecture, section Candidate checks,
+       plus one for a start on an odd cycle of ``rf_fft``, with the starts
+       of a run placed on even and odd cycles in turn. For the first
+       candidate of each run, a flush 20 cycles into the passes and one 3
+       cycles into the NTT (or the passes, for a Gram-Schmidt failure),
+       after which the unit must be idle with no request and its registers
+       clear, with no ``done_valid`` in the next 80 cycles, then the check
+       again from an odd cycle with the same result and count, and a wipe.
+       The last candidate of each run is checked once more with the read
+       port refusing about 40 % of cycles and context V of ``rf_ntt``
+       running transforms of degree ``MAX_LOGN`` back to back, and must give
+       the same result in no fewer cycles. Every register that held a
+       coefficient is checked clear at ``done_valid``, and the unused ports
+       of ``rf_fft`` and ``rf_ntt`` must stay quiet.
+     - passes
+   * - ``rf_kgen_check``
+     - ``test-kgen-check-slow``
+     - The checks of ``test-kgen-check`` on 10 candidates at logn 9 and 10
+       (2 passes, 4 Gram-Schmidt and 4 invertibility failures, with the
+       written candidates at logn 10), on 3 candidates of logn 9 on a build
+       of ``MAX_LOGN`` 9 with the same counts, and on 39 candidates of logn
+       2 to 10 (with the written ones of logn 2 and 8) on a build of
+       ``FP_PIPES`` 1 with the counts of one pipe. The one-pipe count of a
+       candidate of logn 9 that reaches the NTT was seen only from an odd
+       start (14,233), so its even figure is that count less one.
+     - passes (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
 current tree. Only the default build (``MAX_LOGN`` 10) of ``rf_ntru`` and
 ``rf_ntru_gcd`` is simulated. The test keys of the other testbenches still
 come from the unchanged generator ``rfmodel.ntru``.
+``test-kgen-check-slow`` runs in ``make test-slow`` as well, because its
+checks of logn 10 take about 25,000 cycles each.
 The ``KEYGEN`` job itself is modelled by ``rfmodel.keygen``, which follows
 doc/falcon_math.rst, and ``model-test`` checks it (row ``rfmodel`` above).
 
@@ -2491,6 +2537,24 @@ in Known issues.
      - ``formal-kgen``, build of ``MAX_LOGN`` 2, unbounded (``prove``, abc
        pdr)
      - passes
+   * - F10
+     - ``rf_kgen_check``
+     - Two copies that share the timing of every handshake, flush and wipe,
+       the logn of every check, the scalars and the completions of ``rf_fft``
+       with the flag of the comparison, with free coefficients from the
+       store and from ``rf_ntt``, keep every request valid and its fields
+       other than the coefficient values, ``busy``, ``wipe_done`` and
+       ``done_valid`` equal, and their results differ at most between a pass
+       and an invertibility failure. The timing of the checks therefore does
+       not depend on f, g or NTT(f). A flush leaves the unit idle with no
+       request and no ``done_valid`` in the next cycle. The completions are
+       not tied to the commands, so the proof holds for any behaviour of
+       ``rf_fft`` and ``rf_ntt`` that both copies see. Applied to a copy of
+       the tree, a store that ends on the first zero and a coefficient stream
+       that waits on one coefficient value each made the proof fail.
+     - ``formal-kgen-check``, build of ``MAX_LOGN`` 2, unbounded (``prove``,
+       abc pdr)
+     - passes
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -2581,6 +2645,11 @@ task reached them.
      - A wipe finished, a read answered, a beat of two words and one of one
        word taken, and a flush during a candidate
      - ``kgen`` ``cover``, cycles 9, 5, 3, 3 and 3
+   * - F10
+     - A pass in one copy beside an invertibility failure in the other, a
+       Gram-Schmidt failure, a wipe finished, and a flush while an NTT
+       command is offered
+     - ``kgen_check`` ``cover``, cycles 16, 10, 3 and 10
 
 No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
 reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
@@ -2664,8 +2733,8 @@ Depths of the bounded proofs:
 Wall time of each target on the eight-core machine shared with other runs.
 The first three rows were timed with ``sby -j 2``. ``formal-tree``,
 ``formal-dma`` and ``formal-sampz`` were timed with ``sby -j 1`` at a load
-average near 30, and ``formal-ntru``, ``formal-ntru-gcd`` and ``formal-kgen``
-through their make targets, which also call ``sby -j 1``.
+average near 30, and ``formal-ntru``, ``formal-ntru-gcd``, ``formal-kgen`` and
+``formal-kgen-check`` through their make targets, which also call ``sby -j 1``.
 
 .. list-table::
    :header-rows: 1
@@ -2695,6 +2764,8 @@ through their make targets, which also call ``sby -j 1``.
        ``latency2`` 78 s, ``latency3`` 152 s)
    * - ``formal-kgen``
      - 4 min 39 s at a load near 13 (``prove`` 277 s, ``cover`` 2 s)
+   * - ``formal-kgen-check``
+     - 11 s for both tasks (``prove`` 6 s, ``cover`` 10 s)
 
 Mutants
 -------
