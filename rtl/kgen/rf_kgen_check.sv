@@ -461,6 +461,12 @@ module rf_kgen_check
   a_store_only :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     ntt_store_valid |-> ntt_store_ready);
+  a_done_of_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> $past(state != CHECK_IDLE));
+  a_ntt_state_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state != CHECK_NTT |-> !zero_seen && stored == '0 && ntt_step == NTT_LOAD);
 `endif
 
 endmodule

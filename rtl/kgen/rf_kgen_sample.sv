@@ -199,13 +199,9 @@ module rf_kgen_sample
     end else begin
       unique case (held)
         2'd0: begin
-          if (stream_take && take) begin
+          if (stream_take) begin
             held <= {1'b0, stream_pair};
             held_word[0] <= stream_high;
-          end else if (stream_take) begin
-            held <= stream_pair ? 2'd2 : 2'd1;
-            held_word[0] <= stream_low;
-            held_word[1] <= stream_high;
           end
         end
         2'd1: begin
@@ -620,6 +616,14 @@ module rf_kgen_sample
   // datapath bounds and the store port
   a_coef_bound :
   assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> 32'(coef_mag) <= MAG_LIMIT);
+  a_empty_take :
+  assert property (@(posedge clk) disable iff (!rst_n) held == 2'd0 && stream_take |-> take);
+  a_check_follows_coef :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid |-> $past(ctl_coef.valid && !clear));
+  a_check_stage_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !check_valid |-> coef_mag == '0 && !coef_odd && !check_last);
   a_index_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_coef.valid |-> 32'(ctl_coef.index) * (32'(sub_mask) + 1) < KGEN_HALF_WORDS);
