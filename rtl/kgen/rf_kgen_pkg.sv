@@ -35,4 +35,7 @@ package rf_kgen_pkg;
 
   typedef struct packed {rf_kgen_check_reason_e reason;} rf_kgen_check_done_t;
 
+  // key source image
+  typedef struct packed {logic [KGEN_LOGN_W-1:0] logn;} rf_kgen_image_cmd_t;
+
 endpackage
