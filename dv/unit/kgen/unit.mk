@@ -1,6 +1,6 @@
-LINT_BUILDS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check
-ELAB_TOPS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check
-TEST_TARGETS += test-kgen-sample test-kgen-check
+LINT_BUILDS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check rtl/kgen_image.f:rf_kgen_image
+ELAB_TOPS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check rtl/kgen_image.f:rf_kgen_image
+TEST_TARGETS += test-kgen-sample test-kgen-check test-kgen-image
 TEST_SLOW_TARGETS += test-kgen-check-slow
 FORMAL_TARGETS += formal-kgen formal-kgen-check
 
@@ -44,3 +44,12 @@ test-kgen-check-slow:
 	$(PYTHON) $(KGEN_DV)/gen_check_cases.py $(BUILD)/kgen_check_p1/cases.txt --require-all \
 	  --logn 2 3 4 5 6 7 8 9 10 --count 3 --big-count 2 --invertible-logn 2 6 10
 	$(call rf_verilate,kgen_check_p1,$(KGEN_CHECK_TB),tb_rf_kgen_check,-GPIPES=1,+cases=cases.txt)
+
+KGEN_IMAGE_TB := -f $(ROOT)/rtl/kgen.f -f $(ROOT)/rtl/kgen_image.f $(KGEN_DV)/tb_rf_kgen_image.sv
+
+.PHONY: test-kgen-image
+
+# real keys of logn 2 to 10 through the sampler's store and a model of the solver's read
+test-kgen-image:
+	$(PYTHON) $(KGEN_DV)/gen_image_cases.py $(BUILD)/kgen_image/cases.txt --logn 2 3 4 5 6 7 8 9 10
+	$(call rf_verilate,kgen_image,$(KGEN_IMAGE_TB),tb_rf_kgen_image,,+cases=cases.txt)
