@@ -562,9 +562,10 @@ version, whose build completes the opcode ``INVALID``. The arithmetic of
 ``rtl/rf_falcon.f`` does not include). The subsections from Solver memory to
 Stopping and wiping describe them as built. The candidate sampler of
 ``rf_kgen``, ``rf_kgen_sample``, and its Gram-Schmidt and invertibility
-checks, ``rf_kgen_check``, are built in ``rtl/kgen`` and tested as units
-(``rtl/kgen.f`` and ``rtl/kgen_check.f``, also outside ``rtl/rf_falcon.f``),
-and Candidate sampler and Candidate checks describe them. The rest of this section gives the
+checks, ``rf_kgen_check``, and the key image unit ``rf_kgen_image`` are built
+in ``rtl/kgen`` and tested as units (``rtl/kgen.f``, ``rtl/kgen_check.f`` and
+``rtl/kgen_image.f``, also outside ``rtl/rf_falcon.f``), and Candidate
+sampler, Candidate checks and Key image describe them. The rest of this section gives the
 planned structure and budgets of the whole job, and Parts not yet built lists
 what remains.
 
@@ -614,8 +615,9 @@ Interfaces
 The types below are in ``rf_pkg`` and are passed as type parameters. The
 ``rf_kgen`` and ``rf_ntru`` ends of these connections are not built yet,
 except the constant inputs of ``rf_kgen_sample`` and ``rf_kgen_check``
-(``rf_kg_scalars_t`` and ``rf_kg_cdt_t``) and the ports of ``rf_kgen_check``
-to ``rf_fft`` and ``rf_ntt``. The
+(``rf_kg_scalars_t`` and ``rf_kg_cdt_t``), the ports of ``rf_kgen_check``
+to ``rf_fft`` and ``rf_ntt``, and the ``rf_small_beat_t`` input and
+``rf_kg_key_beat_t`` output of ``rf_kgen_image``. The
 built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
 ``rf_ntru_gcd_pkg``, which the subsections that follow describe.
 
@@ -1011,6 +1013,90 @@ register that held a coefficient or a count, the FIFO entries included, is
 zero in the cycle of ``done_valid`` and in the cycle after a flush, and
 ``done`` is zero in the cycle after ``done_valid``. A wipe clears them again.
 The work memory and the F partition keep f, g and NTT(f) until the F wipe.
+
+Key image
+~~~~~~~~~
+
+``rf_kgen_image`` streams the key source image of the candidate that the
+solve has accepted, in the layout of doc/interface.rst, section Memory
+images (f, g, F and G, n 16-bit little-endian coefficients each). The beats
+are those that ``rf_dma`` hands a ``LOAD_KEY`` from the bus, so ``rf_keyx``
+cannot tell the two sources apart, and the exported image is the same bytes.
+f and g come from the store of ``rf_kgen_sample`` through its read port, and
+F and G from a read of ``rf_ntru``. The unit keeps no copy between starts.
+Every start reads the store and the solver again, so the hand-over to
+``rf_keyx`` and the export write are two starts of the same unit. Its own
+type is in ``rf_kgen_pkg``, and it has its own file list
+(``rtl/kgen_image.f``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Abandons the image
+   * - ``wipe``, ``wipe_done``
+     - in, out
+     - Clears the registers while ``busy`` and ``flush`` are low.
+       ``wipe_done`` pulses in the next cycle.
+   * - ``busy``
+     - out
+     - An image or a store read is in progress
+   * - ``start_valid``, ``start_ready``, ``start``
+     - in, out, in
+     - Starts one image of logn 2 to ``MAX_LOGN`` (``rf_kgen_image_cmd_t``).
+       Ready only while idle.
+   * - ``read_valid``, ``read_ready``, ``read_req``, ``read_rvalid``,
+       ``read_rsp``
+     - out, in, out, in, in
+     - Read port of the sampler's store
+   * - ``solve_read_valid``, ``solve_read_ready``
+     - out, in
+     - Read request of F and G, to ``read_valid`` and ``read_ready`` of
+       ``rf_ntru``
+   * - ``small_out_valid``, ``small_out_ready``, ``small_out``
+     - in, out, in
+     - F then G from ``rf_ntru`` (``rf_small_beat_t``), ``last`` on
+       coefficient n - 1 of G (asserted)
+   * - ``image_valid``, ``image_ready``, ``image``
+     - out, in, out
+     - The image as read beats (``rf_kg_key_beat_t``)
+
+An image is n/2 beats. Beat k carries bytes 16k to 16k + 15 of the image,
+byte j in bits 8j + 7 to 8j, so coefficient i of a beat lies in bits 16i + 15
+to 16i. Every beat has ``bytes`` 16 and ``err`` 0, and ``last`` is set on beat
+n/2 - 1 only. These are the fields that ``rf_dma_rd`` gives an aligned read
+of 8n bytes, which is a whole number of beats at every logn.
+
+At the start the unit raises ``solve_read_valid`` until the solver takes it.
+It reads the 2n coefficients of f and then g from the store, one a cycle.
+A response arrives three cycles after its request and waits in a FIFO of
+five entries (``rf_fifo``, cleared on flush), and a read is issued only while
+the requests in flight and the FIFO entries together are fewer than five.
+Once every store response is in the FIFO, the unit takes the 2n coefficients
+of F and G from ``small_out``, which the solver holds until then. Eight
+coefficients from the FIFO fill one beat, which moves to the output register
+as the next beat starts to fill.
+
+The last beat is taken 4n + 6 cycles after the start handshake when the
+store port, the solver stream and the consumer do not stall, as
+``make test-kgen-image`` measures and checks at logn 2 to 10 (22 cycles at
+logn 2, 4,102 at logn 10). The count depends on logn only. Every cycle in
+which ``image_ready`` or ``read_ready`` is low, or in which the solver offers
+no coefficient that the unit would take, can lengthen it.
+
+A ``flush`` takes effect at the next clock edge. The unit is idle and
+``start_ready`` is high in the cycle after the flush, and no request, beat or
+``small_out`` handshake follows. A response to a store read made before the
+flush is dropped. The flow must flush ``rf_ntru`` in the same cycle, because
+the unit does not cancel the solver's read. Every register that held a
+coefficient (the FIFO entries, the beat being filled and the output beat) and
+every count is zero in the cycle after the handshake of the last beat and in
+the cycle after a flush. A wipe clears them again.
 
 Solver memory
 ~~~~~~~~~~~~~
@@ -1555,8 +1641,9 @@ the model:
 * The rest of ``rf_kgen`` around the candidate sampler and the candidate
   checks, and the whole flow of the job before and after the solve: the seed
   intake, the commands of sponge 0, the hand-over of ``rf_fft`` and the F
-  partition of ``rf_ntt`` to the checks, the solve command, the key image,
-  the output writes, the candidate count and ``KEYGEN_LIMIT``.
+  partition of ``rf_ntt`` to the checks, the solve command, the selection
+  of the key image in place of the F read client of ``rf_keyx``, the output
+  writes, the candidate count and ``KEYGEN_LIMIT``.
 * The multiply-subtract of a scaled small polynomial in ``rf_ntru``.
 * The binary64 approximations of the Babai reduction. Their passes in
   ``rf_fft`` are built, and ``rf_fctx`` holds the binary64 stream of

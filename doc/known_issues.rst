@@ -138,8 +138,9 @@ Key generation
        arithmetic of ``rf_ntru`` (lanes, solver memory and its two
        sequencers) and ``rf_ntru_gcd`` are built, and the two units are
        unit-tested. Neither unit is instantiated in the engine, nor are the
-       candidate sampler ``rf_kgen_sample`` and the candidate checks
-       ``rf_kgen_check``, which are built and unit-tested.
+       candidate sampler ``rf_kgen_sample``, the candidate checks
+       ``rf_kgen_check`` and the key image unit ``rf_kgen_image``, which are
+       built and unit-tested.
        The rest of ``rf_kgen``, the multiply-subtract, the binary64 approximations, the solver
        controller that runs the schedule, the connection of ``rf_ntru_gcd``
        to the solver memory, the batched conversion command and the hook into
@@ -192,6 +193,13 @@ Key generation
      - Its only arithmetic is the comparison of a 16-bit coefficient with
        zero and counters of 12 bits, but no synthesis or timing run has been
        made on it.
+   * - ``rf_kgen_image`` is not synthesized or timed
+     - Its logic is a FIFO of five 16-bit entries, a 128-bit shift register,
+       an output register and counters of 12 bits. Its entries of
+       ``make lint`` and ``make elab`` pass, but no synthesis or timing run
+       has been made on it. Its solver side is tested against a model of the read handshake
+       and ``small_out`` stream of ``rf_ntru``, not against ``rf_ntru``
+       itself.
    * - No cover of ``formal-kgen`` reaches the end of a candidate
      - ``done_valid`` first rises 2,056 cycles after reset, beyond the depth
        that a cover task reaches in its time limit, so the unbounded proof of

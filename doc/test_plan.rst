@@ -479,6 +479,28 @@ Unit tests
        candidate of logn 9 that reaches the NTT was seen only from an odd
        start (14,233), so its even figure is that count less one.
      - passes (``make test-slow``)
+   * - ``rf_kgen_image``
+     - ``test-kgen-image``
+     - 18 keys, two at each logn 2 to 10, from ``rfmodel.keygen.generate``
+       with fixed seeds. The 2,048 stream words of the accepted candidate are
+       sampled by ``rf_kgen_sample`` into its store (the sampler must pass
+       them), and a model of the solver answers the read request with F and
+       G of the key on ``small_out``. Every beat against the key source
+       image of ``rfmodel.engine.key_image``, the bytes that ``LOAD_KEY``
+       test cases write: all 128 data bits, ``bytes`` 16, ``err`` 0 and
+       ``last`` on the final beat only, with exactly n/2 beats and one
+       solver read per image. Each key is imaged twice, once with no stall
+       and a cycle count of exactly 4n + 6 from the start handshake to the
+       last beat, and once with the consumer ready in about 60 % of cycles,
+       the store port in about 60 %, the solver read taken in about 50 % and
+       F and G offered in about 70 %. For the first key of each logn, a
+       flush 5 cycles into the store reads and one after the solver stream
+       has started, after which the unit must be idle with no request or
+       beat and its registers clear, with no beat in the next 20 cycles,
+       then a steady image, a wipe (``wipe_done`` in the next cycle,
+       registers clear) and a stalled image. Every register that held a
+       coefficient is checked clear after the last beat of every image.
+     - passes
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the

@@ -15,8 +15,8 @@ Key generation inside the engine is being built for version 1.1. Its
 algorithm (Arithmetic and operation order, section Key generation), its model,
 the constant page, the shared types and the first units of the NTRU solver
 (`rtl/ntru/`) are in the tree with their own tests and proofs, and the
-candidate sampler and the candidate checks (`rtl/kgen/`) with their own
-tests. In this version
+candidate sampler, the candidate checks and the key image unit (`rtl/kgen/`)
+with their own tests. In this version
 the `KEYGEN` opcode (0x06) completes `INVALID` as an unknown opcode does
 (Known issues).
 
@@ -90,7 +90,7 @@ the `KEYGEN` opcode (0x06) completes `INVALID` as an unknown opcode does
 |---|---|
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/rf_falcon.f` is the whole engine) |
 | `rtl/ntru/` | the NTRU solver of key generation, built and unit-tested, not yet part of the engine |
-| `rtl/kgen/` | the candidate sampler and the Gram-Schmidt and invertibility checks of key generation, built and unit-tested, not yet part of the engine |
+| `rtl/kgen/` | the candidate sampler, the Gram-Schmidt and invertibility checks and the key image unit of key generation, built and unit-tested, not yet part of the engine |
 | `dv/model/` | Python transaction-level reference model (`rfmodel`) and its self-test |
 | `dv/unit/`, `dv/top/` | unit testbenches and the top-level testbench |
 | `dv/gls/` | gate-level testbenches, the port recorder and the netlist and cell-model scripts |
