@@ -499,7 +499,8 @@ Unit tests
        beat and its registers clear, with no beat in the next 20 cycles,
        then a steady image, a wipe (``wipe_done`` in the next cycle,
        registers clear) and a stalled image. Every register that held a
-       coefficient is checked clear after the last beat of every image.
+       coefficient is checked clear after the last beat of every image. The
+       16 keys of logn 2 to 9 then run again on a build of ``MAX_LOGN`` 9.
      - passes
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,

@@ -138,7 +138,7 @@ module rf_kgen_image
 
   assign solve_read_valid = on && !solve_asked;
   assign small_out_ready = on && solve_asked && (issued == half_total) && (read_pending == '0) &&
-    (small_taken != half_total) && fifo_in_ready;
+    fifo_in_ready;
   assign small_take = small_out_valid && small_out_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,7 +180,6 @@ module rf_kgen_image
   // beat packing
   // coefficients shift in from the top, so the first of a beat ends in bits 15 to 0
   logic [RF_AXI_DATA_W-1:0] pack_data;
-  logic [RF_AXI_DATA_W-1:0] pack_base;
   logic [PACK_W-1:0] pack_count;
   logic pack_full;
   logic pack_move;
@@ -189,7 +188,6 @@ module rf_kgen_image
   assign pack_full = pack_count == PACK_W'(BEAT_COEFS);
   assign pack_move = pack_full && (!image_valid || image_ready);
   assign fifo_pop  = fifo_valid && (!pack_full || pack_move);
-  assign pack_base = pack_move ? '0 : pack_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,7 +199,7 @@ module rf_kgen_image
       pack_count <= '0;
       beat_index <= '0;
     end else begin
-      pack_data  <= fifo_pop ? {fifo_data, pack_base[RF_AXI_DATA_W-1:RF_COEF_W]} : pack_base;
+      if (fifo_pop) pack_data <= {fifo_data, pack_data[RF_AXI_DATA_W-1:RF_COEF_W]};
       pack_count <= (pack_move ? '0 : pack_count) + PACK_W'(fifo_pop);
       if (pack_move) beat_index <= beat_index + 1'b1;
     end
@@ -273,6 +271,9 @@ module rf_kgen_image
   a_small_last :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     small_take |-> small_out.last == (small_taken + 1'b1 == half_total));
+  a_small_count :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    small_take |-> small_taken != half_total);
 
   // beats
   a_image_shape :

@@ -49,7 +49,11 @@ KGEN_IMAGE_TB := -f $(ROOT)/rtl/kgen.f -f $(ROOT)/rtl/kgen_image.f $(KGEN_DV)/tb
 
 .PHONY: test-kgen-image
 
-# real keys of logn 2 to 10 through the sampler's store and a model of the solver's read
+# real keys of logn 2 to 10 through the sampler's store and a model of the solver's read, then
+# the keys of logn 2 to 9 on a build of MAX_LOGN 9
 test-kgen-image:
 	$(PYTHON) $(KGEN_DV)/gen_image_cases.py $(BUILD)/kgen_image/cases.txt --logn 2 3 4 5 6 7 8 9 10
 	$(call rf_verilate,kgen_image,$(KGEN_IMAGE_TB),tb_rf_kgen_image,,+cases=cases.txt)
+	$(PYTHON) $(KGEN_DV)/gen_image_cases.py $(BUILD)/kgen_image_max9/cases.txt --logn 2 3 4 5 6 7 8 9 \
+	  --max-logn 9
+	$(call rf_verilate,kgen_image_max9,$(KGEN_IMAGE_TB),tb_rf_kgen_image,-GMAX_LOGN=9,+cases=cases.txt)
