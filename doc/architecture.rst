@@ -1085,7 +1085,9 @@ as the next beat starts to fill.
 The last beat is taken 4n + 6 cycles after the start handshake when the
 store port, the solver stream and the consumer do not stall, as
 ``make test-kgen-image`` measures and checks at logn 2 to 10 (22 cycles at
-logn 2, 4,102 at logn 10). The count depends on logn only. Every cycle in
+logn 2, 4,102 at logn 10). The count depends on logn only, and
+``make formal-kgen-image`` proves on two copies that no request, handshake or
+beat flag of the unit depends on the coefficients. Every cycle in
 which ``image_ready`` or ``read_ready`` is low, or in which the solver offers
 no coefficient that the unit would take, can lengthen it.
 

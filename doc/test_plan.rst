@@ -2578,6 +2578,20 @@ in Known issues.
      - ``formal-kgen-check``, build of ``MAX_LOGN`` 2, unbounded (``prove``,
        abc pdr)
      - passes
+   * - F11
+     - ``rf_kgen_image``
+     - Two copies that share the timing of every handshake, flush and wipe,
+       the logn of every image and the ``last`` flag of the solver stream,
+       with free coefficients from the store and from the solver, keep every
+       request valid, ``read_req``, ``small_out_ready``, ``image_valid``,
+       the ``bytes``, ``last`` and ``err`` of every beat, ``busy`` and
+       ``wipe_done`` equal, so the timing of an image does not depend on the
+       key. A flush leaves the unit idle with no request and no beat in the
+       next cycle. Applied to a copy of the tree, a FIFO that holds one
+       coefficient value for a cycle made the proof fail.
+     - ``formal-kgen-image``, build of ``MAX_LOGN`` 2, unbounded (``prove``,
+       abc pdr)
+     - passes
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -2673,6 +2687,10 @@ task reached them.
        Gram-Schmidt failure, a wipe finished, and a flush while an NTT
        command is offered
      - ``kgen_check`` ``cover``, cycles 16, 10, 3 and 10
+   * - F11
+     - The last beat of an image whose data differ between the copies, a
+       wipe finished, and a flush while the solver stream is taken
+     - ``kgen_image`` ``cover``, cycles 24, 3 and 14
 
 No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
 reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
@@ -2756,8 +2774,9 @@ Depths of the bounded proofs:
 Wall time of each target on the eight-core machine shared with other runs.
 The first three rows were timed with ``sby -j 2``. ``formal-tree``,
 ``formal-dma`` and ``formal-sampz`` were timed with ``sby -j 1`` at a load
-average near 30, and ``formal-ntru``, ``formal-ntru-gcd``, ``formal-kgen`` and
-``formal-kgen-check`` through their make targets, which also call ``sby -j 1``.
+average near 30, and ``formal-ntru``, ``formal-ntru-gcd``, ``formal-kgen``,
+``formal-kgen-check`` and ``formal-kgen-image`` through their make targets,
+which also call ``sby -j 1``.
 
 .. list-table::
    :header-rows: 1
@@ -2789,6 +2808,8 @@ average near 30, and ``formal-ntru``, ``formal-ntru-gcd``, ``formal-kgen`` and
      - 4 min 39 s at a load near 13 (``prove`` 277 s, ``cover`` 2 s)
    * - ``formal-kgen-check``
      - 11 s for both tasks (``prove`` 6 s, ``cover`` 10 s)
+   * - ``formal-kgen-image``
+     - 24 s for both tasks at a load near 5 (``prove`` 8 s, ``cover`` 15 s)
 
 Mutants
 -------

@@ -2,7 +2,7 @@ LINT_BUILDS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check rtl/kgen
 ELAB_TOPS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check rtl/kgen_image.f:rf_kgen_image
 TEST_TARGETS += test-kgen-sample test-kgen-check test-kgen-image
 TEST_SLOW_TARGETS += test-kgen-check-slow
-FORMAL_TARGETS += formal-kgen formal-kgen-check
+FORMAL_TARGETS += formal-kgen formal-kgen-check formal-kgen-image
 
 KGEN_DV := $(ROOT)/dv/unit/kgen
 KGEN_SAMPLE_TB := -f $(ROOT)/rtl/kgen.f $(KGEN_DV)/tb_rf_kgen_sample.sv
@@ -47,7 +47,11 @@ test-kgen-check-slow:
 
 KGEN_IMAGE_TB := -f $(ROOT)/rtl/kgen.f -f $(ROOT)/rtl/kgen_image.f $(KGEN_DV)/tb_rf_kgen_image.sv
 
-.PHONY: test-kgen-image
+.PHONY: test-kgen-image formal-kgen-image
+
+formal-kgen-image:
+	mkdir -p $(FORMAL_OUT)
+	$(call rf_sby,kgen_image,prove cover)
 
 # real keys of logn 2 to 10 through the sampler's store and a model of the solver's read, then
 # the keys of logn 2 to 9 on a build of MAX_LOGN 9
