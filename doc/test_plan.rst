@@ -479,6 +479,29 @@ Unit tests
        candidate of logn 9 that reaches the NTT was seen only from an odd
        start (14,233), so its even figure is that count less one.
      - passes (``make test-slow``)
+   * - ``rf_kgen_image``
+     - ``test-kgen-image``
+     - 18 keys, two at each logn 2 to 10, from ``rfmodel.keygen.generate``
+       with fixed seeds. The 2,048 stream words of the accepted candidate are
+       sampled by ``rf_kgen_sample`` into its store (the sampler must pass
+       them), and a model of the solver answers the read request with F and
+       G of the key on ``small_out``. Every beat against the key source
+       image of ``rfmodel.engine.key_image``, the bytes that ``LOAD_KEY``
+       test cases write: all 128 data bits, ``bytes`` 16, ``err`` 0 and
+       ``last`` on the final beat only, with exactly n/2 beats and one
+       solver read per image. Each key is imaged twice, once with no stall
+       and a cycle count of exactly 4n + 6 from the start handshake to the
+       last beat, and once with the consumer ready in about 60 % of cycles,
+       the store port in about 60 %, the solver read taken in about 50 % and
+       F and G offered in about 70 %. For the first key of each logn, a
+       flush 5 cycles into the store reads and one after the solver stream
+       has started, after which the unit must be idle with no request or
+       beat and its registers clear, with no beat in the next 20 cycles,
+       then a steady image, a wipe (``wipe_done`` in the next cycle,
+       registers clear) and a stalled image. Every register that held a
+       coefficient is checked clear after the last beat of every image. The
+       16 keys of logn 2 to 9 then run again on a build of ``MAX_LOGN`` 9.
+     - passes
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
@@ -2555,6 +2578,20 @@ in Known issues.
      - ``formal-kgen-check``, build of ``MAX_LOGN`` 2, unbounded (``prove``,
        abc pdr)
      - passes
+   * - F11
+     - ``rf_kgen_image``
+     - Two copies that share the timing of every handshake, flush and wipe,
+       the logn of every image and the ``last`` flag of the solver stream,
+       with free coefficients from the store and from the solver, keep every
+       request valid, ``read_req``, ``small_out_ready``, ``image_valid``,
+       the ``bytes``, ``last`` and ``err`` of every beat, ``busy`` and
+       ``wipe_done`` equal, so the timing of an image does not depend on the
+       key. A flush leaves the unit idle with no request and no beat in the
+       next cycle. Applied to a copy of the tree, a FIFO that holds one
+       coefficient value for a cycle made the proof fail.
+     - ``formal-kgen-image``, build of ``MAX_LOGN`` 2, unbounded (``prove``,
+       abc pdr)
+     - passes
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -2650,6 +2687,10 @@ task reached them.
        Gram-Schmidt failure, a wipe finished, and a flush while an NTT
        command is offered
      - ``kgen_check`` ``cover``, cycles 16, 10, 3 and 10
+   * - F11
+     - The last beat of an image whose data differ between the copies, a
+       wipe finished, and a flush while the solver stream is taken
+     - ``kgen_image`` ``cover``, cycles 24, 3 and 14
 
 No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
 reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
@@ -2733,8 +2774,9 @@ Depths of the bounded proofs:
 Wall time of each target on the eight-core machine shared with other runs.
 The first three rows were timed with ``sby -j 2``. ``formal-tree``,
 ``formal-dma`` and ``formal-sampz`` were timed with ``sby -j 1`` at a load
-average near 30, and ``formal-ntru``, ``formal-ntru-gcd``, ``formal-kgen`` and
-``formal-kgen-check`` through their make targets, which also call ``sby -j 1``.
+average near 30, and ``formal-ntru``, ``formal-ntru-gcd``, ``formal-kgen``,
+``formal-kgen-check`` and ``formal-kgen-image`` through their make targets,
+which also call ``sby -j 1``.
 
 .. list-table::
    :header-rows: 1
@@ -2766,6 +2808,8 @@ average near 30, and ``formal-ntru``, ``formal-ntru-gcd``, ``formal-kgen`` and
      - 4 min 39 s at a load near 13 (``prove`` 277 s, ``cover`` 2 s)
    * - ``formal-kgen-check``
      - 11 s for both tasks (``prove`` 6 s, ``cover`` 10 s)
+   * - ``formal-kgen-image``
+     - 24 s for both tasks at a load near 5 (``prove`` 8 s, ``cover`` 15 s)
 
 Mutants
 -------

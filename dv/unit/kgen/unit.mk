@@ -1,8 +1,8 @@
-LINT_BUILDS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check
-ELAB_TOPS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check
-TEST_TARGETS += test-kgen-sample test-kgen-check
+LINT_BUILDS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check rtl/kgen_image.f:rf_kgen_image
+ELAB_TOPS += rtl/kgen.f:rf_kgen_sample rtl/kgen_check.f:rf_kgen_check rtl/kgen_image.f:rf_kgen_image
+TEST_TARGETS += test-kgen-sample test-kgen-check test-kgen-image
 TEST_SLOW_TARGETS += test-kgen-check-slow
-FORMAL_TARGETS += formal-kgen formal-kgen-check
+FORMAL_TARGETS += formal-kgen formal-kgen-check formal-kgen-image
 
 KGEN_DV := $(ROOT)/dv/unit/kgen
 KGEN_SAMPLE_TB := -f $(ROOT)/rtl/kgen.f $(KGEN_DV)/tb_rf_kgen_sample.sv
@@ -44,3 +44,20 @@ test-kgen-check-slow:
 	$(PYTHON) $(KGEN_DV)/gen_check_cases.py $(BUILD)/kgen_check_p1/cases.txt --require-all \
 	  --logn 2 3 4 5 6 7 8 9 10 --count 3 --big-count 2 --invertible-logn 2 6 10
 	$(call rf_verilate,kgen_check_p1,$(KGEN_CHECK_TB),tb_rf_kgen_check,-GPIPES=1,+cases=cases.txt)
+
+KGEN_IMAGE_TB := -f $(ROOT)/rtl/kgen.f -f $(ROOT)/rtl/kgen_image.f $(KGEN_DV)/tb_rf_kgen_image.sv
+
+.PHONY: test-kgen-image formal-kgen-image
+
+formal-kgen-image:
+	mkdir -p $(FORMAL_OUT)
+	$(call rf_sby,kgen_image,prove cover)
+
+# real keys of logn 2 to 10 through the sampler's store and a model of the solver's read, then
+# the keys of logn 2 to 9 on a build of MAX_LOGN 9
+test-kgen-image:
+	$(PYTHON) $(KGEN_DV)/gen_image_cases.py $(BUILD)/kgen_image/cases.txt --logn 2 3 4 5 6 7 8 9 10
+	$(call rf_verilate,kgen_image,$(KGEN_IMAGE_TB),tb_rf_kgen_image,,+cases=cases.txt)
+	$(PYTHON) $(KGEN_DV)/gen_image_cases.py $(BUILD)/kgen_image_max9/cases.txt --logn 2 3 4 5 6 7 8 9 \
+	  --max-logn 9
+	$(call rf_verilate,kgen_image_max9,$(KGEN_IMAGE_TB),tb_rf_kgen_image,-GMAX_LOGN=9,+cases=cases.txt)
