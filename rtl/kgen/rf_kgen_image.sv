@@ -284,6 +284,9 @@ module rf_kgen_image
     finish |-> small_taken == half_total && fifo_count == '0 && pack_count == '0);
   a_image_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !image_valid |-> image == '0);
+  a_idle_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !on |-> !solve_asked && small_taken == '0 && issued == '0);
 `endif
 
 endmodule
