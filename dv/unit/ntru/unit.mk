@@ -1,5 +1,5 @@
-LINT_BUILDS += rtl/ntru.f:rf_ntru_core
-ELAB_TOPS += rtl/ntru.f:rf_ntru_core
+LINT_BUILDS += rtl/ntru_core.f:rf_ntru_core
+ELAB_TOPS += rtl/ntru_core.f:rf_ntru_core
 TEST_TARGETS += test-ntru
 TEST_SLOW_TARGETS += test-ntru-slow
 

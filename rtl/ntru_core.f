@@ -1,0 +1,10 @@
+-f rtl/common.f
+rtl/ntru/rf_ntru_pkg.sv
+rtl/ntru/rf_ntru_mont.sv
+rtl/ntru/rf_ntru_lane.sv
+rtl/ntru/rf_ntru_mem.sv
+rtl/ntru/rf_ntru_ntt.sv
+rtl/ntru/rf_ntru_word.sv
+rtl/ntru/rf_ntru_conv_round.sv
+rtl/ntru/rf_ntru_conv.sv
+rtl/ntru/rf_ntru_core.sv
