@@ -1106,7 +1106,8 @@ module rf_ntru_ctrl #(
   a_solve_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_DONE && result_q inside {rf_pkg::RF_SOLVE_OK, rf_pkg::RF_SOLVE_RANGE} |-> solve_count + 1 == solve_cycles(
       32'(logn_q)
-  ));
+  ))
+  else $error("solve of logn %0d took %0d cycles, not %0d", logn_q, solve_count + 1, solve_cycles(32'(logn_q)));
   a_gcd_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_DONE && result_q == rf_pkg::RF_SOLVE_GCD |-> solve_count + 1 == gcd_end_cycles(
       32'(logn_q)

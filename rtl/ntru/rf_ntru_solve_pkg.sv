@@ -103,7 +103,8 @@ package rf_ntru_solve_pkg;
     return 2 * MOVE_PERIOD * big_words(logn, depth + 1) * plane_rows(logn - depth - 1) + 3;
   endfunction
 
-  // the lift of F and G at depth d with their CRT, centering and trace cycle
+  // the lift of F and G at depth d with their CRT, centering and trace cycle, after the fetch of
+  // the schedule rows that starts the depth
   function automatic int unsigned lift_cycles(int unsigned logn, int unsigned depth);
     int unsigned logm;
     int unsigned per_prime;
@@ -114,7 +115,7 @@ package rf_ntru_solve_pkg;
     per_prime += step_cost(NTRU_RESIDUE, logm, fg_words(logn, depth)) + step_cost(NTRU_FWD, logm);
     per_prime += step_cost(NTRU_LIFT, logm) + step_cost(NTRU_INV, logm);
     if (logm >= 3) per_prime += step_cost(NTRU_TWIDDLE, logm);
-    return SCHED_COST + 2 * (lift_primes(
+    return 2 * (lift_primes(
         logn, depth
     ) * per_prime + crt_cost(
         logm, lift_primes(logn, depth)
