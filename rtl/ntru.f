@@ -3,4 +3,5 @@
 rtl/ntru/rf_ntru_map_pkg.sv
 rtl/ntru/rf_ntru_solve_pkg.sv
 rtl/ntru/rf_ntru_ctrl_rows.sv
+rtl/ntru/rf_ntru_ctrl_op.sv
 rtl/ntru/rf_ntru_ctrl.sv

@@ -42,10 +42,7 @@ module rf_ntru_ctrl #(
 
     output logic       prime_req_valid,
     output prime_req_t prime_req,
-    // the inverse root is not used, because the inverse transform reads the forward table
-    /* verilator lint_off UNUSEDSIGNAL */
     input  prime_t     prime,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic       sched_req_valid,
     output sched_req_t sched_req,
@@ -103,56 +100,6 @@ module rf_ntru_ctrl #(
   import rf_ntru_solve_pkg::*;
   import rf_ntru_map_pkg::*;
 
-  localparam int unsigned PRIME_W = $bits(prime_req_t);
-  localparam int unsigned DEPTH_W = rf_pkg::RF_KG_DEPTH_W;
-
-  typedef logic [PRIME_W-1:0] prime_index_t;
-  typedef logic [DEPTH_W-1:0] depth_t;
-
-  typedef enum logic [5:0] {
-    ST_IDLE,
-    ST_INTAKE,
-    ST_D_SCHED,
-    ST_D_PRIME,
-    ST_D_TWID,
-    ST_D_RES_F,
-    ST_D_FWD_F,
-    ST_D_NORM_F,
-    ST_D_INV_F,
-    ST_D_RES_G,
-    ST_D_FWD_G,
-    ST_D_NORM_G,
-    ST_D_INV_G,
-    ST_D_END,
-    ST_C_PRIME,
-    ST_C_CRT,
-    ST_C_CENTER,
-    ST_G_SCHED,
-    ST_G_RUN,
-    ST_T_FILL,
-    ST_T_MSUB_F,
-    ST_T_MSUB_G,
-    ST_T_END,
-    ST_A_SCHED,
-    ST_A_MOVE,
-    ST_L_PRIME,
-    ST_L_TWID,
-    ST_L_RES_P,
-    ST_L_FWD_P,
-    ST_L_RES_S,
-    ST_L_FWD_S,
-    ST_L_LIFT,
-    ST_L_TWR,
-    ST_L_INV,
-    ST_L_END,
-    ST_R_START,
-    ST_R_WAIT,
-    ST_F_CHECK,
-    ST_DONE,
-    ST_READ,
-    ST_WIPE
-  } step_e;
-
   step_e step_q;
   step_e step_d;
 
@@ -175,38 +122,6 @@ module rf_ntru_ctrl #(
   row_addr_t plane_q;
 
   // schedule rows and the map of the depth
-  typedef struct packed {
-    logic [PRIME_W-1:0] fg_primes;
-    logic [WORDS_W-1:0] fg_words;
-    logic [BITS_W-1:0]  hi;
-  } descent_row_t;
-
-  typedef struct packed {
-    logic [BITS_W-1:0] lo;
-    logic [BITS_W-1:0] hi;
-    logic [WORDS_W-1:0] fg_words;
-    logic [BITS_W-1:0] lift_bits;
-    logic [WORDS_W-1:0] lift_words;
-    logic [PRIME_W-1:0] lift_primes;
-    logic [9:0] steps;
-    logic [WORDS_W-1:0] fg_big_words;
-  } ascent_row_t;
-
-  typedef struct packed {
-    logic [WORDS_W-1:0] fg_words;
-    logic [BITS_W-1:0]  fg_big_bits;
-    logic [WORDS_W-1:0] fg_big_words;
-  } gcd_row_t;
-
-  typedef struct packed {
-    word_t p;
-    word_t p0i;
-    word_t radix;
-    word_t root;
-    word_t crt;
-    word_t half;
-  } prime_words_t;
-
   descent_row_t dsched_q;
   logic [WORDS_W-1:0] dsrc_words_q;
   ascent_row_t asched_q;
@@ -228,43 +143,21 @@ module rf_ntru_ctrl #(
   row_addr_t final_f_q;
   row_addr_t final_g_q;
 
-  // the CRT steps and centering of one block
-  row_addr_t crt_base_q;
-  row_addr_t crt_p0_q;
-  row_addr_t crt_p1_q;
-  logic [3:0] crt_logm_q;
-  prime_index_t crt_primes_q;
-  logic [BITS_W-1:0] crt_bits_q;
-
-  // the prime and its inverse transform scale
-  prime_words_t prime_q;
-  word_t scale_q;
-  logic [3:0] scale_left_q;
-  logic scale_run_q;
-  logic scale_wait_q;
-  logic mont_valid;
-  word_t mont_y;
-
   logic core_wiped_q;
   logic gcd_wiped_q;
 
   logic op_step;
   logic job_step;
   logic last_prime;
+  prime_index_t crt_primes;
   logic advance;
   logic solve_fire;
   logic read_fire;
   logic [3:0] logm_in;
   logic [3:0] logm_lift;
-  logic regen;
   row_addr_t pr_out;
   row_addr_t pr_lift;
   row_addr_t pr_top;
-  row_addr_t lift_out;
-  row_addr_t lift_a;
-  row_addr_t lift_b;
-  row_addr_t lift_tw;
-  cmd_t cmd;
   logic job_valid;
   row_job_e job_kind;
   row_addr_t job_base0;
@@ -282,6 +175,8 @@ module rf_ntru_ctrl #(
   logic reducing;
   logic own_trace_valid;
   trace_t own_trace;
+  cmd_t cmd;
+  logic scale_busy;
 
   function automatic logic [3:0] plane_shift(logic [3:0] logm);
     return (logm >= 4'd2) ? logm - 4'd2 : 4'd0;
@@ -296,7 +191,6 @@ module rf_ntru_ctrl #(
   assign pr_out = rows_of(logm_in - 4'd1);
   assign pr_lift = rows_of(logm_lift);
   assign pr_top = rows_of(logn_q);
-  assign regen = logm_lift >= 4'd3;
   assign reducing = step_q == ST_R_START || step_q == ST_R_WAIT;
 
   assign op_step = step_q inside {ST_D_TWID, ST_D_RES_F, ST_D_FWD_F, ST_D_NORM_F, ST_D_INV_F,
@@ -305,12 +199,6 @@ module rf_ntru_ctrl #(
                                   ST_L_FWD_P, ST_L_RES_S, ST_L_FWD_S, ST_L_LIFT, ST_L_TWR,
                                   ST_L_INV};
   assign job_step = step_q inside {ST_INTAKE, ST_T_FILL, ST_A_MOVE, ST_F_CHECK, ST_READ};
-
-  // the lift of F uses g and the rows of F, the lift of G uses f and the rows of G
-  assign lift_out = (poly_q ? amap_q.out_g : amap_q.out_f) + plane_q;
-  assign lift_a = poly_q ? amap_q.ga : amap_q.fa;
-  assign lift_b = poly_q ? amap_q.gb : amap_q.fb;
-  assign lift_tw = regen ? lift_out : amap_q.tw;
 
   // a step advances on the done of its op, job or fetch
   always_comb begin
@@ -330,7 +218,7 @@ module rf_ntru_ctrl #(
     endcase
   end
 
-  assign last_prime = index_q + 1 == (step_q inside {ST_C_PRIME, ST_C_CRT} ? crt_primes_q :
+  assign last_prime = index_q + 1 == (step_q inside {ST_C_PRIME, ST_C_CRT} ? crt_primes :
                                       lifting_q ? asched_q.lift_primes :
                                       dsched_q.fg_primes);
 
@@ -381,7 +269,7 @@ module rf_ntru_ctrl #(
       ST_L_FWD_P: step_d = ST_L_RES_S;
       ST_L_RES_S: step_d = ST_L_FWD_S;
       ST_L_FWD_S: step_d = ST_L_LIFT;
-      ST_L_LIFT: step_d = regen ? ST_L_TWR : ST_L_INV;
+      ST_L_LIFT: step_d = (logm_lift >= 4'd3) ? ST_L_TWR : ST_L_INV;
       ST_L_TWR: step_d = ST_L_INV;
       ST_L_INV: step_d = last_prime ? ST_C_PRIME : ST_L_PRIME;
       ST_L_END: step_d = size_q ? ST_DONE : ST_R_START;
@@ -420,127 +308,47 @@ module rf_ntru_ctrl #(
   assign prime_req_valid = step_q inside {ST_D_PRIME, ST_C_PRIME, ST_L_PRIME} && wait_q == 2'd0;
   assign prime_req.index = index_q;
 
-  // core commands of the controller
-  always_comb begin
-    cmd = '0;
-    cmd.prime.p = prime_q.p;
-    cmd.prime.p0i = prime_q.p0i;
-    cmd.radix = prime_q.radix;
-    unique case (step_q)
-      ST_D_TWID: begin
-        cmd.op = NTRU_TWIDDLE;
-        cmd.logn = 4'(twiddle_logn(32'(logm_in)));
-        cmd.tw = dmap_q.tw;
-        cmd.scale = prime_q.root;
-      end
-      ST_D_RES_F, ST_D_RES_G: begin
-        cmd.op = NTRU_RESIDUE;
-        cmd.logn = logm_in;
-        cmd.a = (step_q == ST_D_RES_F) ? dsrc_f_q : dsrc_g_q;
-        cmd.y = dmap_q.scratch;
-        cmd.words = dsrc_words_q;
-      end
-      ST_D_FWD_F, ST_D_FWD_G: begin
-        cmd.op = NTRU_FWD;
-        cmd.logn = logm_in;
-        cmd.a = dmap_q.scratch;
-        cmd.tw = dmap_q.tw;
-      end
-      ST_D_NORM_F, ST_D_NORM_G: begin
-        cmd.op = NTRU_NORM;
-        cmd.logn = logm_in;
-        cmd.a = dmap_q.scratch;
-        cmd.y = ((step_q == ST_D_NORM_F) ? dmap_q.res_f : dmap_q.res_g) + plane_q;
-      end
-      ST_D_INV_F, ST_D_INV_G: begin
-        cmd.op = NTRU_INV;
-        cmd.logn = logm_in - 4'd1;
-        cmd.a = ((step_q == ST_D_INV_F) ? dmap_q.res_f : dmap_q.res_g) + plane_q;
-        cmd.tw = dmap_q.tw;
-        cmd.scale = scale_q;
-      end
-      ST_C_CRT: begin
-        cmd.op = NTRU_CRT;
-        cmd.logn = crt_logm_q;
-        cmd.a = crt_base_q;
-        cmd.y = crt_base_q;
-        cmd.b = index_q[0] ? crt_p1_q : crt_p0_q;
-        cmd.tw = index_q[0] ? crt_p0_q : crt_p1_q;
-        cmd.words = WORDS_W'(index_q);
-        cmd.scale = prime_q.crt;
-      end
-      ST_C_CENTER: begin
-        cmd.op = NTRU_CENTER;
-        cmd.logn = crt_logm_q;
-        cmd.a = crt_base_q;
-        cmd.y = crt_base_q;
-        cmd.b = crt_primes_q[0] ? crt_p1_q : crt_p0_q;
-        cmd.words = WORDS_W'(crt_primes_q);
-        cmd.bits = crt_bits_q;
-      end
-      ST_T_MSUB_F, ST_T_MSUB_G: begin
-        cmd.op = NTRU_MSUB;
-        cmd.logn = 4'd0;
-        cmd.y = (step_q == ST_T_MSUB_F) ? gfp_q : ggp_q;
-        cmd.words = gsched_q.fg_big_words;
-        cmd.a = (step_q == ST_T_MSUB_F) ? gmap_q.v : gmap_q.u;
-        cmd.words2 = gsched_q.fg_words;
-        cmd.b = gmap_q.kq;
-        cmd.bits = gsched_q.fg_big_bits;
-      end
-      ST_L_TWID, ST_L_TWR: begin
-        cmd.op = NTRU_TWIDDLE;
-        cmd.logn = 4'(twiddle_logn(32'(logm_lift)));
-        cmd.tw = (step_q == ST_L_TWID) ? lift_tw : lift_b;
-        cmd.scale = prime_q.root;
-      end
-      ST_L_RES_P: begin
-        cmd.op = NTRU_RESIDUE;
-        cmd.logn = logm_lift - 4'd1;
-        cmd.a = poly_q ? amap_q.gp : amap_q.fp;
-        cmd.y = lift_a;
-        cmd.words = WORDS_W'(anear_words_q);
-      end
-      ST_L_FWD_P: begin
-        cmd.op = NTRU_FWD;
-        cmd.logn = logm_lift - 4'd1;
-        cmd.a = lift_a;
-        cmd.tw = lift_tw;
-      end
-      ST_L_RES_S: begin
-        cmd.op = NTRU_RESIDUE;
-        cmd.logn = logm_lift;
-        cmd.a = poly_q ? afg_f_q : afg_g_q;
-        cmd.y = lift_b;
-        cmd.words = asched_q.fg_words;
-      end
-      ST_L_FWD_S: begin
-        cmd.op = NTRU_FWD;
-        cmd.logn = logm_lift;
-        cmd.a = lift_b;
-        cmd.tw = lift_tw;
-      end
-      ST_L_LIFT: begin
-        cmd.op = NTRU_LIFT;
-        cmd.logn = logm_lift;
-        cmd.a = lift_a;
-        cmd.b = lift_b;
-        cmd.y = lift_out;
-      end
-      ST_L_INV: begin
-        cmd.op = NTRU_INV;
-        cmd.logn = logm_lift;
-        cmd.a = lift_out;
-        cmd.tw = regen ? lift_b : amap_q.tw;
-        cmd.scale = scale_q;
-      end
-      ST_WIPE: begin
-        cmd.op   = NTRU_CLEAR;
-        cmd.logn = 4'(CFG.max_logn);
-      end
-      default: ;
-    endcase
-  end
+  // core commands of the controller, its prime and the scale of its inverse transforms
+  rf_ntru_ctrl_op #(
+      .CFG(CFG),
+      .prime_t(prime_t),
+      .cmd_t  (cmd_t)
+  ) u_op (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .step(step_q),
+      .advance(advance),
+      .wait_count(wait_q),
+      .last_prime(last_prime),
+      .logm_in(logm_in),
+      .logm_lift(logm_lift),
+      .lifting(lifting_q),
+      .poly(poly_q),
+      .index(index_q),
+      .plane(plane_q),
+      .fg_primes(dsched_q.fg_primes),
+      .fg_hi(dsched_q.hi),
+      .dsrc_words(dsrc_words_q),
+      .dsrc_f(dsrc_f_q),
+      .dsrc_g(dsrc_g_q),
+      .dmap(dmap_q),
+      .lift_fg_words(asched_q.fg_words),
+      .lift_primes(asched_q.lift_primes),
+      .lift_bits(asched_q.lift_bits),
+      .anear_words(anear_words_q),
+      .afg_f(afg_f_q),
+      .afg_g(afg_g_q),
+      .amap(amap_q),
+      .gsched(gsched_q),
+      .gmap(gmap_q),
+      .gfp(gfp_q),
+      .ggp(ggp_q),
+      .prime(prime),
+      .cmd(cmd),
+      .crt_primes(crt_primes),
+      .scale_busy(scale_busy)
+  );
 
   // row jobs
   always_comb begin
@@ -672,19 +480,6 @@ module rf_ntru_ctrl #(
     reduce.steps = asched_q.steps;
   end
   assign reduce_valid = step_q == ST_R_START;
-
-  // inverse transform scale R^2 / 2^logm, halved by a montgomery product with 2^-1 R
-  rf_ntru_mont u_mont (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(scale_run_q && !scale_wait_q),
-      .a(scale_q),
-      .b(prime_q.half),
-      .p(prime_q.p),
-      .p0i(prime_q.p0i),
-      .out_valid(mont_valid),
-      .y(mont_y)
-  );
 
   // checkpoints
   always_comb begin
@@ -1013,78 +808,6 @@ module rf_ntru_ctrl #(
     end
   end
 
-  // the prime of the step and the scale of its inverse transforms
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prime_q <= '0;
-      scale_q <= '0;
-      scale_left_q <= '0;
-      scale_run_q <= 1'b0;
-      scale_wait_q <= 1'b0;
-      crt_base_q <= '0;
-      crt_p0_q <= '0;
-      crt_p1_q <= '0;
-      crt_logm_q <= '0;
-      crt_primes_q <= '0;
-      crt_bits_q <= '0;
-    end else if (flush || step_q == ST_IDLE || step_q == ST_WIPE) begin
-      prime_q <= '0;
-      scale_q <= '0;
-      scale_left_q <= '0;
-      scale_run_q <= 1'b0;
-      scale_wait_q <= 1'b0;
-      crt_base_q <= '0;
-      crt_p0_q <= '0;
-      crt_p1_q <= '0;
-      crt_logm_q <= '0;
-      crt_primes_q <= '0;
-      crt_bits_q <= '0;
-    end else begin
-      if (step_q inside {ST_D_PRIME, ST_C_PRIME, ST_L_PRIME} && wait_q == 2'd2) begin
-        prime_q <= '{
-            p: prime.p,
-            p0i: prime.p0i,
-            radix: prime.radix,
-            root: prime.root,
-            crt: prime.crt,
-            half: prime.half
-        };
-        if (step_q != ST_C_PRIME) begin
-          scale_q <= prime.r2;
-          scale_left_q <= (step_q == ST_D_PRIME) ? logm_in - 4'd1 : logm_lift;
-          scale_run_q <= (step_q == ST_D_PRIME) ? logm_in != 4'd1 : logm_lift != 4'd0;
-          scale_wait_q <= 1'b0;
-        end
-      end else if (scale_run_q) begin
-        if (!scale_wait_q) scale_wait_q <= 1'b1;
-        if (mont_valid) begin
-          scale_q <= mont_y;
-          scale_left_q <= scale_left_q - 4'd1;
-          scale_run_q <= scale_left_q != 4'd1;
-          scale_wait_q <= 1'b0;
-        end
-      end
-
-      // the block of the next CRT: f or g of the descent, F or G of the lift
-      if (step_q == ST_D_INV_G && advance && last_prime || step_q == ST_C_CENTER && advance && !poly_q && !lifting_q) begin
-        crt_base_q <= (step_q == ST_D_INV_G) ? dmap_q.res_f : dmap_q.res_g;
-        crt_p0_q <= dmap_q.p0;
-        crt_p1_q <= dmap_q.p1;
-        crt_logm_q <= logm_in - 4'd1;
-        crt_primes_q <= dsched_q.fg_primes;
-        crt_bits_q <= dsched_q.hi;
-      end
-      if (step_q == ST_L_INV && advance && last_prime) begin
-        crt_base_q <= poly_q ? amap_q.out_g : amap_q.out_f;
-        crt_p0_q <= poly_q ? amap_q.pg0 : amap_q.pf0;
-        crt_p1_q <= poly_q ? amap_q.pg1 : amap_q.pf1;
-        crt_logm_q <= logm_lift;
-        crt_primes_q <= asched_q.lift_primes;
-        crt_bits_q <= asched_q.lift_bits;
-      end
-    end
-  end
-
 `ifndef SYNTHESIS
   // cycles of the solve outside the reduction, from the cycle after the last beat of g
   int unsigned solve_count;
@@ -1107,7 +830,15 @@ module rf_ntru_ctrl #(
   assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_DONE && result_q inside {rf_pkg::RF_SOLVE_OK, rf_pkg::RF_SOLVE_RANGE} |-> solve_count + 1 == solve_cycles(
       32'(logn_q)
   ))
-  else $error("solve of logn %0d took %0d cycles, not %0d", logn_q, solve_count + 1, solve_cycles(32'(logn_q)));
+  else
+    $error(
+        "solve of logn %0d took %0d cycles, not %0d",
+        logn_q,
+        solve_count + 1,
+        solve_cycles(
+            32'(logn_q)
+        )
+    );
   a_gcd_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_DONE && result_q == rf_pkg::RF_SOLVE_GCD |-> solve_count + 1 == gcd_end_cycles(
       32'(logn_q)
@@ -1117,7 +848,7 @@ module rf_ntru_ctrl #(
   a_row_ready :
   assert property (@(posedge clk) disable iff (!rst_n) core_row_valid && !reducing |-> core_row_ready);
   a_scale_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) core_cmd_valid && !reducing && core_cmd.op == NTRU_INV |-> !scale_run_q);
+  assert property (@(posedge clk) disable iff (!rst_n) core_cmd_valid && !reducing && core_cmd.op == NTRU_INV |-> !scale_busy);
   a_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) core_done_valid && !reducing |-> issued_q && (op_step || step_q == ST_WIPE));
   a_gcd_words :

@@ -20,6 +20,90 @@ package rf_ntru_solve_pkg;
     JOB_READ
   } row_job_e;
 
+  localparam int unsigned PRIME_W = $clog2(rf_pkg::RF_KG_PRIME_LIMIT);
+  localparam int unsigned DEPTH_W = rf_pkg::RF_KG_DEPTH_W;
+
+  typedef logic [PRIME_W-1:0] prime_index_t;
+  typedef logic [DEPTH_W-1:0] depth_t;
+
+  // steps of the solver controller
+  typedef enum logic [5:0] {
+    ST_IDLE,
+    ST_INTAKE,
+    ST_D_SCHED,
+    ST_D_PRIME,
+    ST_D_TWID,
+    ST_D_RES_F,
+    ST_D_FWD_F,
+    ST_D_NORM_F,
+    ST_D_INV_F,
+    ST_D_RES_G,
+    ST_D_FWD_G,
+    ST_D_NORM_G,
+    ST_D_INV_G,
+    ST_D_END,
+    ST_C_PRIME,
+    ST_C_CRT,
+    ST_C_CENTER,
+    ST_G_SCHED,
+    ST_G_RUN,
+    ST_T_FILL,
+    ST_T_MSUB_F,
+    ST_T_MSUB_G,
+    ST_T_END,
+    ST_A_SCHED,
+    ST_A_MOVE,
+    ST_L_PRIME,
+    ST_L_TWID,
+    ST_L_RES_P,
+    ST_L_FWD_P,
+    ST_L_RES_S,
+    ST_L_FWD_S,
+    ST_L_LIFT,
+    ST_L_TWR,
+    ST_L_INV,
+    ST_L_END,
+    ST_R_START,
+    ST_R_WAIT,
+    ST_F_CHECK,
+    ST_DONE,
+    ST_READ,
+    ST_WIPE
+  } step_e;
+
+  // the fields of the schedule rows and of a prime that the controller keeps
+  typedef struct packed {
+    logic [PRIME_W-1:0] fg_primes;
+    logic [WORDS_W-1:0] fg_words;
+    logic [BITS_W-1:0]  hi;
+  } descent_row_t;
+
+  typedef struct packed {
+    logic [BITS_W-1:0] lo;
+    logic [BITS_W-1:0] hi;
+    logic [WORDS_W-1:0] fg_words;
+    logic [BITS_W-1:0] lift_bits;
+    logic [WORDS_W-1:0] lift_words;
+    logic [PRIME_W-1:0] lift_primes;
+    logic [9:0] steps;
+    logic [WORDS_W-1:0] fg_big_words;
+  } ascent_row_t;
+
+  typedef struct packed {
+    logic [WORDS_W-1:0] fg_words;
+    logic [BITS_W-1:0]  fg_big_bits;
+    logic [WORDS_W-1:0] fg_big_words;
+  } gcd_row_t;
+
+  typedef struct packed {
+    word_t p;
+    word_t p0i;
+    word_t radix;
+    word_t root;
+    word_t crt;
+    word_t half;
+  } prime_words_t;
+
   function automatic int unsigned plane_rows(int unsigned logm);
     return (logm >= 2) ? (1 << (logm - 2)) : 1;
   endfunction
