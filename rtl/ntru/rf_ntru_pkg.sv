@@ -211,4 +211,27 @@ package rf_ntru_pkg;
     endcase
   endfunction
 
+  // babai reduction of one depth of the ascent
+  localparam int unsigned STEP_W = 10;
+
+  typedef struct packed {
+    logic [3:0] logn;
+    logic [3:0] depth;
+    row_addr_t base_f;
+    row_addr_t base_g;
+    logic [WORDS_W-1:0] fg_words;
+    row_addr_t base_F;
+    row_addr_t base_G;
+    row_addr_t base_k;
+    logic [BITS_W-1:0] lift_bits;
+    logic [BITS_W-1:0] lo;
+    logic [BITS_W-1:0] hi;
+    logic [STEP_W-1:0] steps;
+  } rf_ntru_reduce_t;
+
+  typedef struct packed {
+    rf_pkg::rf_solve_result_e result;
+    logic [WORDS_W-1:0] words;
+  } rf_ntru_reduce_done_t;
+
 endpackage
