@@ -59,12 +59,20 @@ module rf_ntru_ntt #(
     SEQ_DRAIN
   } seq_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SHAPE_ROWPAIR,
     SHAPE_T2,
     SHAPE_T1,
-    SHAPE_POINT
+    SHAPE_POINT,
+    SHAPE_NORM,
+    SHAPE_LIFT
   } shape_e;
+
+  typedef enum logic [1:0] {
+    ROWS_FIRST,
+    ROWS_SECOND,
+    ROWS_RESULT
+  } rows_e;
 
   // one pass of an operation, fixed while the pass and its drain run
   typedef struct packed {
@@ -137,6 +145,39 @@ module rf_ntru_ntt #(
     return result;
   endfunction
 
+  function automatic logic pointwise(shape_e shape);
+    return shape inside {SHAPE_POINT, SHAPE_NORM, SHAPE_LIFT};
+  endfunction
+
+  function automatic row_addr_t plane_rows(logic [3:0] logn);
+    return (logn >= 4'd2) ? row_addr_t'(1) << (logn - 4'd2) : row_addr_t'(1);
+  endfunction
+
+  // rows of a pointwise group: the pairings read two input rows for each result row of the
+  // norm, and half a row of the lower degree for each result row of the lift
+  function automatic layout_t point_rows(shape_e shape, logic [3:0] logn, group_t group,
+                                         rows_e which);
+    layout_t   result;
+    row_addr_t limit;
+    limit = plane_rows(logn);
+    for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) result.row[q] = row_addr_t'({group, 2'(q)});
+    if (shape == SHAPE_NORM && which != ROWS_RESULT) begin
+      for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) begin
+        result.row[q] = row_addr_t'({group, which == ROWS_SECOND, 2'(q)});
+      end
+    end else if (shape == SHAPE_NORM || (shape == SHAPE_LIFT && which == ROWS_FIRST)) begin
+      limit = plane_rows(logn - 4'd1);
+    end
+    if (shape == SHAPE_LIFT && which == ROWS_FIRST) begin
+      for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) result.row[q] = row_addr_t'({group, 1'(q)});
+    end
+    for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) begin
+      result.mask[q] = result.row[q] < limit;
+      if (shape == SHAPE_LIFT && which == ROWS_FIRST && q >= 2) result.mask[q] = 1'b0;
+    end
+    return result;
+  endfunction
+
   // twiddle index of butterfly b of a group, NTT_TW order with the inverse taking the
   // mirrored forward entry: ITW[2^s + i] = -TW[2^(s+1) - 1 - i]
   function automatic row_addr_t twiddle_index(shape_e shape, logic inverse, logic [3:0] logn,
@@ -190,6 +231,8 @@ module rf_ntru_ntt #(
   group_t group_last;
   logic last_pass;
   logic [DRAIN_W-1:0] drain_last;
+  logic [3:0] result_logn;
+  logic [COUNT_W-1:0] result_count;
 
   always_comb begin
     pass = '0;
@@ -210,6 +253,13 @@ module rf_ntru_ntt #(
       pass.shape  = SHAPE_POINT;
       pass.with_b = op_q.op == NTRU_PMUL;
       if (op_q.op != NTRU_INV) pass.dest = op_q.y;
+    end else if (op_q.op == NTRU_NORM) begin
+      pass.shape = SHAPE_NORM;
+      pass.dest  = op_q.y;
+    end else if (op_q.op == NTRU_LIFT) begin
+      pass.shape  = SHAPE_LIFT;
+      pass.with_b = 1'b1;
+      pass.dest   = op_q.y;
     end else if (pass.blocks_log + 4'd1 == op_q.logn) begin
       pass.shape = SHAPE_T1;
     end else if (pass.blocks_log + 4'd2 == op_q.logn) begin
@@ -219,9 +269,11 @@ module rf_ntru_ntt #(
     end
   end
 
-  assign period_last = slot_t'((pass.shape == SHAPE_POINT) ? POINT_PERIOD - 1 : BFLY_PERIOD - 1);
-  assign drain_last = DRAIN_W'((pass.shape == SHAPE_POINT) ? POINT_DRAIN_LAST : BFLY_DRAIN_LAST);
-  assign group_last = (op_q.logn >= 4'd4) ? group_t'((1 << (op_q.logn - 4'd4)) - 1) : '0;
+  assign period_last = slot_t'(pointwise(pass.shape) ? POINT_PERIOD - 1 : BFLY_PERIOD - 1);
+  assign drain_last = DRAIN_W'(pointwise(pass.shape) ? POINT_DRAIN_LAST : BFLY_DRAIN_LAST);
+  assign result_logn = (op_q.op == NTRU_NORM) ? op_q.logn - 4'd1 : op_q.logn;
+  assign result_count = COUNT_W'(1) << result_logn;
+  assign group_last = (result_logn >= 4'd4) ? group_t'((1 << (result_logn - 4'd4)) - 1) : '0;
   assign last_pass = (op_q.op == NTRU_FWD) ? 4'(pass_index) + 4'd1 == op_q.logn :
                      (op_q.op == NTRU_INV) ? 4'(pass_index) == op_q.logn : 1'b1;
   assign cmd_ready = (state == SEQ_IDLE) && !flush;
@@ -288,13 +340,19 @@ module rf_ntru_ntt #(
 
   logic issue;
   logic second;
-  layout_t issue_rows;
+  layout_t first_rows;
+  layout_t second_rows;
   row_addr_t first_twiddle;
   row_addr_t twiddle_row;
 
-  assign issue = (state == SEQ_RUN) && (phase == '0);
+  assign issue  = (state == SEQ_RUN) && (phase == '0);
   assign second = (state == SEQ_RUN) && (phase == slot_t'(1));
-  assign issue_rows = layout_of(pass.shape, pass.logn, pass.blocks_log, group);
+  always_comb begin
+    first_rows = layout_of(pass.shape, pass.logn, pass.blocks_log, group);
+    if (pointwise(pass.shape)) first_rows = point_rows(pass.shape, pass.logn, group, ROWS_FIRST);
+  end
+
+  assign second_rows = point_rows(pass.shape, pass.logn, group, ROWS_SECOND);
   assign first_twiddle = twiddle_index(
       pass.shape, pass.inverse, pass.logn, pass.blocks_log, group, 0
   );
@@ -304,15 +362,18 @@ module rf_ntru_ntt #(
     rd_valid = '0;
     rd_row   = '0;
     if (issue) begin
-      rd_valid = issue_rows.mask;
-      for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) rd_row[q] = op_q.a + issue_rows.row[q];
-    end else if (second && pass.shape != SHAPE_POINT) begin
+      rd_valid = first_rows.mask;
+      for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) rd_row[q] = op_q.a + first_rows.row[q];
+    end else if (second && !pointwise(pass.shape)) begin
       rd_valid  = 4'b0011;
       rd_row[0] = twiddle_row;
       rd_row[1] = twiddle_row + row_addr_t'(1);
+    end else if (second && pass.shape == SHAPE_NORM) begin
+      rd_valid = second_rows.mask;
+      for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) rd_row[q] = op_q.a + second_rows.row[q];
     end else if (second && pass.with_b) begin
-      rd_valid = issue_rows.mask;
-      for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) rd_row[q] = op_q.b + issue_rows.row[q];
+      rd_valid = second_rows.mask;
+      for (int unsigned q = 0; q < ROWS_PER_GROUP; q++) rd_row[q] = op_q.b + second_rows.row[q];
     end
   end
 
@@ -321,7 +382,7 @@ module rf_ntru_ntt #(
   token_t tokens[TOKEN_DEPTH];
   int unsigned write_index;
 
-  assign write_index = (pass.shape == SHAPE_POINT) ? POINT_WRITE_INDEX : BFLY_WRITE_INDEX;
+  assign write_index = pointwise(pass.shape) ? POINT_WRITE_INDEX : BFLY_WRITE_INDEX;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,10 +444,13 @@ module rf_ntru_ntt #(
     end
   end
 
-  logic [ROWS_PER_GROUP-1:0] hold_mask;
+  logic  [ROWS_PER_GROUP-1:0] hold_mask;
+  word_t [ 2*GROUP_WORDS-1:0] norm_words;
 
-  assign hold_mask = layout_of(pass.shape, pass.logn, pass.blocks_log, hold_group).mask;
-  assign lane_mode = (pass.shape == SHAPE_POINT) ? LANE_MUL : pass.inverse ? LANE_GS : LANE_CT;
+  assign norm_words = {hold_second, hold_data};
+
+  assign hold_mask  = layout_of(pass.shape, pass.logn, pass.blocks_log, hold_group).mask;
+  assign lane_mode  = pointwise(pass.shape) ? LANE_MUL : pass.inverse ? LANE_GS : LANE_CT;
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -397,11 +461,20 @@ module rf_ntru_ntt #(
       low = low_index(pass.shape, b);
       high = high_index(pass.shape, b);
       lane_valid[l] = slot_active && hold_mask[low[INDEX_W-1:2]];
+      if (pointwise(pass.shape)) begin
+        lane_valid[l] = slot_active && COUNT_W'({hold_group, low}) < result_count;
+      end
       lane_u[l] = '0;
       lane_v[l] = '0;
       lane_w[l] = '0;
       if (lane_valid[l]) begin
-        if (pass.shape == SHAPE_POINT) begin
+        if (pass.shape == SHAPE_NORM) begin
+          lane_u[l] = norm_words[2*b];
+          lane_w[l] = norm_words[2*b+1];
+        end else if (pass.shape == SHAPE_LIFT) begin
+          lane_u[l] = hold_data[b>>1];
+          lane_w[l] = hold_second[b^1];
+        end else if (pass.shape == SHAPE_POINT) begin
           lane_u[l] = hold_data[low];
           lane_w[l] = pass.with_b ? hold_second[low] : op_q.scale;
         end else begin
@@ -445,7 +518,11 @@ module rf_ntru_ntt #(
     if (out_active) begin
       for (int unsigned l = 0; l < LANES; l++) begin
         out_next[low_index(pass.shape, LANES*32'(out_slot)+l)] = lane_out0[l];
-        if (pass.shape != SHAPE_POINT) begin
+        // a product that was not issued leaves zero, which fills a result row below four words
+        if (pointwise(pass.shape) && !lane_out_valid[l]) begin
+          out_next[low_index(pass.shape, LANES*32'(out_slot)+l)] = '0;
+        end
+        if (!pointwise(pass.shape)) begin
           out_next[high_index(pass.shape, LANES*32'(out_slot)+l)] = lane_out1[l];
         end
       end
@@ -466,12 +543,14 @@ module rf_ntru_ntt #(
   token_t  write_token;
   layout_t write_rows;
 
-  assign write_token = (pass.shape == SHAPE_POINT) ? tokens[write_offset(
-      POINT_PERIOD
-  )-1] : tokens[write_offset(
-      BFLY_PERIOD
-  )-1];
-  assign write_rows = layout_of(pass.shape, pass.logn, pass.blocks_log, write_token.group);
+  always_comb begin
+    write_token = tokens[write_offset(BFLY_PERIOD)-1];
+    write_rows  = layout_of(pass.shape, pass.logn, pass.blocks_log, write_token.group);
+    if (pointwise(pass.shape)) begin
+      write_token = tokens[write_offset(POINT_PERIOD)-1];
+      write_rows  = point_rows(pass.shape, pass.logn, write_token.group, ROWS_RESULT);
+    end
+  end
 
   always_comb begin
     wr_valid = write_token.valid ? write_rows.mask : '0;
@@ -484,6 +563,10 @@ module rf_ntru_ntt #(
 `ifndef SYNTHESIS
   logic [COUNT_W-1:0] elapsed;
   logic [COUNT_W-1:0] rows_n;
+  logic [COUNT_W-1:0] half_rows_n;
+  logic [COUNT_W-1:0] a_rows_n;
+  logic [COUNT_W-1:0] y_rows_n;
+  logic pairing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) elapsed <= '0;
@@ -491,7 +574,11 @@ module rf_ntru_ntt #(
     else if (busy) elapsed <= elapsed + COUNT_W'(1);
   end
 
-  assign rows_n = COUNT_W'(1) << (cmd.logn - 4'd2);
+  assign rows_n = COUNT_W'(plane_rows(cmd.logn));
+  assign half_rows_n = COUNT_W'(plane_rows(cmd.logn - 4'd1));
+  assign a_rows_n = (cmd.op == NTRU_LIFT) ? half_rows_n : rows_n;
+  assign y_rows_n = (cmd.op == NTRU_NORM) ? half_rows_n : rows_n;
+  assign pairing = cmd.op == NTRU_NORM || cmd.op == NTRU_LIFT;
 
   // the cycle count of an operation depends on its kind and logn only
   a_fixed_latency :
@@ -501,12 +588,14 @@ module rf_ntru_ntt #(
   ));
   a_logn :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && cmd_ready |-> cmd.logn >= 4'(rf_pkg::RF_MIN_LOGN) && 32'(cmd.logn) <= CFG.max_logn);
-  // operands start on a multiple of n words, which keeps every group inside four banks
+    cmd_valid && cmd_ready |->
+    cmd.logn >= (pairing ? 4'd1 : 4'(rf_pkg::RF_MIN_LOGN)) && 32'(cmd.logn) <= CFG.max_logn);
+  // operands start on a multiple of their plane, which keeps every group inside four banks
   a_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid && cmd_ready |->
-    ((COUNT_W'(cmd.a) | COUNT_W'(cmd.y) | COUNT_W'(cmd.b)) & (rows_n - 1'b1)) == '0 && !cmd.tw[0]);
+    (COUNT_W'(cmd.a) & (a_rows_n - 1'b1)) == '0 && (COUNT_W'(cmd.y) & (y_rows_n - 1'b1)) == '0 &&
+    (COUNT_W'(cmd.b) & (rows_n - 1'b1)) == '0 && !cmd.tw[0]);
   a_write_phase :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid != '0 |-> rd_valid == '0);
   // a flush drops the results of the lanes, which run on without it

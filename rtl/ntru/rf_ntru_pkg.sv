@@ -206,7 +206,8 @@ package rf_ntru_pkg;
     unique case (op)
       NTRU_FWD: return 1 + logn * pass_cycles(logn, BFLY_PERIOD);
       NTRU_INV: return 1 + logn * pass_cycles(logn, BFLY_PERIOD) + pass_cycles(logn, POINT_PERIOD);
-      NTRU_PMUL, NTRU_PSCALE: return 1 + pass_cycles(logn, POINT_PERIOD);
+      NTRU_PMUL, NTRU_PSCALE, NTRU_LIFT: return 1 + pass_cycles(logn, POINT_PERIOD);
+      NTRU_NORM: return 1 + pass_cycles((logn >= 1) ? logn - 1 : 0, POINT_PERIOD);
       default: return ROUND_PERIOD * conv_rounds(op, logn, words) + CONV_TAIL;
     endcase
   endfunction
