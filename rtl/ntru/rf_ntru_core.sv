@@ -1,7 +1,8 @@
 module rf_ntru_core #(
     parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
     parameter type cmd_t = rf_ntru_pkg::rf_ntru_cmd_t,
-    parameter type done_t = rf_ntru_pkg::rf_ntru_done_t
+    parameter type done_t = rf_ntru_pkg::rf_ntru_done_t,
+    parameter type f64_beat_t = rf_pkg::rf_f64_beat_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,7 +20,11 @@ module rf_ntru_core #(
     input rf_ntru_pkg::row_addr_t row_addr,
     input rf_ntru_pkg::row_t row_wdata,
     output logic row_rvalid,
-    output rf_ntru_pkg::row_t row_rdata
+    output rf_ntru_pkg::row_t row_rdata,
+
+    output logic f64_valid,
+    input logic f64_ready,
+    output f64_beat_t f64
 );
 
   import rf_ntru_pkg::*;
@@ -35,6 +40,20 @@ module rf_ntru_core #(
   logic conv_done_valid;
   done_t conv_done;
   logic conv_busy;
+  logic cmd_take;
+  logic approx_ready;
+  logic approx_done_valid;
+  done_t approx_done;
+  logic approx_busy;
+  logic clear_ready;
+  logic clear_done_valid;
+  done_t clear_done;
+  logic clear_busy;
+  logic [GROUP_ROWS-1:0] approx_rd_valid;
+  row_addr_t [GROUP_ROWS-1:0] approx_rd_row;
+  logic [GROUP_ROWS-1:0] clear_wr_valid;
+  row_addr_t [GROUP_ROWS-1:0] clear_wr_row;
+  row_t [GROUP_ROWS-1:0] clear_wr_data;
   logic [GROUP_ROWS-1:0] ntt_rd_valid;
   row_addr_t [GROUP_ROWS-1:0] ntt_rd_row;
   logic [GROUP_ROWS-1:0] ntt_wr_valid;
@@ -76,10 +95,12 @@ module rf_ntru_core #(
 
   // one operation at a time, on the sequencer of its kind
 
-  assign cmd_ready = ntt_ready && conv_ready;
-  assign busy = ntt_busy || conv_busy;
-  assign done_valid = ntt_done_valid || conv_done_valid;
-  assign done = conv_done_valid ? conv_done : ntt_done;
+  assign cmd_ready = ntt_ready && conv_ready && approx_ready && clear_ready;
+  assign cmd_take = cmd_valid && cmd_ready;
+  assign busy = ntt_busy || conv_busy || approx_busy || clear_busy;
+  assign done_valid = ntt_done_valid || conv_done_valid || approx_done_valid || clear_done_valid;
+  assign done = conv_done_valid ? conv_done : approx_done_valid ? approx_done :
+                clear_done_valid ? clear_done : ntt_done;
 
   rf_ntru_ntt #(
       .CFG(CFG),
@@ -89,7 +110,7 @@ module rf_ntru_core #(
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .cmd_valid(cmd_valid && conv_ready && ntt_op(cmd.op)),
+      .cmd_valid(cmd_take && ntt_op(cmd.op)),
       .cmd_ready(ntt_ready),
       .cmd(cmd),
       .done_valid(ntt_done_valid),
@@ -120,7 +141,7 @@ module rf_ntru_core #(
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .cmd_valid(cmd_valid && ntt_ready && conv_op(cmd.op)),
+      .cmd_valid(cmd_take && conv_op(cmd.op)),
       .cmd_ready(conv_ready),
       .cmd(cmd),
       .done_valid(conv_done_valid),
@@ -141,6 +162,48 @@ module rf_ntru_core #(
       .lane_out_valid(ntt_busy ? '0 : lane_out_valid),
       .lane_out0(lane_out0),
       .lane_out1(lane_out1)
+  );
+
+  rf_ntru_approx #(
+      .CFG(CFG),
+      .cmd_t(cmd_t),
+      .done_t(done_t),
+      .f64_beat_t(f64_beat_t)
+  ) u_approx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .cmd_valid(cmd_take && cmd.op == NTRU_APPROX),
+      .cmd_ready(approx_ready),
+      .cmd(cmd),
+      .done_valid(approx_done_valid),
+      .done(approx_done),
+      .busy(approx_busy),
+      .rd_valid(approx_rd_valid),
+      .rd_row(approx_rd_row),
+      .rd_data(mem_rd_data),
+      .f64_valid(f64_valid),
+      .f64_ready(f64_ready),
+      .f64(f64)
+  );
+
+  rf_ntru_clear #(
+      .CFG(CFG),
+      .cmd_t(cmd_t),
+      .done_t(done_t)
+  ) u_clear (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .cmd_valid(cmd_take && cmd.op == NTRU_CLEAR),
+      .cmd_ready(clear_ready),
+      .cmd(cmd),
+      .done_valid(clear_done_valid),
+      .done(clear_done),
+      .busy(clear_busy),
+      .wr_valid(clear_wr_valid),
+      .wr_row(clear_wr_row),
+      .wr_data(clear_wr_data)
   );
 
   // lanes, shared by the two sequencers
@@ -199,6 +262,17 @@ module rf_ntru_core #(
       mem_wr_row   = conv_wr_row;
       mem_wr_data  = conv_wr_data;
     end
+    if (approx_busy) begin
+      mem_rd_valid = approx_rd_valid;
+      mem_rd_row   = approx_rd_row;
+      mem_wr_valid = '0;
+    end
+    if (clear_busy) begin
+      mem_rd_valid = '0;
+      mem_wr_valid = clear_wr_valid;
+      mem_wr_row   = clear_wr_row;
+      mem_wr_data  = clear_wr_data;
+    end
     if (!busy) begin
       mem_rd_valid = {{(GROUP_ROWS - 1) {1'b0}}, accept && !row_write};
       mem_rd_row   = {{(GROUP_ROWS - 1) {row_addr_t'(0)}}, row_addr};
@@ -238,6 +312,14 @@ module rf_ntru_core #(
   assert property (@(posedge clk) disable iff (!rst_n) (conv_rd_valid | conv_wr_valid) != '0 |-> conv_busy);
   a_one_sequencer :
   assert property (@(posedge clk) disable iff (!rst_n) !(ntt_busy && conv_busy));
+  a_approx_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) approx_rd_valid != '0 |-> approx_busy);
+  a_clear_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_wr_valid != '0 |-> clear_busy);
+  a_memory_sequencer :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ntt_busy || conv_busy, approx_busy, clear_busy}
+  ));
   a_lane_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !conv_busy |-> conv_lane_valid == '0);
   a_row_read :

@@ -33,6 +33,11 @@ package rf_ntru_pkg;
   localparam int unsigned SCALE_GAP = 2;
   localparam int unsigned CONV_TAIL = 2 * ROUND_PERIOD + 2;
 
+  // approximations take the top ten words of a value, and a row of four coefficients reaches the
+  // stream after the read latency, the row buffer and four stages
+  localparam int unsigned APPROX_WORDS = 10;
+  localparam int unsigned APPROX_TAIL = 7;
+
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [ROW_WORDS-1:0][WORD_W-1:0] row_t;
@@ -200,6 +205,26 @@ package rf_ntru_pkg;
     endcase
   endfunction
 
+  // reads of a row group of the approximation: the top plane for the signs, then the planes from
+  // the lowest of the window, or the one plane of a one-word value
+  function automatic int unsigned approx_reads(int unsigned words);
+    int unsigned top;
+    top = (words < APPROX_WORDS) ? words : APPROX_WORDS;
+    return (top <= 1) ? 1 : top + 1;
+  endfunction
+
+  function automatic int unsigned approx_cycles(int unsigned logn, int unsigned words);
+    int unsigned reads;
+    int unsigned period;
+    int unsigned groups;
+    int unsigned coefs;
+    reads  = approx_reads(words);
+    period = (reads > ROW_WORDS) ? reads : ROW_WORDS;
+    groups = (logn >= 2) ? 1 << (logn - 2) : 1;
+    coefs  = (logn >= 2) ? ROW_WORDS : 1 << logn;
+    return (groups - 1) * period + reads + coefs + APPROX_TAIL;
+  endfunction
+
   // command accept to done, a function of the operation, logn and the word count only
   function automatic int unsigned op_cycles(rf_ntru_op_e op, int unsigned logn,
                                             int unsigned words = 0);
@@ -208,6 +233,9 @@ package rf_ntru_pkg;
       NTRU_INV: return 1 + logn * pass_cycles(logn, BFLY_PERIOD) + pass_cycles(logn, POINT_PERIOD);
       NTRU_PMUL, NTRU_PSCALE, NTRU_LIFT: return 1 + pass_cycles(logn, POINT_PERIOD);
       NTRU_NORM: return 1 + pass_cycles((logn >= 1) ? logn - 1 : 0, POINT_PERIOD);
+      NTRU_APPROX: return approx_cycles(logn, words);
+      // the whole memory, with logn given as MAX_LOGN of the build
+      NTRU_CLEAR: return (2 << logn) / BANKS + 1;
       default: return ROUND_PERIOD * conv_rounds(op, logn, words) + CONV_TAIL;
     endcase
   endfunction
