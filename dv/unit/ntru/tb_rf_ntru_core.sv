@@ -90,6 +90,9 @@ module tb_rf_ntru_core;
   row_t row_wdata = '0;
   logic row_rvalid;
   row_t row_rdata;
+  logic f64_valid;
+  logic f64_ready = 1'b1;
+  rf_pkg::rf_f64_beat_t f64;
 
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -115,12 +118,59 @@ module tb_rf_ntru_core;
       .row_addr(row_addr),
       .row_wdata(row_wdata),
       .row_rvalid(row_rvalid),
-      .row_rdata(row_rdata)
+      .row_rdata(row_rdata),
+      .f64_valid(f64_valid),
+      .f64_ready(f64_ready),
+      .f64(f64)
   );
 
   task automatic fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR %s", what);
+  endtask
+
+  // binary64 stream, checked against the values of the script, with ready held high or
+  // dropped at random; a stream cut off by a flush is not checked
+
+  localparam int unsigned STREAM_READY = 0;
+  localparam int unsigned STREAM_STALL = 1;
+  localparam int unsigned STREAM_CUT = 2;
+
+  int unsigned stream_mode = STREAM_READY;
+  logic [63:0] stream_expected[$];
+  int unsigned stream_beats = 0;
+  int unsigned stream_checked = 0;
+  int unsigned stalled_ops = 0;
+
+  always @(negedge clk) begin
+    f64_ready <= (stream_mode == STREAM_STALL) ? $urandom_range(2) != 0 : 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && f64_valid && f64_ready && stream_mode != STREAM_CUT) begin
+      stream_beats++;
+      if (stream_expected.size() == 0) begin
+        fail("stream beat without an expected value");
+      end else begin
+        logic [63:0] expected;
+        expected = stream_expected.pop_front();
+        stream_checked++;
+        if (f64.value !== expected || f64.last !== (stream_expected.size() == 0)) begin
+          fail($sformatf("stream beat %0d: got %016x last %0d, expected %016x last %0d",
+                         stream_beats, f64.value, f64.last, expected, stream_expected.size() == 0));
+        end
+      end
+    end
+  end
+
+  task automatic load_stream(int fd, int mode, int count);
+    logic [63:0] value;
+    stream_mode = mode;
+    stream_expected.delete();
+    for (int i = 0; i < count; i++) begin
+      void'($fscanf(fd, "%h", value));
+      stream_expected.push_back(value);
+    end
   endtask
 
   // row port
@@ -191,8 +241,16 @@ module tb_rf_ntru_core;
       fail($sformatf("op %0d at logn %0d: size flag %0d, expected %0d", request.op, request.logn,
                      done.size, size));
     end
-    // conversions take a latency set by logn and the word count
-    if (conv_op(request.op)) begin
+    if (request.op == NTRU_APPROX && stream_expected.size() != 0) begin
+      fail($sformatf("approximation at logn %0d words %0d: %0d beats missing", request.logn,
+                     request.words, stream_expected.size()));
+    end
+    // conversions, approximations and the pairings are checked against the schedule command by
+    // command, the transforms by logn at the end; a stalled stream has no fixed latency
+    if (request.op == NTRU_APPROX && stream_mode == STREAM_STALL) begin
+      stalled_ops++;
+    end else if (conv_op(request.op) ||
+                 request.op inside {NTRU_NORM, NTRU_LIFT, NTRU_APPROX, NTRU_CLEAR}) begin
       string key;
       key = $sformatf("op %0d logn %2d words %3d", request.op, request.logn, request.words);
       conv_seen[key] = cycles;
@@ -227,7 +285,18 @@ module tb_rf_ntru_core;
       @(posedge clk);
       #0.1;
       if (done_valid) fail("done after a flush");
-      if (c > 0 && (dut.u_ntt.wr_valid != '0 || dut.u_conv.wr_valid != '0)) fail("memory write after a flush");
+      if (c > 0 && (dut.u_ntt.wr_valid != '0 || dut.u_conv.wr_valid != '0 ||
+                    dut.u_clear.wr_valid != '0)) begin
+        fail("memory write after a flush");
+      end
+      if (c > 0 && (dut.u_approx.rd_valid != '0 || f64_valid)) begin
+        fail("read or stream beat after a flush");
+      end
+      if (c > 0 && (dut.u_approx.lanes != '0 || dut.u_approx.buffer != '0 ||
+                    dut.u_approx.lead != '0 || dut.u_approx.round_q != '0 ||
+                    dut.u_approx.f64 != '0)) begin
+        fail("approximation values held after a flush");
+      end
       if (c > 0 && (dut.u_ntt.hold_data != '0 || dut.u_ntt.hold_second != '0 || dut.u_ntt.data_q != '0 ||
                     dut.u_ntt.out_buf != '0 || dut.u_ntt.write_q != '0)) begin
         fail("residues held after a flush");
@@ -303,6 +372,11 @@ module tb_rf_ntru_core;
         request.scale = word_t'(scale);
         request.prime = prime;
         run_op(request, size[0]);
+      end else if (word == "stream") begin
+        int mode;
+        int count;
+        void'($fscanf(fd, "%d %d", mode, count));
+        load_stream(fd, mode, count);
       end else if (word == "flush") begin
         int op;
         int logn;
@@ -498,6 +572,8 @@ module tb_rf_ntru_core;
     end
     $display("montgomery products checked: %0d, lane results checked: %0d", products_checked(),
              lane_checked);
+    $display("stream beats checked: %0d, approximations with stalls: %0d", stream_checked,
+             stalled_ops);
     errors += product_errors();
     if (errors != 0 || commands == 0 || checks == 0 || lane_checked == 0) begin
       $fatal(1, "TEST FAILED rf_ntru_core: %0d errors over %0d operations and %0d rows", errors,
