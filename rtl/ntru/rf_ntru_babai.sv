@@ -78,7 +78,6 @@ module rf_ntru_babai #(
     ST_FIRST,
     ST_FIRST_WAIT,
     ST_SECOND,
-    ST_SECOND_WAIT,
     ST_PASSES,
     ST_DRAIN,
     ST_MSUB_F,
@@ -416,13 +415,7 @@ module rf_ntru_babai #(
         end
 
         ST_SECOND: begin
-          if (core_fire) state <= ST_SECOND_WAIT;
-        end
-
-        // the passes after the second load wait for the end of its approximation, so that a
-        // step spends the same cycles outside the core operations at every word count
-        ST_SECOND_WAIT: begin
-          if (core_idle) begin
+          if (core_fire) begin
             pass_index <= next_index(PASS_SECOND, prologue, logm);
             state <= ST_PASSES;
           end
@@ -634,54 +627,41 @@ module rf_ntru_babai #(
   end
 
 `ifndef SYNTHESIS
-  // cycle counts of the steps of one depth
+  // cycles of a step and of the prologue: a core operation open, else a pass or a factor row
+  // open, else the sequencer's own
   localparam int unsigned CYCLE_W = 32;
-  logic [CYCLE_W-1:0] step_cycles;
-  logic [CYCLE_W-1:0] core_cycles;
+  localparam int unsigned STEP_OWN_CYCLES = 12;
+  localparam int unsigned PROLOGUE_OWN_CYCLES = 4;
   logic [CYCLE_W-1:0] op_elapsed;
-  logic [CYCLE_W-1:0] fixed_cycles;
-  logic fixed_known;
-  logic [CYCLE_W-1:0] step_rest;
+  logic [CYCLE_W-1:0] own_cycles;
+  logic round_start;
 
-  assign step_rest = step_cycles - core_cycles;
+  assign round_start = (state == ST_IDLE && start_valid) || (state == ST_PARAM && param_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_cycles  <= '0;
-      core_cycles  <= '0;
-      op_elapsed   <= '0;
-      fixed_cycles <= '0;
-      fixed_known  <= 1'b0;
+      op_elapsed <= '0;
+      own_cycles <= '0;
     end else begin
-      if (state == ST_IDLE) begin
-        fixed_known <= 1'b0;
-        step_cycles <= '0;
-        core_cycles <= '0;
-      end else if (state == ST_PARAM && param_count == '0) begin
-        step_cycles <= CYCLE_W'(1);
-        core_cycles <= '0;
-      end else begin
-        step_cycles <= step_cycles + 1'b1;
-        if (core_done_valid && core_open) core_cycles <= core_cycles + op_elapsed;
-      end
       if (core_fire) op_elapsed <= CYCLE_W'(1);
       else op_elapsed <= op_elapsed + 1'b1;
-      if (state == ST_STEP_END && !fixed_known) begin
-        fixed_known  <= 1'b1;
-        fixed_cycles <= step_rest;
-      end
+      if (round_start) own_cycles <= CYCLE_W'(1);
+      else if (!core_open && passes_idle && rows_pending == '0) own_cycles <= own_cycles + 1'b1;
     end
   end
 
-  // every step of a depth spends the same cycles outside the core operations
-  a_step_fixed :
+  a_step_own :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    state == ST_STEP_END && fixed_known |-> step_rest == fixed_cycles);
-  a_approx_latency :
+    state == ST_STEP_END |-> own_cycles == CYCLE_W'(STEP_OWN_CYCLES));
+  a_prologue_own :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    core_done_valid && core_open && core_done.op == NTRU_APPROX |->
+    state == ST_DRAIN && prologue && passes_idle && core_idle |->
+    own_cycles == CYCLE_W'(PROLOGUE_OWN_CYCLES));
+  a_msub_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    core_done_valid && core_open && core_done.op == NTRU_MSUB |->
     op_elapsed == CYCLE_W'(op_cycles(
-      NTRU_APPROX, 32'(logm), 32'(prologue ? job.fg_words : words_now)
+      NTRU_MSUB, 32'(logm), 32'(words_now)
   )));
   a_step_count :
   assert property (@(posedge clk) disable iff (!rst_n || flush)

@@ -294,6 +294,8 @@ def build(out, seed, logns):
                 raise SystemExit(f"the small case of logn {logn} is not a reduction reject")
             names.append(write(out, f"logn{logn}_depth{depth}_range", red))
     (out / "cases.txt").write_text("".join(f"{n}\n" for n in names))
+    (out.parent / "twiddles.hex").write_text(
+        "".join(f"{f64_bits(re):016x}{f64_bits(im):016x}\n" for re, im in fm.twiddles()))
 
 
 def write(out, name, red):

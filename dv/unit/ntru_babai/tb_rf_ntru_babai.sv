@@ -11,6 +11,7 @@ module tb_rf_ntru_babai;
   localparam int unsigned STORE_TAIL = 4;
   localparam int unsigned PIPE_PASS = 20;
   localparam int unsigned PASS_QUEUE = 3;
+  localparam int unsigned STEP_OWN = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -142,35 +143,17 @@ module tb_rf_ntru_babai;
       .trace(trace)
   );
 
-  // stand-in of the op engine: its memory and row port, and APPROX and MSUB from the script
+  // observers of the exchanges, against the script
 
-  row_t mem[ROWS];
-  logic core_busy = 1'b0;
-  core_op_c core_now;
-  int unsigned core_elapsed;
-  int unsigned core_latency;
-  int unsigned beat_index;
+  core_op_c core_inflight[$];
+  pass_c pass_inflight[$];
+  logic [31:0] k_values[$];
+  logic [63:0] load_values[$];
+  int unsigned beat_count = 0;
+  int unsigned prologue_end;
   logic f64_valid;
   logic f64_ready;
   rf_f64_beat_t f64;
-
-  assign core_cmd_ready = !core_busy;
-  assign row_ready = !core_busy && !core_cmd_valid;
-  assign row_rvalid = 1'b0;
-  assign row_rdata = '0;
-
-  function automatic void check_rows(rows_c want, string what);
-    for (int r = 0; r < want.rows.size(); r++) begin
-      checks++;
-      if ((mem[want.base+r] & want.mask) !== (want.rows[r] & want.mask)) begin
-        if (errors < 20) begin
-          $display("ERROR %s row %0d seen %h expected %h", what, want.base + r,
-                   mem[want.base+r], want.rows[r]);
-        end
-        errors++;
-      end
-    end
-  endfunction
 
   function automatic void check_core(core_op_c e, rf_ntru_cmd_t c);
     checks++;
@@ -186,19 +169,122 @@ module tb_rf_ntru_babai;
     end
   endfunction
 
+  function automatic void check_pass(pass_c e, rf_pass_cmd_t c);
+    checks++;
+    if (c.op !== e.op || 32'(c.logn) != e.logm || 32'(c.a) != e.a || 32'(c.y0) != e.y ||
+        ((e.op inside {RF_PASS_NORM2, RF_PASS_CMULJ, RF_PASS_ADD, RF_PASS_VSCALE}) &&
+         32'(c.b) != e.b) ||
+        ((e.op inside {RF_PASS_RDIV, RF_PASS_STORE_K}) && c.scalar !== e.scalar) ||
+        c.src_a != RF_SRC_WORK || c.src_b != RF_SRC_WORK || c.dst_sel != RF_SRC_WORK) begin
+      $display("ERROR pass %s logn %0d a %0d b %0d y0 %0d scalar %h", c.op.name(), c.logn, c.a,
+               c.b, c.y0, c.scalar);
+      $display("      expected %s logn %0d a %0d b %0d y0 %0d scalar %h", e.op.name(), e.logm,
+               e.a, e.b, e.y, e.scalar);
+      errors++;
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (core_cmd_valid && core_cmd_ready) begin
+      core_op_c e;
+      if (core_expect.size() == 0) begin
+        $display("ERROR core command %s without an expected one", core_cmd.op.name());
+        errors++;
+        e = new();
+        e.op = core_cmd.op;
+      end else begin
+        e = core_expect.pop_front();
+        check_core(e, core_cmd);
+      end
+      core_inflight.push_back(e);
+    end
+    if (pass_valid && pass_ready) begin
+      pass_c e;
+      if (pass_expect.size() == 0) begin
+        $display("ERROR pass %s without an expected one", pass_cmd.op.name());
+        errors++;
+        e = new();
+        e.op = pass_cmd.op;
+        e.logm = 32'(pass_cmd.logn);
+      end else begin
+        e = pass_expect.pop_front();
+        check_pass(e, pass_cmd);
+      end
+      pass_inflight.push_back(e);
+      foreach (e.k[i]) k_values.push_back(e.k[i]);
+    end
+    if (pass_done_valid) begin
+      checks++;
+      if (pass_inflight.size() == 0) begin
+        $display("ERROR pass completion without a pass");
+        errors++;
+      end else begin
+        pass_c e;
+        e = pass_inflight.pop_front();
+        if (pass_done.flag !== e.flag) begin
+          $display("ERROR pass %s flag %b, expected %b", e.op.name(), pass_done.flag, e.flag);
+          errors++;
+        end
+        if (e.op == RF_PASS_RDIV) begin
+          prologue_end = now;
+          step_start <= now;
+        end
+      end
+    end
+    if (f64_valid && f64_ready) begin
+      checks++;
+      if (load_values.size() == 0 || f64.value !== load_values[0]) begin
+        if (errors < 20) begin
+          $display("ERROR approximation %0d seen %h expected %h", beat_count, f64.value,
+                   (load_values.size() != 0) ? load_values[0] : 64'hx);
+        end
+        errors++;
+      end
+      if (load_values.size() != 0) void'(load_values.pop_front());
+      beat_count <= beat_count + 1;
+    end
+    if (k_valid && k_ready) begin
+      checks++;
+      if (k_values.size() == 0 || k.value !== k_values[0]) begin
+        if (errors < 20) begin
+          $display("ERROR factor seen %h expected %h", k.value,
+                   (k_values.size() != 0) ? k_values[0] : 32'hx);
+        end
+        errors++;
+      end
+      if (k_values.size() != 0) void'(k_values.pop_front());
+    end
+  end
+
+  row_t mem[ROWS];
+  logic loading = 1'b0;
+  logic load_valid = 1'b0;
+  row_addr_t load_addr;
+  row_t load_data;
+
+`ifndef BABAI_UNITS
+  // stand-in of the op engine: its memory and row port, and APPROX and MSUB from the script
+
+  logic core_busy = 1'b0;
+  core_op_c core_now;
+  int unsigned core_elapsed;
+  int unsigned core_latency;
+  int unsigned beat_index;
+
+  assign core_cmd_ready = !core_busy;
+  assign row_ready = !core_busy && !core_cmd_valid;
+  assign row_rvalid = 1'b0;
+  assign row_rdata = '0;
+
+  function automatic row_t read_row(int unsigned r);
+    return mem[r];
+  endfunction
+
   always_ff @(posedge clk) begin
     core_done_valid <= 1'b0;
     if (row_valid && row_ready && row_write) mem[row_addr] <= row_wdata;
     if (core_cmd_valid && core_cmd_ready) begin
-      if (core_expect.size() == 0) begin
-        $display("ERROR core command %s without an expected one", core_cmd.op.name());
-        errors++;
-        core_now = new();
-        core_now.op = core_cmd.op;
-      end else begin
-        core_now = core_expect.pop_front();
-        check_core(core_now, core_cmd);
-      end
+      core_now = core_inflight[$];
       core_latency <= op_cycles(core_cmd.op, 32'(core_cmd.logn), 32'(core_cmd.words));
       core_elapsed <= 1;
       beat_index <= 0;
@@ -223,6 +309,7 @@ module tb_rf_ntru_babai;
             end
           end
         end
+        void'(core_inflight.pop_front());
       end
     end
     if (f64_valid && f64_ready) beat_index <= beat_index + 1;
@@ -241,8 +328,7 @@ module tb_rf_ntru_babai;
   assign f64.value = f64_valid ? core_now.values[beat_index] : '0;
   assign f64.last = f64_valid && beat_index + 1 == core_now.values.size();
 
-  // stand-in of rf_fft: passes checked against the script, LOAD_F64 takes the stream and
-  // STORE_K returns the factors of the script
+  // stand-in of rf_fft: LOAD_F64 takes the stream and STORE_K returns the factors of the script
 
   pass_c pass_queue[$];
   logic [7:0] tag_queue[$];
@@ -250,49 +336,22 @@ module tb_rf_ntru_babai;
   logic [7:0] tag_now;
   bit pass_busy = 1'b0;
   int unsigned pass_elapsed;
-  int unsigned prologue_end;
   int unsigned pass_beats;
   int unsigned pass_end;
   bit pass_stream_done;
-  logic [63:0] load_values[$];
 
   assign pass_ready = pass_queue.size() + (pass_busy ? 1 : 0) < PASS_QUEUE;
-  assign f64_ready = pass_busy && pass_now != null && pass_now.op == RF_PASS_LOAD_F64 && !pass_stream_done;
-  assign k_valid = pass_busy && pass_now != null && pass_now.op == RF_PASS_STORE_K && !pass_stream_done &&
-      pass_elapsed >= 2;
+  assign f64_ready = pass_busy && pass_now != null && pass_now.op == RF_PASS_LOAD_F64 &&
+      !pass_stream_done;
+  assign k_valid = pass_busy && pass_now != null && pass_now.op == RF_PASS_STORE_K &&
+      !pass_stream_done && pass_elapsed >= 2;
   assign k.value = k_valid ? pass_now.k[pass_beats] : '0;
   assign k.last = k_valid && pass_beats + 1 == pass_now.k.size();
-
-  function automatic void check_pass(pass_c e, rf_pass_cmd_t c);
-    checks++;
-    if (c.op !== e.op || 32'(c.logn) != e.logm || 32'(c.a) != e.a || 32'(c.y0) != e.y ||
-        ((e.op inside {RF_PASS_NORM2, RF_PASS_CMULJ, RF_PASS_ADD, RF_PASS_VSCALE}) &&
-         32'(c.b) != e.b) ||
-        ((e.op inside {RF_PASS_RDIV, RF_PASS_STORE_K}) && c.scalar !== e.scalar) ||
-        c.src_a != RF_SRC_WORK || c.src_b != RF_SRC_WORK || c.dst_sel != RF_SRC_WORK) begin
-      $display("ERROR pass %s logn %0d a %0d b %0d y0 %0d scalar %h", c.op.name(), c.logn, c.a,
-               c.b, c.y0, c.scalar);
-      $display("      expected %s logn %0d a %0d b %0d y0 %0d scalar %h", e.op.name(), e.logm,
-               e.a, e.b, e.y, e.scalar);
-      errors++;
-    end
-  endfunction
 
   always_ff @(posedge clk) begin
     pass_done_valid <= 1'b0;
     if (pass_valid && pass_ready) begin
-      pass_c e;
-      if (pass_expect.size() == 0) begin
-        $display("ERROR pass %s without an expected one", pass_cmd.op.name());
-        errors++;
-        e = new();
-        e.op = pass_cmd.op;
-        e.logm = 32'(pass_cmd.logn);
-      end else begin
-        e = pass_expect.pop_front();
-        check_pass(e, pass_cmd);
-      end
-      pass_queue.push_back(e);
+      pass_queue.push_back(pass_inflight[$]);
       tag_queue.push_back(pass_cmd.tag);
     end
     if (!pass_busy && pass_queue.size() != 0) begin
@@ -306,13 +365,6 @@ module tb_rf_ntru_babai;
     end else if (pass_busy) begin
       pass_elapsed <= pass_elapsed + 1;
       if (f64_valid && f64_ready) begin
-        checks++;
-        if (load_values.size() == 0 || f64.value !== load_values[0]) begin
-          $display("ERROR approximation %0d seen %h expected %h", pass_beats, f64.value,
-                   (load_values.size() != 0) ? load_values[0] : 64'hx);
-          errors++;
-        end
-        if (load_values.size() != 0) void'(load_values.pop_front());
         if (f64.last != (pass_beats + 1 == (1 << pass_now.logm))) begin
           $display("ERROR approximation beat %0d last %b", pass_beats, f64.last);
           errors++;
@@ -331,7 +383,6 @@ module tb_rf_ntru_babai;
         end
       end
       if (pass_stream_done && pass_elapsed >= pass_end) begin
-        if (pass_now.op == RF_PASS_RDIV) prologue_end = now;
         pass_busy <= 1'b0;
         pass_done_valid <= 1'b1;
         pass_done.tag <= tag_now;
@@ -340,13 +391,294 @@ module tb_rf_ntru_babai;
     end
   end
 
+`else
+  // the op engine, rf_fft, rf_fpu and the twiddle table
+
+  logic unit_cmd_valid;
+  logic unit_cmd_ready;
+  logic unit_done_valid;
+  rf_ntru_done_t unit_done;
+  logic unit_row_valid;
+  logic unit_row_ready;
+  logic unit_row_write;
+  row_addr_t unit_row_addr;
+  row_t unit_row_wdata;
+  logic msub_busy;
+  logic msub_done_valid;
+  rf_ntru_done_t msub_done;
+  logic msub_row_valid;
+  row_addr_t msub_row_addr;
+  row_t msub_row_wdata;
+
+`ifdef BABAI_CORE_MSUB
+  assign unit_cmd_valid = core_cmd_valid;
+  assign core_cmd_ready = unit_cmd_ready;
+  assign msub_busy = 1'b0;
+  assign msub_done_valid = 1'b0;
+  assign msub_done = '0;
+  assign msub_row_valid = 1'b0;
+  assign msub_row_addr = '0;
+  assign msub_row_wdata = '0;
+`else
+  // NTRU_MSUB is not in the op engine of this build: a stand-in writes the model's result
+  // through the row port after the latency of op_cycles
+  core_op_c msub_now;
+  int unsigned msub_elapsed;
+  int unsigned msub_latency;
+  int unsigned msub_row;
+
+  assign unit_cmd_valid = core_cmd_valid && core_cmd.op != NTRU_MSUB;
+  assign core_cmd_ready = (core_cmd.op == NTRU_MSUB) ? unit_cmd_ready && !msub_busy :
+      unit_cmd_ready && !msub_busy;
+
+  initial msub_busy = 1'b0;
+  initial msub_done_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    msub_done_valid <= 1'b0;
+    if (core_cmd_valid && core_cmd_ready && core_cmd.op == NTRU_MSUB) begin
+      msub_now = core_inflight[$];
+      msub_latency <= op_cycles(NTRU_MSUB, 32'(core_cmd.logn), 32'(core_cmd.words));
+      msub_elapsed <= 1;
+      msub_row <= 0;
+      msub_busy <= 1'b1;
+    end else if (msub_busy) begin
+      msub_elapsed <= msub_elapsed + 1;
+      if (msub_row_valid && unit_row_ready) msub_row <= msub_row + 1;
+      if (msub_elapsed + 1 == msub_latency) begin
+        msub_busy <= 1'b0;
+        msub_done_valid <= 1'b1;
+        msub_done.op <= NTRU_MSUB;
+        msub_done.size <= msub_now.size;
+        if (msub_row != msub_now.result.rows.size()) begin
+          $display("ERROR stand-in MSUB wrote %0d of %0d rows", msub_row,
+                   msub_now.result.rows.size());
+          errors++;
+        end
+      end
+    end
+  end
+
+  assign msub_row_valid = msub_busy && msub_now != null && msub_row < msub_now.result.rows.size();
+  assign msub_row_addr = msub_row_valid ? row_addr_t'(msub_now.result.base + msub_row) : '0;
+  assign msub_row_wdata = msub_row_valid ? msub_now.result.rows[msub_row] : '0;
+`endif
+
+  always_ff @(posedge clk) begin
+    if (unit_done_valid || msub_done_valid) void'(core_inflight.pop_front());
+  end
+
+  assign core_done_valid = unit_done_valid || msub_done_valid;
+  assign core_done = msub_done_valid ? msub_done : unit_done;
+
+  // row port: the loader before a case, the MSUB stand-in, then the reduction
+  always_comb begin
+    unit_row_valid = row_valid;
+    unit_row_write = row_write;
+    unit_row_addr = row_addr;
+    unit_row_wdata = row_wdata;
+    if (loading) begin
+      unit_row_valid = load_valid;
+      unit_row_write = 1'b1;
+      unit_row_addr = load_addr;
+      unit_row_wdata = load_data;
+    end else if (msub_row_valid) begin
+      unit_row_valid = 1'b1;
+      unit_row_write = 1'b1;
+      unit_row_addr = msub_row_addr;
+      unit_row_wdata = msub_row_wdata;
+    end
+  end
+  assign row_ready = unit_row_ready && !loading && !msub_row_valid && !msub_busy;
+
+  rf_ntru_core #(
+      .CFG(CFG)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .cmd_valid(unit_cmd_valid),
+      .cmd_ready(unit_cmd_ready),
+      .cmd(core_cmd),
+      .done_valid(unit_done_valid),
+      .done(unit_done),
+      .row_valid(unit_row_valid),
+      .row_ready(unit_row_ready),
+      .row_write(unit_row_write),
+      .row_addr(unit_row_addr),
+      .row_wdata(unit_row_wdata),
+      .row_rvalid(row_rvalid),
+      .row_rdata(row_rdata),
+      .f64_valid(f64_valid),
+      .f64_ready(f64_ready),
+      .f64(f64)
+  );
+
+  // the solver memory by the backdoor: bank {odd, even} parity of the row bits, row r >> 2
+  function automatic row_t read_row(int unsigned r);
+    logic odd;
+    logic even;
+    odd = ^(r & 32'h2aa);
+    even = ^(r & 32'h555);
+    unique case ({odd, even})
+      2'd0: return u_core.u_mem.g_bank[0].u_bank.g_flops.array[r>>2];
+      2'd1: return u_core.u_mem.g_bank[1].u_bank.g_flops.array[r>>2];
+      2'd2: return u_core.u_mem.g_bank[2].u_bank.g_flops.array[r>>2];
+      default: return u_core.u_mem.g_bank[3].u_bank.g_flops.array[r>>2];
+    endcase
+  endfunction
+
+  localparam int unsigned PIPES = CFG.fp_pipes;
+  logic [PIPES-1:0] fpu_valid;
+  logic [PIPES-1:0] fpu_ready;
+  rf_fpu_req_t fpu_req[PIPES];
+  logic [PIPES-1:0] fpu_rsp_valid;
+  logic [PIPES-1:0] fpu_rsp_leaf;
+  rf_fpu_rsp_t fpu_rsp[PIPES];
+  logic div_valid;
+  logic div_ready;
+  rf_fdiv_req_t div_req;
+  logic div_rsp_valid;
+  rf_fdiv_rsp_t div_rsp;
+  logic [PIPES-1:0] tw_req_valid;
+  logic [10:0] tw_index[PIPES];
+  rf_cplx_t tw_data[PIPES];
+  logic region_req_valid;
+  rf_region_req_t region_req;
+  logic leaf_mem_ready;
+  logic leaf_mem_rsp_valid;
+  rf_cplx_t leaf_mem_rsp;
+  logic coef_in_ready;
+  rf_fpu_req_t leaf_req[PIPES];
+  logic [PIPES-1:0] leaf_ready;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) leaf_req[p] = '0;
+  end
+
+  rf_fft #(
+      .CFG(CFG)
+  ) u_fft (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .cmd_valid(pass_valid),
+      .cmd_ready(pass_ready),
+      .cmd(pass_cmd),
+      .done_valid(pass_done_valid),
+      .done(pass_done),
+      .pass_valid(fpu_valid),
+      .pass_ready(fpu_ready),
+      .pass_req(fpu_req),
+      .rsp_valid(fpu_rsp_valid),
+      .rsp_leaf(fpu_rsp_leaf),
+      .rsp(fpu_rsp),
+      .div_valid(div_valid),
+      .div_ready(div_ready),
+      .div_req(div_req),
+      .div_rsp_valid(div_rsp_valid),
+      .div_rsp(div_rsp),
+      .tw_req_valid(tw_req_valid),
+      .tw_index(tw_index),
+      .tw_data(tw_data),
+      .region_req_valid(region_req_valid),
+      .region_req_ready(1'b1),
+      .region_req(region_req),
+      .region_rsp_valid(1'b0),
+      .region_rsp('0),
+      .leaf_mem_valid(1'b0),
+      .leaf_mem_ready(leaf_mem_ready),
+      .leaf_mem_req('0),
+      .leaf_mem_rsp_valid(leaf_mem_rsp_valid),
+      .leaf_mem_rsp(leaf_mem_rsp),
+      .coef_in_valid(1'b0),
+      .coef_in_ready(coef_in_ready),
+      .coef_in('0),
+      .coef_out_valid(k_valid),
+      .coef_out_ready(k_ready),
+      .coef_out(k),
+      .f64_in_valid(f64_valid),
+      .f64_in_ready(f64_ready),
+      .f64_in(f64)
+  );
+
+  rf_fpu #(
+      .CFG(CFG)
+  ) u_fpu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .pass_valid(fpu_valid),
+      .pass_ready(fpu_ready),
+      .pass_req(fpu_req),
+      .leaf_valid('0),
+      .leaf_ready(leaf_ready),
+      .leaf_req(leaf_req),
+      .rsp_valid(fpu_rsp_valid),
+      .rsp_leaf(fpu_rsp_leaf),
+      .rsp(fpu_rsp),
+      .div_valid(div_valid),
+      .div_ready(div_ready),
+      .div_req(div_req),
+      .div_rsp_valid(div_rsp_valid),
+      .div_rsp(div_rsp)
+  );
+
+  // rf_const twiddle port
+  rf_cplx_t gm[1024];
+  rf_cplx_t tw_pipe[PIPES][RF_TW_LATENCY];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      tw_pipe[p][0] <= tw_req_valid[p] ? gm[tw_index[p][9:0]] : '1;
+      for (int s = 1; s < RF_TW_LATENCY; s++) tw_pipe[p][s] <= tw_pipe[p][s-1];
+    end
+  end
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) tw_data[p] = tw_pipe[p][RF_TW_LATENCY-1];
+  end
+
+  initial begin
+    $readmemh("twiddles.hex", gm);
+    if (gm[0] !== '{re: 64'h3ff0_0000_0000_0000, im: 64'h0} || $isunknown(gm[1023]))
+      $fatal(1, "TEST FAILED: twiddle table twiddles.hex missing or short");
+  end
+`endif
+
+  function automatic void check_rows(rows_c want, string what);
+    for (int r = 0; r < want.rows.size(); r++) begin
+      checks++;
+      if ((read_row(want.base + r) & want.mask) !== (want.rows[r] & want.mask)) begin
+        if (errors < 20) begin
+          $display("ERROR %s row %0d seen %h expected %h", what, want.base + r,
+                   read_row(want.base + r), want.rows[r]);
+        end
+        errors++;
+      end
+    end
+  endfunction
+
   // trace and completion
 
   trace_c trace_due[$];
   int unsigned trace_at[$];
   int unsigned step_start;
   int unsigned step_cycles[$];
+  int unsigned step_passes[$];
+  int unsigned core_open_cycles = 0;
+  bit core_open = 1'b0;
   bit case_done = 1'b0;
+
+  // cycles of a step with a core operation open, the rest being passes and the sequencer's own
+  always_ff @(posedge clk) begin
+    if (core_cmd_valid && core_cmd_ready) core_open <= 1'b1;
+    else if (core_done_valid) core_open <= 1'b0;
+    if (core_open) core_open_cycles <= core_open_cycles + 1;
+    if (trace_valid && trace.kind == TRACE_STEP) core_open_cycles <= 0;
+    if (pass_done_valid && pass_inflight.size() != 0 && pass_inflight[0].op == RF_PASS_RDIV) begin
+      core_open_cycles <= 0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (trace_valid) begin
@@ -371,6 +703,7 @@ module tb_rf_ntru_babai;
       end
       if (trace.kind == TRACE_STEP) begin
         step_cycles.push_back(now - step_start);
+        step_passes.push_back(now - step_start - core_open_cycles - STEP_OWN);
         step_start <= now;
       end
     end
@@ -526,10 +859,30 @@ module tb_rf_ntru_babai;
     int unsigned started;
     int unsigned limit;
     read_case({dir, "/", name, ".txt"});
+`ifndef BABAI_UNITS
     foreach (mem[r]) mem[r] = '0;
     foreach (loads[i]) begin
       foreach (loads[i].rows[r]) mem[loads[i].base+r] = loads[i].rows[r];
     end
+`else
+    @(negedge clk);
+    loading = 1'b1;
+    foreach (loads[i]) begin
+      foreach (loads[i].rows[r]) begin
+        load_addr = row_addr_t'(loads[i].base + r);
+        load_data = loads[i].rows[r];
+        load_valid = 1'b1;
+        #2;
+        while (!unit_row_ready) begin
+          @(negedge clk);
+          #2;
+        end
+        @(negedge clk);
+      end
+    end
+    load_valid = 1'b0;
+    loading = 1'b0;
+`endif
     loads = {};
     @(negedge clk);
     start = start_cmd;
@@ -544,6 +897,7 @@ module tb_rf_ntru_babai;
     started = now;
     step_start = now;
     step_cycles = {};
+    step_passes = {};
     limit = now + TIMEOUT;
     while (!case_done && now < limit) @(negedge clk);
     if (!case_done) begin
@@ -566,6 +920,8 @@ module tb_rf_ntru_babai;
     $write("case %s: result %0d, %0d cycles, prologue %0d, steps", name, done_result,
            now - started, prologue_end - started);
     foreach (step_cycles[i]) $write(" %0d", step_cycles[i]);
+    $write(", passes");
+    foreach (step_passes[i]) $write(" %0d", step_passes[i]);
     $write("\n");
   endtask
 

@@ -1,9 +1,16 @@
 TEST_TARGETS += test-ntru-babai
 
 NTRU_BABAI_TB := -f $(ROOT)/rtl/ntru.f $(ROOT)/rtl/ntru/rf_ntru_babai.sv $(ROOT)/dv/unit/ntru_babai/tb_rf_ntru_babai.sv
+NTRU_BABAI_UNITS_TB := -f $(ROOT)/rtl/fft.f $(NTRU_BABAI_TB)
 
-.PHONY: test-ntru-babai
+.PHONY: test-ntru-babai test-ntru-babai-units
 
+# stand-ins of the op engine and rf_fft check every command field of the reduction
 test-ntru-babai:
 	$(PYTHON) $(ROOT)/dv/unit/ntru_babai/gen_cases.py --out $(BUILD)/ntru_babai/cases --seed 1
 	$(call rf_verilate,ntru_babai,$(NTRU_BABAI_TB),tb_rf_ntru_babai,,+cases=cases)
+
+# the same cases on rf_ntru_core, rf_fft and rf_fpu
+test-ntru-babai-units:
+	$(PYTHON) $(ROOT)/dv/unit/ntru_babai/gen_cases.py --out $(BUILD)/ntru_babai_units/cases --seed 1
+	$(call rf_verilate,ntru_babai_units,$(NTRU_BABAI_UNITS_TB),tb_rf_ntru_babai,-DBABAI_UNITS,+cases=cases)
