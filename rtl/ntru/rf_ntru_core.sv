@@ -35,6 +35,15 @@ module rf_ntru_core #(
   logic conv_done_valid;
   done_t conv_done;
   logic conv_busy;
+  logic msub_ready;
+  logic msub_done_valid;
+  done_t msub_done;
+  logic msub_busy;
+  logic [GROUP_ROWS-1:0] msub_rd_valid;
+  row_addr_t [GROUP_ROWS-1:0] msub_rd_row;
+  logic [GROUP_ROWS-1:0] msub_wr_valid;
+  row_addr_t [GROUP_ROWS-1:0] msub_wr_row;
+  row_t [GROUP_ROWS-1:0] msub_wr_data;
   logic [GROUP_ROWS-1:0] ntt_rd_valid;
   row_addr_t [GROUP_ROWS-1:0] ntt_rd_row;
   logic [GROUP_ROWS-1:0] ntt_wr_valid;
@@ -76,10 +85,10 @@ module rf_ntru_core #(
 
   // one operation at a time, on the sequencer of its kind
 
-  assign cmd_ready = ntt_ready && conv_ready;
-  assign busy = ntt_busy || conv_busy;
-  assign done_valid = ntt_done_valid || conv_done_valid;
-  assign done = conv_done_valid ? conv_done : ntt_done;
+  assign cmd_ready = ntt_ready && conv_ready && msub_ready;
+  assign busy = ntt_busy || conv_busy || msub_busy;
+  assign done_valid = ntt_done_valid || conv_done_valid || msub_done_valid;
+  assign done = conv_done_valid ? conv_done : msub_done_valid ? msub_done : ntt_done;
 
   rf_ntru_ntt #(
       .CFG(CFG),
@@ -89,7 +98,7 @@ module rf_ntru_core #(
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .cmd_valid(cmd_valid && conv_ready && ntt_op(cmd.op)),
+      .cmd_valid(cmd_valid && conv_ready && msub_ready && ntt_op(cmd.op)),
       .cmd_ready(ntt_ready),
       .cmd(cmd),
       .done_valid(ntt_done_valid),
@@ -120,7 +129,7 @@ module rf_ntru_core #(
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .cmd_valid(cmd_valid && ntt_ready && conv_op(cmd.op)),
+      .cmd_valid(cmd_valid && ntt_ready && msub_ready && conv_op(cmd.op)),
       .cmd_ready(conv_ready),
       .cmd(cmd),
       .done_valid(conv_done_valid),
@@ -141,6 +150,28 @@ module rf_ntru_core #(
       .lane_out_valid(ntt_busy ? '0 : lane_out_valid),
       .lane_out0(lane_out0),
       .lane_out1(lane_out1)
+  );
+
+  rf_ntru_msub #(
+      .CFG(CFG),
+      .cmd_t(cmd_t),
+      .done_t(done_t)
+  ) u_msub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .cmd_valid(cmd_valid && ntt_ready && conv_ready && msub_op(cmd.op)),
+      .cmd_ready(msub_ready),
+      .cmd(cmd),
+      .done_valid(msub_done_valid),
+      .done(msub_done),
+      .busy(msub_busy),
+      .rd_valid(msub_rd_valid),
+      .rd_row(msub_rd_row),
+      .rd_data(mem_rd_data),
+      .wr_valid(msub_wr_valid),
+      .wr_row(msub_wr_row),
+      .wr_data(msub_wr_data)
   );
 
   // lanes, shared by the two sequencers
@@ -199,6 +230,13 @@ module rf_ntru_core #(
       mem_wr_row   = conv_wr_row;
       mem_wr_data  = conv_wr_data;
     end
+    if (msub_busy) begin
+      mem_rd_valid = msub_rd_valid;
+      mem_rd_row   = msub_rd_row;
+      mem_wr_valid = msub_wr_valid;
+      mem_wr_row   = msub_wr_row;
+      mem_wr_data  = msub_wr_data;
+    end
     if (!busy) begin
       mem_rd_valid = {{(GROUP_ROWS - 1) {1'b0}}, accept && !row_write};
       mem_rd_row   = {{(GROUP_ROWS - 1) {row_addr_t'(0)}}, row_addr};
@@ -236,8 +274,12 @@ module rf_ntru_core #(
   assert property (@(posedge clk) disable iff (!rst_n) (ntt_rd_valid | ntt_wr_valid) != '0 |-> ntt_busy);
   a_conv_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (conv_rd_valid | conv_wr_valid) != '0 |-> conv_busy);
+  a_msub_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (msub_rd_valid | msub_wr_valid) != '0 |-> msub_busy);
   a_one_sequencer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ntt_busy && conv_busy));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {ntt_busy, conv_busy, msub_busy}
+  ) <= 1);
   a_lane_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !conv_busy |-> conv_lane_valid == '0);
   a_row_read :

@@ -200,10 +200,55 @@ package rf_ntru_pkg;
     endcase
   endfunction
 
-  // command accept to done, a function of the operation, logn and the word count only
+  // multiply-subtract: periods of four cycles, memory reads in phases 0 and 2 for the fetch and
+  // 1 for the result, writes in phase 3, and the result stages at fixed offsets from the last
+  // cycle of each word slot
+  localparam int unsigned MSUB_PERIOD = 4;
+  localparam int unsigned MSUB_READ_LATENCY = 2;
+  localparam int unsigned MSUB_READ_AT = 10;
+  localparam int unsigned MSUB_SUBTRACT_AT = MSUB_READ_AT + 3;
+  localparam int unsigned MSUB_WRITE_AT = MSUB_READ_AT + 6;
+  localparam int unsigned MSUB_TAIL = MSUB_PERIOD + 1 + MSUB_WRITE_AT;
+
+  // word slots of one row of y: a slot per word of f (or b) and the words above it up to the
+  // larger of the words of y over the shift and the words of the shifted product
+  function automatic int unsigned msub_slots(rf_ntru_op_e op, int unsigned words,
+                                             int unsigned words2, int unsigned shift);
+    int unsigned quotient;
+    int unsigned frame;
+    quotient = (shift * 16913) >> 19;
+    frame = words2 + ((op == NTRU_MSUB) ? 3 : 1);
+    return (words > quotient && words - quotient > frame) ? words - quotient : frame;
+  endfunction
+
+  function automatic int unsigned msub_cycles(rf_ntru_op_e op, int unsigned logn,
+                                              int unsigned words, int unsigned words2,
+                                              int unsigned shift);
+    int unsigned rows;
+    int unsigned prologue;
+    int unsigned slots;
+    int unsigned load;
+    int unsigned group;
+    rows = (logn >= 2) ? (1 << (logn - 2)) : 1;
+    prologue = (logn >= 4) ? 1 : 0;
+    slots = msub_slots(op, words, words2, shift);
+    if (op == NTRU_MSUB) begin
+      load  = (logn >= 4) ? rows / 2 : rows;
+      group = MSUB_PERIOD * (words2 * (rows + prologue) + slots - words2);
+    end else begin
+      load  = 0;
+      group = MSUB_PERIOD * slots;
+    end
+    return MSUB_TAIL + MSUB_PERIOD * load + rows * group;
+  endfunction
+
+  // command accept to done, a function of the operation, logn and the word counts, and for the
+  // multiply-subtract also of the shift
   function automatic int unsigned op_cycles(rf_ntru_op_e op, int unsigned logn,
-                                            int unsigned words = 0);
+                                            int unsigned words = 0, int unsigned words2 = 0,
+                                            int unsigned shift = 0);
     unique case (op)
+      NTRU_MSUB, NTRU_SUBSH: return msub_cycles(op, logn, words, words2, shift);
       NTRU_FWD: return 1 + logn * pass_cycles(logn, BFLY_PERIOD);
       NTRU_INV: return 1 + logn * pass_cycles(logn, BFLY_PERIOD) + pass_cycles(logn, POINT_PERIOD);
       NTRU_PMUL, NTRU_PSCALE: return 1 + pass_cycles(logn, POINT_PERIOD);

@@ -12,6 +12,8 @@ import argparse
 import random
 from pathlib import Path
 
+import cases_msub
+
 MAX_LOGN = 10
 ROOT_ORDER = 2 << MAX_LOGN
 R = 1 << 32
@@ -410,6 +412,7 @@ def build(seed, logns):
         script.op("fwd", logn, a=a_at, tw=tw_at)
         script.check(a_at, prime.evaluate(a), f"fwd after flush logn {logn}")
     residue_case(script, rng, Prime(prime_list(1)[0]), logns[-1], 3, flush_after=101)
+    cases_msub.add_cases(script, random.Random(seed + 100), logns)
     script.lines.append("end")
     return script, lane_vectors(rng, primes, 4000)
 

@@ -191,14 +191,19 @@ module tb_rf_ntru_core;
       fail($sformatf("op %0d at logn %0d: size flag %0d, expected %0d", request.op, request.logn,
                      done.size, size));
     end
-    // conversions take a latency set by logn and the word count
-    if (conv_op(request.op)) begin
+    // conversions take a latency set by logn and the word count, and the multiply-subtract
+    // one set by logn, both word counts and the shift
+    if (conv_op(request.op) || msub_op(request.op)) begin
       string key;
+      int unsigned expected;
       key = $sformatf("op %0d logn %2d words %3d", request.op, request.logn, request.words);
+      if (msub_op(request.op)) begin
+        key = {key, $sformatf(" words2 %3d shift %4d", request.words2, request.shift)};
+      end
+      expected = op_cycles(request.op, request.logn, request.words, request.words2, request.shift);
       conv_seen[key] = cycles;
-      if (cycles != op_cycles(request.op, request.logn, request.words)) begin
-        fail($sformatf("%s took %0d cycles, the schedule gives %0d", key, cycles,
-                       op_cycles(request.op, request.logn, request.words)));
+      if (cycles != expected) begin
+        fail($sformatf("%s took %0d cycles, the schedule gives %0d", key, cycles, expected));
       end
     end else if (cycles_seen[request.op][request.logn] == 0) begin
       cycles_seen[request.op][request.logn] = cycles;
@@ -227,7 +232,14 @@ module tb_rf_ntru_core;
       @(posedge clk);
       #0.1;
       if (done_valid) fail("done after a flush");
-      if (c > 0 && (dut.u_ntt.wr_valid != '0 || dut.u_conv.wr_valid != '0)) fail("memory write after a flush");
+      if (c > 0 && (dut.u_ntt.wr_valid != '0 || dut.u_conv.wr_valid != '0 || dut.u_msub.wr_valid != '0)) begin
+        fail("memory write after a flush");
+      end
+      if (c > 1 && (dut.u_msub.current != '0 || dut.u_msub.next != '0 || dut.u_msub.factor_issue != '0 ||
+                    dut.u_msub.factor_sign != '0 || dut.u_msub.sum_low != '0 || dut.u_msub.shifted != '0 ||
+                    dut.u_msub.write_data != '0 || dut.u_msub.mul_a != '0 || dut.u_msub.mul_b != '0)) begin
+        fail("multiply-subtract values held after a flush");
+      end
       if (c > 0 && (dut.u_ntt.hold_data != '0 || dut.u_ntt.hold_second != '0 || dut.u_ntt.data_q != '0 ||
                     dut.u_ntt.out_buf != '0 || dut.u_ntt.write_q != '0)) begin
         fail("residues held after a flush");
@@ -331,6 +343,33 @@ module tb_rf_ntru_core;
         request.scale = word_t'(scale);
         request.prime = prime;
         flush_op(request, after);
+      end else if (word == "msub") begin
+        int op;
+        int logn;
+        int a;
+        int b;
+        int y;
+        int words;
+        int words2;
+        int bits;
+        int shift;
+        int size;
+        int after;
+        rf_ntru_cmd_t request;
+        void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", op, logn, a, b, y, words, words2, bits,
+                      shift, size, after));
+        request = '0;
+        request.op = rf_ntru_op_e'(op);
+        request.logn = 4'(logn);
+        request.a = row_addr_t'(a);
+        request.b = row_addr_t'(b);
+        request.y = row_addr_t'(y);
+        request.words = WORDS_W'(words);
+        request.words2 = WORDS_W'(words2);
+        request.bits = BITS_W'(bits);
+        request.shift = BITS_W'(shift);
+        if (after != 0) flush_op(request, after);
+        else run_op(request, size[0]);
       end else begin
         fail({"unknown script word ", word});
         break;
