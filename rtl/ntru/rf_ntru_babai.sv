@@ -661,7 +661,7 @@ module rf_ntru_babai #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     core_done_valid && core_open && core_done.op == NTRU_MSUB |->
     op_elapsed == CYCLE_W'(op_cycles(
-      NTRU_MSUB, 32'(logm), 32'(words_now)
+      NTRU_MSUB, 32'(logm), 32'(words_now), 32'(job.fg_words), 32'(shift)
   )));
   a_step_count :
   assert property (@(posedge clk) disable iff (!rst_n || flush)

@@ -13,6 +13,7 @@ import random
 from pathlib import Path
 
 import cases_approx
+import cases_msub
 
 MAX_LOGN = 10
 ROOT_ORDER = 2 << MAX_LOGN
@@ -413,6 +414,7 @@ def build(seed, logns):
         script.check(a_at, prime.evaluate(a), f"fwd after flush logn {logn}")
     residue_case(script, rng, Prime(prime_list(1)[0]), logns[-1], 3, flush_after=101)
     cases_approx.add(script, seed, logns)
+    cases_msub.add_cases(script, random.Random(seed + 100), logns)
     script.lines.append("end")
     return script, lane_vectors(rng, primes, 4000)
 

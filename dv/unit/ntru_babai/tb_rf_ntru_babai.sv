@@ -285,7 +285,8 @@ module tb_rf_ntru_babai;
     if (row_valid && row_ready && row_write) mem[row_addr] <= row_wdata;
     if (core_cmd_valid && core_cmd_ready) begin
       core_now = core_inflight[$];
-      core_latency <= op_cycles(core_cmd.op, 32'(core_cmd.logn), 32'(core_cmd.words));
+      core_latency <= op_cycles(core_cmd.op, 32'(core_cmd.logn), 32'(core_cmd.words),
+                                32'(core_cmd.words2), 32'(core_cmd.shift));
       core_elapsed <= 1;
       beat_index <= 0;
       core_busy <= 1'b1;
@@ -403,75 +404,18 @@ module tb_rf_ntru_babai;
   logic unit_row_write;
   row_addr_t unit_row_addr;
   row_t unit_row_wdata;
-  logic msub_busy;
-  logic msub_done_valid;
-  rf_ntru_done_t msub_done;
-  logic msub_row_valid;
-  row_addr_t msub_row_addr;
-  row_t msub_row_wdata;
 
-`ifdef BABAI_CORE_MSUB
   assign unit_cmd_valid = core_cmd_valid;
   assign core_cmd_ready = unit_cmd_ready;
-  assign msub_busy = 1'b0;
-  assign msub_done_valid = 1'b0;
-  assign msub_done = '0;
-  assign msub_row_valid = 1'b0;
-  assign msub_row_addr = '0;
-  assign msub_row_wdata = '0;
-`else
-  // NTRU_MSUB is not in the op engine of this build: a stand-in writes the model's result
-  // through the row port after the latency of op_cycles
-  core_op_c msub_now;
-  int unsigned msub_elapsed;
-  int unsigned msub_latency;
-  int unsigned msub_row;
-
-  assign unit_cmd_valid = core_cmd_valid && core_cmd.op != NTRU_MSUB;
-  assign core_cmd_ready = (core_cmd.op == NTRU_MSUB) ? unit_cmd_ready && !msub_busy :
-      unit_cmd_ready && !msub_busy;
-
-  initial msub_busy = 1'b0;
-  initial msub_done_valid = 1'b0;
 
   always_ff @(posedge clk) begin
-    msub_done_valid <= 1'b0;
-    if (core_cmd_valid && core_cmd_ready && core_cmd.op == NTRU_MSUB) begin
-      msub_now = core_inflight[$];
-      msub_latency <= op_cycles(NTRU_MSUB, 32'(core_cmd.logn), 32'(core_cmd.words));
-      msub_elapsed <= 1;
-      msub_row <= 0;
-      msub_busy <= 1'b1;
-    end else if (msub_busy) begin
-      msub_elapsed <= msub_elapsed + 1;
-      if (msub_row_valid && unit_row_ready) msub_row <= msub_row + 1;
-      if (msub_elapsed + 1 == msub_latency) begin
-        msub_busy <= 1'b0;
-        msub_done_valid <= 1'b1;
-        msub_done.op <= NTRU_MSUB;
-        msub_done.size <= msub_now.size;
-        if (msub_row != msub_now.result.rows.size()) begin
-          $display("ERROR stand-in MSUB wrote %0d of %0d rows", msub_row,
-                   msub_now.result.rows.size());
-          errors++;
-        end
-      end
-    end
+    if (unit_done_valid) void'(core_inflight.pop_front());
   end
 
-  assign msub_row_valid = msub_busy && msub_now != null && msub_row < msub_now.result.rows.size();
-  assign msub_row_addr = msub_row_valid ? row_addr_t'(msub_now.result.base + msub_row) : '0;
-  assign msub_row_wdata = msub_row_valid ? msub_now.result.rows[msub_row] : '0;
-`endif
+  assign core_done_valid = unit_done_valid;
+  assign core_done = unit_done;
 
-  always_ff @(posedge clk) begin
-    if (unit_done_valid || msub_done_valid) void'(core_inflight.pop_front());
-  end
-
-  assign core_done_valid = unit_done_valid || msub_done_valid;
-  assign core_done = msub_done_valid ? msub_done : unit_done;
-
-  // row port: the loader before a case, the MSUB stand-in, then the reduction
+  // row port: the loader before a case, then the reduction
   always_comb begin
     unit_row_valid = row_valid;
     unit_row_write = row_write;
@@ -482,14 +426,9 @@ module tb_rf_ntru_babai;
       unit_row_write = 1'b1;
       unit_row_addr = load_addr;
       unit_row_wdata = load_data;
-    end else if (msub_row_valid) begin
-      unit_row_valid = 1'b1;
-      unit_row_write = 1'b1;
-      unit_row_addr = msub_row_addr;
-      unit_row_wdata = msub_row_wdata;
     end
   end
-  assign row_ready = unit_row_ready && !loading && !msub_row_valid && !msub_busy;
+  assign row_ready = unit_row_ready && !loading;
 
   rf_ntru_core #(
       .CFG(CFG)
