@@ -37,8 +37,8 @@ cover: smtbmc bitwuzla
 cover_conv: smtbmc bitwuzla
 
 [script]
-ntt: read_slang -D SYNTHESIS -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
-conv: read_slang -D SYNTHESIS -G CONV=1 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
+ntt: read_slang -D SYNTHESIS -f rtl/ntru_core.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
+conv: read_slang -D SYNTHESIS -G CONV=1 -f rtl/ntru_core.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 hierarchy -top rf_formal_ntru
 proc
 prep -top rf_formal_ntru
@@ -47,7 +47,7 @@ opt -fast
 
 [files]
 rtl/common.f rtl/common.f
-rtl/ntru.f rtl/ntru.f
+rtl/ntru_core.f rtl/ntru_core.f
 rtl/common rtl/common
 rtl/ntru rtl/ntru
 formal/ntru/rf_formal_ntru.sv formal/ntru/rf_formal_ntru.sv

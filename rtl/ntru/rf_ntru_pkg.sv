@@ -33,6 +33,11 @@ package rf_ntru_pkg;
   localparam int unsigned SCALE_GAP = 2;
   localparam int unsigned CONV_TAIL = 2 * ROUND_PERIOD + 2;
 
+  // approximations take the top ten words of a value, and a row of four coefficients reaches the
+  // stream after the read latency, the row buffer and four stages
+  localparam int unsigned APPROX_WORDS = 10;
+  localparam int unsigned APPROX_TAIL = 7;
+
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [ROW_WORDS-1:0][WORD_W-1:0] row_t;
@@ -200,18 +205,90 @@ package rf_ntru_pkg;
     endcase
   endfunction
 
-  // command accept to done, a function of the operation, logn and the word count only
+  // reads of a row group of the approximation: the top plane for the signs, then the planes from
+  // the lowest of the window, or the one plane of a one-word value
+  function automatic int unsigned approx_reads(int unsigned words);
+    int unsigned top;
+    top = (words < APPROX_WORDS) ? words : APPROX_WORDS;
+    return (top <= 1) ? 1 : top + 1;
+  endfunction
+
+  function automatic int unsigned approx_cycles(int unsigned logn, int unsigned words);
+    int unsigned reads;
+    int unsigned period;
+    int unsigned groups;
+    int unsigned coefs;
+    reads  = approx_reads(words);
+    period = (reads > ROW_WORDS) ? reads : ROW_WORDS;
+    groups = (logn >= 2) ? 1 << (logn - 2) : 1;
+    coefs  = (logn >= 2) ? ROW_WORDS : 1 << logn;
+    return (groups - 1) * period + reads + coefs + APPROX_TAIL;
+  endfunction
+
+
+  // multiply-subtract: periods of four cycles, memory reads in phases 0 and 2 for the fetch and
+  // 1 for the result, writes in phase 3, and the result stages at fixed offsets from the last
+  // cycle of each word slot
+  localparam int unsigned MSUB_PERIOD = 4;
+  localparam int unsigned MSUB_READ_LATENCY = 2;
+  localparam int unsigned MSUB_READ_AT = 10;
+  localparam int unsigned MSUB_SUBTRACT_AT = MSUB_READ_AT + 3;
+  localparam int unsigned MSUB_WRITE_AT = MSUB_READ_AT + 6;
+  localparam int unsigned MSUB_TAIL = MSUB_PERIOD + 1 + MSUB_WRITE_AT;
+
+  // word slots of one row of y: a slot per word of f (or b) and the words above it up to the
+  // larger of the words of y over the shift and the words of the shifted product
+  function automatic int unsigned msub_slots(rf_ntru_op_e op, int unsigned words,
+                                             int unsigned words2, int unsigned shift);
+    int unsigned quotient;
+    int unsigned frame;
+    quotient = (shift * 16913) >> 19;
+    frame = words2 + ((op == NTRU_MSUB) ? 3 : 1);
+    return (words > quotient && words - quotient > frame) ? words - quotient : frame;
+  endfunction
+
+  function automatic int unsigned msub_cycles(rf_ntru_op_e op, int unsigned logn,
+                                              int unsigned words, int unsigned words2,
+                                              int unsigned shift);
+    int unsigned rows;
+    int unsigned prologue;
+    int unsigned slots;
+    int unsigned load;
+    int unsigned group;
+    rows = (logn >= 2) ? (1 << (logn - 2)) : 1;
+    prologue = (logn >= 4) ? 1 : 0;
+    slots = msub_slots(op, words, words2, shift);
+    if (op == NTRU_MSUB) begin
+      load  = (logn >= 4) ? rows / 2 : rows;
+      group = MSUB_PERIOD * (words2 * (rows + prologue) + slots - words2);
+    end else begin
+      load  = 0;
+      group = MSUB_PERIOD * slots;
+    end
+    return MSUB_TAIL + MSUB_PERIOD * load + rows * group;
+  endfunction
+
+  // command accept to done, a function of the operation, logn and the word counts, and for the
+  // multiply-subtract also of the shift
   function automatic int unsigned op_cycles(rf_ntru_op_e op, int unsigned logn,
-                                            int unsigned words = 0);
+                                            int unsigned words = 0, int unsigned words2 = 0,
+                                            int unsigned shift = 0);
     unique case (op)
+      NTRU_MSUB, NTRU_SUBSH: return msub_cycles(op, logn, words, words2, shift);
       NTRU_FWD: return 1 + logn * pass_cycles(logn, BFLY_PERIOD);
       NTRU_INV: return 1 + logn * pass_cycles(logn, BFLY_PERIOD) + pass_cycles(logn, POINT_PERIOD);
-      NTRU_PMUL, NTRU_PSCALE: return 1 + pass_cycles(logn, POINT_PERIOD);
+      NTRU_PMUL, NTRU_PSCALE, NTRU_LIFT: return 1 + pass_cycles(logn, POINT_PERIOD);
+      NTRU_NORM: return 1 + pass_cycles((logn >= 1) ? logn - 1 : 0, POINT_PERIOD);
+      NTRU_APPROX: return approx_cycles(logn, words);
+      // the whole memory, with logn given as MAX_LOGN of the build
+      NTRU_CLEAR: return (2 << logn) / BANKS + 1;
       default: return ROUND_PERIOD * conv_rounds(op, logn, words) + CONV_TAIL;
     endcase
   endfunction
 
-  // reduction of one depth (rf_ntru_babai), placed here until that unit adds its own block
+  // babai reduction of one depth of the ascent
+  localparam int unsigned REDUCE_STEP_W = 10;
+
   typedef struct packed {
     logic [3:0] logn;
     logic [3:0] depth;
@@ -224,7 +301,7 @@ package rf_ntru_pkg;
     logic [BITS_W-1:0] lift_bits;
     logic [BITS_W-1:0] lo;
     logic [BITS_W-1:0] hi;
-    logic [9:0] steps;
+    logic [REDUCE_STEP_W-1:0] steps;
   } rf_ntru_reduce_t;
 
   typedef struct packed {

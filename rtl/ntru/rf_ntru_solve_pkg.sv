@@ -113,8 +113,8 @@ package rf_ntru_solve_pkg;
   endfunction
 
   function automatic int unsigned step_cost(rf_ntru_op_e op, int unsigned logn,
-                                            int unsigned words = 0);
-    return op_cycles(op, logn, words) + OP_GAP;
+                                            int unsigned words = 0, int unsigned words2 = 0);
+    return op_cycles(op, logn, words, words2) + OP_GAP;
   endfunction
 
   function automatic int unsigned fg_primes(int unsigned logn, int unsigned depth);
@@ -179,7 +179,7 @@ package rf_ntru_solve_pkg;
   function automatic int unsigned top_cycles(int unsigned logn);
     int unsigned words;
     words = big_words(logn, logn);
-    return 2 * words + KQ_ROWS + 1 + 2 * step_cost(NTRU_MSUB, 0, words) + 1;
+    return 2 * words + KQ_ROWS + 1 + 2 * step_cost(NTRU_MSUB, 0, words, fg_words(logn, logn)) + 1;
   endfunction
 
   // F and G of depth d + 1 moved to the rows of depth d

@@ -167,8 +167,8 @@ module tb_rf_ntru_ctrl;
   logic [3:0] sched_depth_q[2];
 
   always @(posedge clk) begin
-    prime_req_q[0] <= prime_req;
-    prime_req_q[1] <= prime_req_q[0];
+    prime_req_q[0]   <= prime_req;
+    prime_req_q[1]   <= prime_req_q[0];
     sched_depth_q[0] <= sched_req.depth;
     sched_depth_q[1] <= sched_depth_q[0];
   end
@@ -182,10 +182,10 @@ module tb_rf_ntru_ctrl;
   int unsigned core_left = 0;
   logic [1:0] row_read_q = '0;
 
-  assign core_cmd_ready = core_left == 0 && !core_done_valid;
-  assign core_row_ready = core_left == 0 && !core_cmd_valid;
+  assign core_cmd_ready  = core_left == 0 && !core_done_valid;
+  assign core_row_ready  = core_left == 0 && !core_cmd_valid;
   assign core_row_rvalid = row_read_q[1];
-  assign core_row_rdata = '0;
+  assign core_row_rdata  = '0;
 
   always @(posedge clk) begin
     core_done_valid <= 1'b0;
@@ -195,9 +195,21 @@ module tb_rf_ntru_ctrl;
       if (core_left == 1) core_done_valid <= 1'b1;
     end
     if (core_cmd_valid && core_cmd_ready) begin
-      core_left <= op_cycles(core_cmd.op, 32'(core_cmd.logn), 32'(core_cmd.words)) - 1;
+      core_left <= op_cycles(
+          core_cmd.op,
+          32'(core_cmd.logn),
+          32'(core_cmd.words),
+          32'(core_cmd.words2),
+          32'(core_cmd.shift)
+      ) - 1;
       core_done.op <= core_cmd.op;
-      if (op_cycles(core_cmd.op, 32'(core_cmd.logn), 32'(core_cmd.words)) == 1)
+      if (op_cycles(
+              core_cmd.op,
+              32'(core_cmd.logn),
+              32'(core_cmd.words),
+              32'(core_cmd.words2),
+              32'(core_cmd.shift)
+          ) == 1)
         core_done_valid <= 1'b1;
       $fdisplay(log_fd, "CMD %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
                 core_cmd.op, core_cmd.logn, core_cmd.a, core_cmd.b, core_cmd.y, core_cmd.tw,
@@ -242,9 +254,11 @@ module tb_rf_ntru_ctrl;
     if (reduce_left > 0) begin
       reduce_left <= reduce_left - 1;
       if (reduce_left == 1) begin
-        reduce_done_valid  <= 1'b1;
+        reduce_done_valid <= 1'b1;
         reduce_done.result <= rf_pkg::RF_SOLVE_OK;
-        reduce_done.words  <= WORDS_W'(rf_ntru_map_pkg::sched_of(32'(logn_now), 32'(reduce.depth)).fg_big_words);
+        reduce_done.words <= WORDS_W'(rf_ntru_map_pkg::sched_of(
+            32'(logn_now), 32'(reduce.depth)
+        ).fg_big_words);
       end
     end
     if (reduce_valid && reduce_ready) begin
@@ -258,14 +272,29 @@ module tb_rf_ntru_ctrl;
   // row jobs, so that the replay can copy rows that this stand-in reads back as zero
   always @(posedge clk) begin
     if (dut.job_valid)
-      $fdisplay(log_fd, "JOB %0d %0d %0d %0d %0d %0d", dut.job_kind, dut.job_base0,
-                dut.job_base1, dut.job_dest0, dut.job_dest1, dut.job_rows);
+      $fdisplay(
+          log_fd,
+          "JOB %0d %0d %0d %0d %0d %0d",
+          dut.job_kind,
+          dut.job_base0,
+          dut.job_base1,
+          dut.job_dest0,
+          dut.job_dest1,
+          dut.job_rows
+      );
   end
 
   always @(posedge clk) begin
     if (trace_valid)
-      $fdisplay(log_fd, "TRACE %0d %0d %0d %0d %0d", trace.kind, trace.depth, trace.base_f,
-                trace.base_g, trace.words);
+      $fdisplay(
+          log_fd,
+          "TRACE %0d %0d %0d %0d %0d",
+          trace.kind,
+          trace.depth,
+          trace.base_f,
+          trace.base_g,
+          trace.words
+      );
   end
 
   // one case: logn then 2n coefficients, f first
@@ -289,7 +318,7 @@ module tb_rf_ntru_ctrl;
       while (stall != 0 && $urandom_range(3) == 0) @(negedge clk);
       small_in_valid = 1'b1;
       small_in.value = 16'(value);
-      small_in.last = i == 2 * n - 1;
+      small_in.last  = i == 2 * n - 1;
       $fdisplay(log_fd, "IN %0d", value);
       do @(posedge clk); while (!small_in_ready);
       @(negedge clk);

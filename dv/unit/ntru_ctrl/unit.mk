@@ -1,3 +1,5 @@
+LINT_BUILDS += rtl/ntru.f:rf_ntru
+ELAB_TOPS += rtl/ntru.f:rf_ntru
 TEST_TARGETS += test-ntru-ctrl
 TEST_SLOW_TARGETS += test-ntru-ctrl-slow
 
