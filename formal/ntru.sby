@@ -2,13 +2,17 @@
 # addresses and primes of the two copies are free, and only the kind, logn 2 and timing of
 # their commands are shared.
 # bmc: smtbmc bitwuzla to 80 cycles, past the longest NTT operation (inverse, 60 cycles).
-# cover: smtbmc bitwuzla to 80 cycles, each of the four NTT operations completed.
+# cover: smtbmc bitwuzla to 80 cycles, each of the six NTT operations completed.
 # bmc_conv: smtbmc bitwuzla to 130 cycles, bounded, for rf_ntru_conv, whose two copies also share
 # the word count (1 to 3, or 0 to 3 for the twiddle build and a CRT step) and have free lane
 # results and bounds. 130 cycles are past the longest conversion (twiddle build, 122 cycles), so
 # every conversion started from reset ends inside the bound. abc pdr does not finish this harness
 # reliably within 900 s, so it has no prove task.
 # cover_conv: smtbmc bitwuzla to 130 cycles, each of the four conversions completed.
+# prove_approx: abc pdr, unbounded, rf_ntru_approx with the stream taken every cycle. The two
+# copies share the word count (any count of at least 1) and read free memory data.
+# cover_approx: smtbmc bitwuzla to 40 cycles, an approximation of one word and one of more than
+# ten words completed.
 
 [tasks]
 prove ntt
@@ -16,6 +20,8 @@ bmc ntt
 cover ntt
 bmc_conv conv
 cover_conv conv
+prove_approx approx
+cover_approx approx
 
 [options]
 prove: mode prove
@@ -27,6 +33,9 @@ cover: mode cover
 cover: depth 80
 cover_conv: mode cover
 cover_conv: depth 130
+prove_approx: mode prove
+cover_approx: mode cover
+cover_approx: depth 40
 timeout 3000
 
 [engines]
@@ -35,10 +44,13 @@ bmc: smtbmc bitwuzla
 bmc_conv: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 cover_conv: smtbmc bitwuzla
+prove_approx: abc pdr
+cover_approx: smtbmc bitwuzla
 
 [script]
 ntt: read_slang -D SYNTHESIS -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 conv: read_slang -D SYNTHESIS -G CONV=1 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
+approx: read_slang -D SYNTHESIS -G APPROX=1 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 hierarchy -top rf_formal_ntru
 proc
 prep -top rf_formal_ntru

@@ -3,7 +3,8 @@ module rf_formal_ntru
 #(
     parameter int unsigned LOGN = 2,
     parameter int unsigned WORDS_LIMIT = 3,
-    parameter bit CONV = 1'b0
+    parameter bit CONV = 1'b0,
+    parameter bit APPROX = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,8 +24,8 @@ module rf_formal_ntru
 
   // two copies of one sequencer that share the kind, logn, word count and timing of every
   // command but nothing else: operands, addresses, primes, bounds and the memory and lane data
-  // they read are free in each copy. CONV picks rf_ntru_conv, else rf_ntru_ntt and the
-  // multipliers.
+  // they read are free in each copy. CONV picks rf_ntru_conv, APPROX rf_ntru_approx with the
+  // stream taken every cycle, else rf_ntru_ntt and the multipliers.
   logic [1:0] cmd_ready;
   logic [1:0] done_valid;
   rf_ntru_done_t [1:0] done;
@@ -33,13 +34,21 @@ module rf_formal_ntru
   logic [1:0] conv_done_valid;
   rf_ntru_done_t [1:0] conv_done;
   logic [1:0] conv_busy;
+  logic [1:0] approx_ready;
+  logic [1:0] approx_done_valid;
+  rf_ntru_done_t [1:0] approx_done;
+  logic [1:0] approx_busy;
+  logic [1:0] f64_valid;
+  logic [1:0] f64_last;
   logic ntt_valid;
   logic conv_valid;
+  logic approx_valid;
 
-  assign ntt_valid  = cmd_valid && !CONV;
+  assign ntt_valid = cmd_valid && !CONV && !APPROX;
   assign conv_valid = cmd_valid && CONV;
+  assign approx_valid = cmd_valid && APPROX;
 
-  for (genvar c = 0; c < 2 && !CONV; c++) begin : g_copy
+  for (genvar c = 0; c < 2 && !CONV && !APPROX; c++) begin : g_copy
     logic [GROUP_ROWS-1:0] rd_valid;
     row_addr_t [GROUP_ROWS-1:0] rd_row;
     logic [GROUP_ROWS-1:0] wr_valid;
@@ -121,11 +130,37 @@ module rf_formal_ntru
     );
   end
 
+  for (genvar c = 0; c < 2 && APPROX; c++) begin : g_approx
+    logic [GROUP_ROWS-1:0] rd_valid;
+    row_addr_t [GROUP_ROWS-1:0] rd_row;
+    rf_pkg::rf_f64_beat_t f64;
+
+    rf_ntru_approx u_approx (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(flush),
+        .cmd_valid(approx_valid),
+        .cmd_ready(approx_ready[c]),
+        .cmd(cmd[c]),
+        .done_valid(approx_done_valid[c]),
+        .done(approx_done[c]),
+        .busy(approx_busy[c]),
+        .rd_valid(rd_valid),
+        .rd_row(rd_row),
+        .rd_data(rd_data[c]),
+        .f64_valid(f64_valid[c]),
+        .f64_ready(1'b1),
+        .f64(f64)
+    );
+
+    assign f64_last[c] = f64.last;
+  end
+
   // two multipliers started together on free operands
-  logic [1:0] mont_out_valid;
+  logic  [1:0] mont_out_valid;
   word_t [1:0] mont_y;
 
-  for (genvar c = 0; c < 2 && !CONV; c++) begin : g_mont
+  for (genvar c = 0; c < 2 && !CONV && !APPROX; c++) begin : g_mont
     rf_ntru_mont u_mont (
         .clk(clk),
         .rst_n(rst_n),
@@ -139,18 +174,27 @@ module rf_formal_ntru
     );
   end
 
-  if (CONV) begin : g_ntt_off
+  if (CONV || APPROX) begin : g_ntt_off
     assign cmd_ready = '0;
     assign done_valid = '0;
     assign done = '0;
     assign busy = '0;
     assign mont_out_valid = '0;
     assign mont_y = '0;
-  end else begin : g_conv_off
+  end
+  if (!CONV) begin : g_conv_off
     assign conv_ready = '0;
     assign conv_done_valid = '0;
     assign conv_done = '0;
     assign conv_busy = '0;
+  end
+  if (!APPROX) begin : g_approx_off
+    assign approx_ready = '0;
+    assign approx_done_valid = '0;
+    assign approx_done = '0;
+    assign approx_busy = '0;
+    assign f64_valid = '0;
+    assign f64_last = '0;
   end
 
   // reset in the first cycle
@@ -162,8 +206,13 @@ module rf_formal_ntru
     if (!started) assume (!rst_n);
     if (cmd_valid) begin
       assume (cmd[0].op == cmd[1].op && 32'(cmd[0].logn) == LOGN && cmd[1].logn == cmd[0].logn);
-      assume (cmd[0].words == cmd[1].words && 32'(cmd[0].words) <= WORDS_LIMIT);
-      assume (conv_op(cmd[0].op) == CONV);
+      assume (cmd[0].words == cmd[1].words);
+      if (!APPROX) assume (32'(cmd[0].words) <= WORDS_LIMIT);
+      if (CONV)
+        assume (conv_op(cmd[0].op));
+        else if (APPROX)
+          assume (cmd[0].op == NTRU_APPROX && cmd[0].words != '0);
+          else assume (ntt_op(cmd[0].op));
       // a residue and a centering take at least one word
       if (cmd[0].op == NTRU_RESIDUE || cmd[0].op == NTRU_CENTER) assume (cmd[0].words != '0);
     end
@@ -175,6 +224,8 @@ module rf_formal_ntru
   rf_ntru_op_e op_q;
   rf_ntru_op_e conv_op_q;
   words_t words_q;
+  logic [7:0] approx_elapsed;
+  words_t approx_words_q;
   logic [MONT_LATENCY-1:0] history;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,6 +235,8 @@ module rf_formal_ntru
       conv_elapsed <= '0;
       conv_op_q <= NTRU_TWIDDLE;
       words_q <= '0;
+      approx_elapsed <= '0;
+      approx_words_q <= '0;
       history <= '0;
     end else begin
       if (cmd_valid && cmd_ready[0]) begin
@@ -198,6 +251,12 @@ module rf_formal_ntru
         words_q <= cmd[0].words;
       end else if (conv_busy[0]) begin
         conv_elapsed <= conv_elapsed + 8'd1;
+      end
+      if (approx_valid && approx_ready[0]) begin
+        approx_elapsed <= 8'd1;
+        approx_words_q <= cmd[0].words;
+      end else if (approx_busy[0]) begin
+        approx_elapsed <= approx_elapsed + 8'd1;
       end
       history <= {history[MONT_LATENCY-2:0], mont_valid};
     end
@@ -216,8 +275,16 @@ module rf_formal_ntru
       if (conv_done_valid[0] && !flush) begin
         assert (32'(conv_elapsed) == op_cycles(conv_op_q, LOGN, 32'(words_q)));
       end
+      assert (approx_done_valid[0] == approx_done_valid[1]);
+      assert (approx_ready[0] == approx_ready[1]);
+      assert (approx_busy[0] == approx_busy[1]);
+      assert (f64_valid[0] == f64_valid[1]);
+      if (f64_valid[0]) assert (f64_last[0] == f64_last[1]);
+      if (approx_done_valid[0] && !flush) begin
+        assert (32'(approx_elapsed) == op_cycles(NTRU_APPROX, LOGN, 32'(approx_words_q)));
+      end
       assert (mont_out_valid[0] == mont_out_valid[1]);
-      if (!CONV) assert (mont_out_valid[0] == history[MONT_LATENCY-1]);
+      if (!CONV && !APPROX) assert (mont_out_valid[0] == history[MONT_LATENCY-1]);
     end
   end
 
@@ -225,8 +292,16 @@ module rf_formal_ntru
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       for (int o = 0; o < 4; o++) begin
-        if (!CONV) cover (done_valid[0] && done[0].op == rf_ntru_op_e'(o));
-        else cover (conv_done_valid[0] && conv_done[0].op == rf_ntru_op_e'(o + 4));
+        if (CONV) cover (conv_done_valid[0] && conv_done[0].op == rf_ntru_op_e'(o + 4));
+        else if (!APPROX) cover (done_valid[0] && done[0].op == rf_ntru_op_e'(o));
+      end
+      if (!CONV && !APPROX) begin
+        cover (done_valid[0] && done[0].op == NTRU_NORM);
+        cover (done_valid[0] && done[0].op == NTRU_LIFT);
+      end
+      if (APPROX) begin
+        cover (approx_done_valid[0] && approx_words_q == words_t'(1));
+        cover (approx_done_valid[0] && approx_words_q > words_t'(APPROX_WORDS));
       end
     end
   end

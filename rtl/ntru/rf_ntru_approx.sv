@@ -434,7 +434,8 @@ module rf_ntru_approx #(
   ));
   a_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && cmd_ready |-> cmd.op == NTRU_APPROX && cmd.words != '0 && 32'(cmd.logn) <= CFG.max_logn);
+    cmd_valid && cmd_ready |->
+    cmd.op == NTRU_APPROX && cmd.words != '0 && cmd.logn != '0 && 32'(cmd.logn) <= CFG.max_logn);
   a_read_room :
   assert property (@(posedge clk) disable iff (!rst_n) pending[READ_LATENCY-1] |-> row_room);
   a_buffer_free :

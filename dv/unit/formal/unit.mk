@@ -53,3 +53,4 @@ formal-ntru:
 	$(call rf_sby,ntru,bmc)
 	$(call rf_sby,ntru,bmc_conv)
 	$(call rf_sby,ntru,cover_conv)
+	$(call rf_sby,ntru,prove_approx cover_approx)
