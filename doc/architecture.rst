@@ -659,11 +659,13 @@ be below p (asserted). All results below are modulo p.
 Ports and commands of rf_ntru
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``rf_ntru`` holds the memory, the lanes and two sequencers. ``rf_ntru_ntt``
-runs the transforms and pointwise products, and ``rf_ntru_conv`` runs the
-twiddle build and the conversions between words and residues. A command goes
-to the sequencer of its operation, and the lanes and memory ports follow the
-busy sequencer. One operation runs at a time.
+``rf_ntru`` holds the memory, the lanes and the sequencers. ``rf_ntru_ntt``
+runs the transforms, pointwise products and pairings, ``rf_ntru_conv`` runs
+the twiddle build and the conversions between words and residues,
+``rf_ntru_approx`` streams the binary64 approximations, and ``rf_ntru_clear``
+zeroes the memory. A command goes to the sequencer of its operation, and the
+lanes and memory ports follow the busy sequencer. One operation runs at a
+time. The module is ``rf_ntru_core`` in ``rtl/ntru``.
 
 .. list-table::
    :header-rows: 1
@@ -692,6 +694,11 @@ busy sequencer. One operation runs at a time.
    * - ``row_rvalid``, ``row_rdata``
      - out
      - Read data of the row port, two cycles after the request
+   * - ``f64_valid``, ``f64_ready``, ``f64``
+     - out, in, out
+     - Approximation stream (``rf_f64_beat_t``, a type parameter), one
+       binary64 value a beat, coefficient 0 first, ``last`` on coefficient
+       n - 1
 
 .. list-table::
    :header-rows: 1
@@ -700,14 +707,17 @@ busy sequencer. One operation runs at a time.
    * - Field
      - Content
    * - ``op``
-     - One of the eight operations below
+     - One of the operations below
    * - ``logn``
-     - 2 to ``MAX_LOGN`` (asserted)
+     - 2 to ``MAX_LOGN``, or 1 to ``MAX_LOGN`` for ``NTRU_NORM``,
+       ``NTRU_LIFT`` and ``NTRU_APPROX`` (asserted). Ignored by
+       ``NTRU_CLEAR``.
    * - ``a``, ``b``, ``y``, ``tw``
      - Base rows of the operands, the result and the twiddle table or product
        vector
    * - ``words``
-     - Word count W of ``NTRU_RESIDUE``, step index j of ``NTRU_CRT``, prime
+     - Word count W of ``NTRU_RESIDUE`` and ``NTRU_APPROX``, step index j of
+       ``NTRU_CRT``, prime
        count K of ``NTRU_CENTER`` (9 bits)
    * - ``bits``
      - Bound B of ``NTRU_CENTER`` (14 bits)
@@ -741,7 +751,8 @@ Residues are plain values (x mod p), not in Montgomery form. The NTT is
 linear and keeps the form, so a forward transform of ``NTRU_RESIDUE`` output
 gives plain NTT values. ``NTRU_PMUL`` of two plain operands gives a b R^-1,
 which ``NTRU_PSCALE`` by R^2 mod p (prime word 2) corrects where a plain
-product is needed.
+product is needed. The pairings ``NTRU_NORM`` and ``NTRU_LIFT`` scale their
+products by R^-1 in the same way.
 
 Operand rules, all asserted at the command:
 
@@ -752,7 +763,12 @@ Operand rules, all asserted at the command:
 * Every operation except ``NTRU_CENTER`` needs 2^30 < p < 2^31, which every
   prime of the list meets, because the digit reduction subtracts p once and
   TW[0] = R mod p is formed as 2^32 - 2p or 2^32 - 3p.
-* ``NTRU_RESIDUE`` and ``NTRU_CENTER`` need a word count of at least 1.
+* ``NTRU_RESIDUE``, ``NTRU_CENTER`` and ``NTRU_APPROX`` need a word count of
+  at least 1.
+* A plane of degree below 4 takes one row. ``NTRU_NORM`` needs ``a`` on a
+  multiple of its plane of degree n and ``y`` on a multiple of the plane of
+  degree n/2. ``NTRU_LIFT`` needs ``a`` on a multiple of the plane of degree
+  n/2 and ``b`` and ``y`` on a multiple of the plane of degree n.
 
 Operations
 ~~~~~~~~~~
@@ -790,6 +806,22 @@ Operations
      - The centered value of the K word planes at ``a`` with P = P_K at
        ``b``, written as W = floor(B/31) + 1 planes at ``y``. ``done.size`` is
        set when a coefficient does not fit B bits. ``prime`` is not used.
+   * - ``NTRU_NORM``
+     - y[i] = mont(a[2i], a[2i + 1]) for i < n/2, the field norm of an NTT
+       plane of degree n as an NTT plane of degree n/2 (doc/falcon_math.rst,
+       "Solver arithmetic"). ``y`` may equal ``a``.
+   * - ``NTRU_LIFT``
+     - y[j] = mont(a[j >> 1], b[j ^ 1]) for j < n, with ``a`` an NTT plane of
+       degree n/2, the lift a(x^2) b(-x) in NTT form. ``y`` may equal ``b`` or
+       be disjoint from ``a`` and ``b``.
+   * - ``NTRU_APPROX``
+     - For every coefficient of the W word planes at ``a``, from coefficient
+       0, the binary64 nearest to floor(x / 2^(31 (W - T))), ties to even,
+       with T = min(10, W), on the stream (doc/falcon_math.rst, "Babai
+       reduction"). Bit 30 of the top word is the sign, bit 31 of every word
+       is ignored, and a zero value gives +0.
+   * - ``NTRU_CLEAR``
+     - Zero in every row of the solver memory
 
 The transforms follow the NTT of doc/falcon_math.rst with p for q. The
 forward transform is Cooley-Tukey with its output in bit-reversed order, and
@@ -822,6 +854,15 @@ for a pointwise pass), so the next pass reads only rows already written. A
 pass takes G = max(1, n/16) groups. ``NTRU_FWD`` has logn passes and
 ``NTRU_INV`` has logn butterfly passes and one scale pass.
 
+``NTRU_NORM`` and ``NTRU_LIFT`` are pointwise passes with other addressing,
+one group for each four rows of the result. A group k of ``NTRU_NORM`` reads
+rows 8k to 8k + 3 of ``a`` in phase 0 and rows 8k + 4 to 8k + 7 in phase 1,
+and writes rows 4k to 4k + 3 of ``y``. A group of ``NTRU_LIFT`` reads rows
+2k and 2k + 1 of ``a`` in phase 0 and rows 4k to 4k + 3 of ``b`` in phase 1.
+Each read phase takes consecutive rows from a multiple of their count, so no
+bank sees two requests. Products beyond the degree of the result are not
+issued, and their words of the last row are written as zero.
+
 Conversion schedule
 ~~~~~~~~~~~~~~~~~~~
 
@@ -845,6 +886,35 @@ Below n = 16 a group holds n coefficients and the other items idle.
   (x > (P - 1)/2), and then v = x - sign P word by word in K more rounds.
   Words i with 31 i <= B are written, and every bit of the value at or above
   bit B must equal the sign, or ``done.size`` is set.
+
+Approximation stream
+~~~~~~~~~~~~~~~~~~~~
+
+``rf_ntru_approx`` reads one row a cycle on memory port 0 and handles the four
+coefficients of a row together. A group reads the top plane W - 1 for the
+signs and then the planes W - T to W - 1 from the lowest, R = T + 1 reads,
+or the single plane when T = 1 (R = 1). Groups start every P = max(R, 4)
+cycles, so the stream carries one value a cycle for T up to 3 and four values
+every T + 1 cycles above that.
+
+Each word becomes a word of the magnitude as it arrives. A negative value is
+complemented and 1 is added, the carry moving up while the words below are
+zero. For every coefficient the unit keeps the three words that start at the
+highest nonzero word of the magnitude and a sticky bit of the nonzero words
+below them. Three words of 31 bits always hold the 53 bits of the mantissa and
+the rounding bit. At the last read of a group the four windows move to a row
+buffer, which feeds the rounding pipeline one coefficient a cycle: the leading
+zero count of the top word, the shift of the 93-bit window, the round to
+nearest even with the carry into the exponent, and the output register. The
+31-bit increment of the negation and the 53-bit increment of the rounding sit
+in different stages.
+
+A cycle with ``f64_valid`` high and ``f64_ready`` low holds the windows, the
+row buffer and the rounding pipeline. Rows already requested wait in a FIFO of
+four rows, and a read is issued only while the FIFO has room for it and the
+reads in flight, so nothing is lost and the stream resumes where it stopped.
+A stall lengthens the operation by at least its own cycles, and the latency of
+the table below holds only while ``f64_ready`` stays high.
 
 Latency of rf_ntru
 ~~~~~~~~~~~~~~~~~~
@@ -876,6 +946,15 @@ G = max(1, n/16):
      - 16 G K + 18
    * - K CRT steps and the centering
      - 8 G K (K + 3) + 18 (K + 1)
+   * - ``NTRU_NORM``
+     - 1 + 8 max(1, n/32) + 13
+   * - ``NTRU_LIFT``
+     - 1 + 8 G + 13
+   * - ``NTRU_APPROX``
+     - (max(1, n/4) - 1) P + R + min(4, n) + 7, with R and P as in
+       Approximation stream, while ``f64_ready`` stays high
+   * - ``NTRU_CLEAR``
+     - 2^(MAX_LOGN+1) / 4 + 1, 513 at ``MAX_LOGN`` 10 and 257 at 9
 
 .. list-table::
    :header-rows: 1
@@ -962,9 +1041,97 @@ G = max(1, n/16):
      - 5,174
      - 9,288
 
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 16 16 16 14
+
+   * - logn
+     - NORM
+     - LIFT
+     - APPROX, W = 1
+     - APPROX, W = 2
+     - APPROX, W = 5
+     - APPROX, W >= 10
+   * - 1
+     - 22
+     - 22
+     - 10
+     - 12
+     - 15
+     - 20
+   * - 2
+     - 22
+     - 22
+     - 12
+     - 14
+     - 17
+     - 22
+   * - 3
+     - 22
+     - 22
+     - 16
+     - 18
+     - 23
+     - 33
+   * - 4
+     - 22
+     - 22
+     - 24
+     - 26
+     - 35
+     - 55
+   * - 5
+     - 22
+     - 30
+     - 40
+     - 42
+     - 59
+     - 99
+   * - 6
+     - 30
+     - 46
+     - 72
+     - 74
+     - 107
+     - 187
+   * - 7
+     - 46
+     - 78
+     - 136
+     - 138
+     - 203
+     - 363
+   * - 8
+     - 78
+     - 142
+     - 264
+     - 266
+     - 395
+     - 715
+   * - 9
+     - 142
+     - 270
+     - 520
+     - 522
+     - 779
+     - 1,419
+   * - 10
+     - 270
+     - 526
+     - 1,032
+     - 1,034
+     - 1,547
+     - 2,827
+
 The testbench checks the cycle count of every command against these figures,
 at logn 2 to 8 in ``make test-ntru`` and at logn 9 and 10 in
-``make test-ntru-slow``. The RESIDUE column gives 8 G, to which the fixed 18
+``make test-ntru-slow``. ``make test-ntru`` also runs the pairings and the
+approximations at logn 1. An approximation is counted only when run with
+``f64_ready`` held high, and each is run again with random stalls, where only
+the values are checked. ``make formal-ntru`` proves the latency of
+``NTRU_NORM`` and ``NTRU_LIFT`` at logn 2 with the other NTT operations, and
+that of ``NTRU_APPROX`` at logn 2 for every word count with ``f64_ready``
+held high, both unbounded. The RESIDUE column gives 8 G, to which the fixed 18
 cycles are added once. At logn 10 a transform uses 94 % of the two lanes. At
 small n the drain of each pass dominates (80 butterflies in 116 cycles at
 logn 5), and a conversion round still takes 8 cycles below n = 16.
@@ -1114,6 +1281,14 @@ units run on and hold operand values for at most 8 more cycles, then only
 zeros. No lane register therefore holds a residue 9 cycles after the flush.
 The memory contents are left for the F wipe.
 
+A flush also stops ``NTRU_APPROX`` and ``NTRU_CLEAR``. A beat on the stream
+in the flush cycle can still be taken, and none follows. ``rf_ntru_approx``
+clears its windows, row buffer, rounding stages and output register in every
+idle cycle, and empties and zeroes its row FIFO. A clear cut off by a flush
+leaves the later rows as they were, so the wipe must then start
+``NTRU_CLEAR`` again. The clear writes rows 4k to 4k + 3 in the cycle k + 1
+after its command.
+
 A ``kill`` of ``rf_ntru_gcd`` leaves the unit idle in the next cycle, with no
 memory request, no RAM write and no ``done`` (asserted, and proved by
 ``make formal-ntru-gcd``). A response that arrives after the kill is ignored,
@@ -1136,18 +1311,17 @@ the model:
 
 * ``rf_kgen`` and the whole flow of the job before and after the solve.
 * The multiply-subtract of a scaled small polynomial in ``rf_ntru``.
-* The binary64 approximations of the Babai reduction and their passes in
-  ``rf_fft``.
+* The binary64 passes of the Babai reduction in ``rf_fft``.
 * The solver controller that runs the schedule of doc/falcon_math.rst over
   the operations above, fetches primes and schedule rows from ``rf_const``
   and forms the per-prime constants such as the 1/n scale.
 * The connection of ``rf_ntru_gcd`` to the solver memory.
 * A command that runs several primes or polynomials in one pass or round,
   which the budget below needs at small degrees.
-* The hook of both units into the F wipe. The plan clears one row of every
-  bank of the solver memory a cycle, 2^(MAX_LOGN+1) / 4 cycles (512 at
-  ``MAX_LOGN`` 10), beside the NTT clears, so the wipe after a job keeps its
-  length, and runs the wipe of ``rf_ntru_gcd`` in parallel.
+* The hook of both units into the F wipe. The plan runs ``NTRU_CLEAR``,
+  one row of every bank of the solver memory a cycle, beside the NTT clears,
+  so the wipe after a job keeps its length, and runs the wipe of
+  ``rf_ntru_gcd`` in parallel.
 * The instantiation of ``rf_ntru`` and ``rf_ntru_gcd`` in the engine and the
   ``KEYGEN`` opcode, which completes ``INVALID``.
 
