@@ -119,6 +119,10 @@ module rf_ntru_ntt #(
     return open_bit(open_bit(row_addr_t'(group), partner), stage);
   endfunction
 
+  function automatic row_addr_t plane_rows(logic [3:0] logn);
+    return (logn >= 4'd2) ? row_addr_t'(1) << (logn - 4'd2) : row_addr_t'(1);
+  endfunction
+
   // rows of a group relative to the polynomial, and those inside it
   function automatic layout_t layout_of(shape_e shape, logic [3:0] logn, logic [3:0] blocks_log,
                                         group_t group);
@@ -130,7 +134,7 @@ module rf_ntru_ntt #(
     spread = spread_of(logn, blocks_log, group);
     stage_span = row_addr_t'(1) << stage_bit(logn, blocks_log);
     partner_span = row_addr_t'(1) << partner_bit(logn, blocks_log);
-    poly_rows = row_addr_t'(1) << (logn - 4'd2);
+    poly_rows = plane_rows(logn);
     if (shape == SHAPE_ROWPAIR) begin
       result.row[0] = spread;
       result.row[1] = spread | stage_span;
@@ -147,10 +151,6 @@ module rf_ntru_ntt #(
 
   function automatic logic pointwise(shape_e shape);
     return shape inside {SHAPE_POINT, SHAPE_NORM, SHAPE_LIFT};
-  endfunction
-
-  function automatic row_addr_t plane_rows(logic [3:0] logn);
-    return (logn >= 4'd2) ? row_addr_t'(1) << (logn - 4'd2) : row_addr_t'(1);
   endfunction
 
   // rows of a pointwise group: the pairings read two input rows for each result row of the
@@ -461,6 +461,8 @@ module rf_ntru_ntt #(
       low = low_index(pass.shape, b);
       high = high_index(pass.shape, b);
       lane_valid[l] = slot_active && hold_mask[low[INDEX_W-1:2]];
+      // a butterfly of degree 2 takes words 0 and 1 of its row only
+      if (pass.logn < 4'd2) lane_valid[l] = lane_valid[l] && 32'(high) < (1 << pass.logn);
       if (pointwise(pass.shape)) begin
         lane_valid[l] = slot_active && COUNT_W'({hold_group, low}) < result_count;
       end
@@ -518,12 +520,13 @@ module rf_ntru_ntt #(
     if (out_active) begin
       for (int unsigned l = 0; l < LANES; l++) begin
         out_next[low_index(pass.shape, LANES*32'(out_slot)+l)] = lane_out0[l];
-        // a product that was not issued leaves zero, which fills a result row below four words
-        if (pointwise(pass.shape) && !lane_out_valid[l]) begin
-          out_next[low_index(pass.shape, LANES*32'(out_slot)+l)] = '0;
-        end
         if (!pointwise(pass.shape)) begin
           out_next[high_index(pass.shape, LANES*32'(out_slot)+l)] = lane_out1[l];
+        end
+        // an operation that was not issued leaves zero, which fills a result row below four words
+        if (!lane_out_valid[l]) begin
+          out_next[low_index(pass.shape, LANES*32'(out_slot)+l)] = '0;
+          if (!pointwise(pass.shape)) out_next[high_index(pass.shape, LANES*32'(out_slot)+l)] = '0;
         end
       end
     end
@@ -589,7 +592,7 @@ module rf_ntru_ntt #(
   a_logn :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid && cmd_ready |->
-    cmd.logn >= (pairing ? 4'd1 : 4'(rf_pkg::RF_MIN_LOGN)) && 32'(cmd.logn) <= CFG.max_logn);
+    cmd.logn >= ((cmd.op == NTRU_FWD || pairing) ? 4'd1 : 4'd0) && 32'(cmd.logn) <= CFG.max_logn);
   // operands start on a multiple of their plane, which keeps every group inside four banks
   a_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)

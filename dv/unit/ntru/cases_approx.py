@@ -1,4 +1,5 @@
-"""Cases of the pairings, the approximations and the memory clear for the rf_ntru_core testbench.
+"""Cases of the pairings, the approximations, the memory clear and the transforms of degree 1
+and 2 for the rf_ntru_core testbench.
 
 Expected pairings come from the definitions y[i] = mont(a[2i], a[2i+1]) and
 y[j] = mont(a[j >> 1], b[j ^ 1]). At small degrees the generator also checks them against the
@@ -105,6 +106,18 @@ def lift_case(script, rng, prime, logn, in_place):
     op(script, "lift", logn, a=a_at, b=b_at, y=y_at)
     expected = [prime.mont(a[j >> 1], b[j ^ 1]) for j in range(n)]
     script.check(y_at, expected, f"lift logn {logn} {'in place' if in_place else 'apart'}")
+
+
+def small_transform_cases(script, rng, prime):
+    """the transforms of degree 2 as for every other degree, and the inverse of degree 1, which
+    is its scale pass alone"""
+    base.transform_cases(script, rng, prime, 1, ["random", "zero", "top", "one"])
+    p = prime.p
+    for value in (0, 1, p - 1, rng.randrange(p)):
+        at = rng.randrange(base.ROWS)
+        script.load(at, [value])
+        script.op("inv", 0, a=at, scale=base.R % p)
+        script.check(at, [value], "inv logn 0")
 
 
 # approximations
@@ -236,6 +249,8 @@ def add(script, seed, logns):
         norm_case(script, rng, prime, logn, in_place=True)
         lift_case(script, rng, prime, logn, in_place=False)
         lift_case(script, rng, prime, logn, in_place=True)
+    if logns[0] <= 2:
+        small_transform_cases(script, rng, primes[2])
     for logn in pair_logns:
         approx_cases(script, rng, logn)
     # a stream cut off by a flush, then the same operation run whole
