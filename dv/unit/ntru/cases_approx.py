@@ -109,15 +109,21 @@ def lift_case(script, rng, prime, logn, in_place):
 
 
 def small_transform_cases(script, rng, prime):
-    """the transforms of degree 2 as for every other degree, and the inverse of degree 1, which
-    is its scale pass alone"""
+    """the transforms of degree 2 as for every other degree, and at degree 1 the inverse, which
+    is its scale pass alone, and the pointwise products"""
     base.transform_cases(script, rng, prime, 1, ["random", "zero", "top", "one"])
     p = prime.p
     for value in (0, 1, p - 1, rng.randrange(p)):
-        at = rng.randrange(base.ROWS)
+        at, other, y_at = rng.sample(range(base.ROWS), 3)
+        factor = rng.randrange(p)
         script.load(at, [value])
         script.op("inv", 0, a=at, scale=base.R % p)
         script.check(at, [value], "inv logn 0")
+        script.load(other, [factor])
+        script.op("pmul", 0, a=at, b=other, y=y_at)
+        script.check(y_at, [prime.mont(value, factor)], "pmul logn 0")
+        script.op("pscale", 0, a=y_at, y=y_at, scale=factor)
+        script.check(y_at, [prime.mont(prime.mont(value, factor), factor)], "pscale logn 0")
 
 
 # approximations
