@@ -9,10 +9,14 @@
 # every conversion started from reset ends inside the bound. abc pdr does not finish this harness
 # reliably within 900 s, so it has no prove task.
 # cover_conv: smtbmc bitwuzla to 130 cycles, each of the four conversions completed.
-# prove_approx: abc pdr, unbounded, rf_ntru_approx with the stream taken every cycle. The two
-# copies share the word count (any count of at least 1) and read free memory data.
+# prove_approx: abc pdr, unbounded, rf_ntru_approx. The two copies share the word count (any
+# count of at least 1) and a free stream ready, and read free memory data. They stay in
+# lockstep under any stall, give n beats with last on the n-th, and take op_cycles when ready
+# stayed high.
 # cover_approx: smtbmc bitwuzla to 40 cycles, an approximation of one word and one of more than
-# ten words completed.
+# ten words completed without a stall, and one completed after a stall.
+# prove1, cover1, prove_approx1: the prove and cover of the NTT operations and the prove of the
+# approximation at logn 1 (degree 2). The inverse of degree 1 is run in simulation only.
 
 [tasks]
 prove ntt
@@ -22,6 +26,9 @@ bmc_conv conv
 cover_conv conv
 prove_approx approx
 cover_approx approx
+prove1 ntt1
+cover1 ntt1
+prove_approx1 approx1
 
 [options]
 prove: mode prove
@@ -34,6 +41,10 @@ cover: depth 80
 cover_conv: mode cover
 cover_conv: depth 130
 prove_approx: mode prove
+prove1: mode prove
+cover1: mode cover
+cover1: depth 80
+prove_approx1: mode prove
 cover_approx: mode cover
 cover_approx: depth 40
 timeout 3000
@@ -45,12 +56,17 @@ bmc_conv: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 cover_conv: smtbmc bitwuzla
 prove_approx: abc pdr
+prove1: abc pdr
+cover1: smtbmc bitwuzla
+prove_approx1: abc pdr
 cover_approx: smtbmc bitwuzla
 
 [script]
 ntt: read_slang -D SYNTHESIS -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 conv: read_slang -D SYNTHESIS -G CONV=1 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 approx: read_slang -D SYNTHESIS -G APPROX=1 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
+ntt1: read_slang -D SYNTHESIS -G LOGN=1 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
+approx1: read_slang -D SYNTHESIS -G APPROX=1 -G LOGN=1 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 hierarchy -top rf_formal_ntru
 proc
 prep -top rf_formal_ntru

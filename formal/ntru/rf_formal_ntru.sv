@@ -19,13 +19,14 @@ module rf_formal_ntru
     input word_t [1:0] mont_a,
     input word_t [1:0] mont_b,
     input word_t [1:0] mont_p,
-    input word_t [1:0] mont_p0i
+    input word_t [1:0] mont_p0i,
+    input logic f64_ready
 );
 
   // two copies of one sequencer that share the kind, logn, word count and timing of every
   // command but nothing else: operands, addresses, primes, bounds and the memory and lane data
-  // they read are free in each copy. CONV picks rf_ntru_conv, APPROX rf_ntru_approx with the
-  // stream taken every cycle, else rf_ntru_ntt and the multipliers.
+  // they read are free in each copy. CONV picks rf_ntru_conv, APPROX rf_ntru_approx, whose two
+  // copies also share a free stream ready, else rf_ntru_ntt and the multipliers.
   logic [1:0] cmd_ready;
   logic [1:0] done_valid;
   rf_ntru_done_t [1:0] done;
@@ -149,7 +150,7 @@ module rf_formal_ntru
         .rd_row(rd_row),
         .rd_data(rd_data[c]),
         .f64_valid(f64_valid[c]),
-        .f64_ready(1'b1),
+        .f64_ready(f64_ready),
         .f64(f64)
     );
 
@@ -226,6 +227,8 @@ module rf_formal_ntru
   words_t words_q;
   logic [7:0] approx_elapsed;
   words_t approx_words_q;
+  logic approx_stalled;
+  logic [7:0] beats;
   logic [MONT_LATENCY-1:0] history;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,6 +240,8 @@ module rf_formal_ntru
       words_q <= '0;
       approx_elapsed <= '0;
       approx_words_q <= '0;
+      approx_stalled <= 1'b0;
+      beats <= '0;
       history <= '0;
     end else begin
       if (cmd_valid && cmd_ready[0]) begin
@@ -255,8 +260,12 @@ module rf_formal_ntru
       if (approx_valid && approx_ready[0]) begin
         approx_elapsed <= 8'd1;
         approx_words_q <= cmd[0].words;
+        approx_stalled <= 1'b0;
+        beats <= '0;
       end else if (approx_busy[0]) begin
         approx_elapsed <= approx_elapsed + 8'd1;
+        if (!f64_ready) approx_stalled <= 1'b1;
+        if (f64_valid[0] && f64_ready) beats <= beats + 8'd1;
       end
       history <= {history[MONT_LATENCY-2:0], mont_valid};
     end
@@ -280,7 +289,10 @@ module rf_formal_ntru
       assert (approx_busy[0] == approx_busy[1]);
       assert (f64_valid[0] == f64_valid[1]);
       if (f64_valid[0]) assert (f64_last[0] == f64_last[1]);
-      if (approx_done_valid[0] && !flush) begin
+      // n beats, the last one marked, and the latency of the schedule without a stall
+      if (f64_valid[0]) assert (f64_last[0] == (32'(beats) == (1 << LOGN) - 1));
+      if (approx_done_valid[0]) assert (32'(beats) == (1 << LOGN));
+      if (approx_done_valid[0] && !flush && !approx_stalled) begin
         assert (32'(approx_elapsed) == op_cycles(NTRU_APPROX, LOGN, 32'(approx_words_q)));
       end
       assert (mont_out_valid[0] == mont_out_valid[1]);
@@ -300,8 +312,9 @@ module rf_formal_ntru
         cover (done_valid[0] && done[0].op == NTRU_LIFT);
       end
       if (APPROX) begin
-        cover (approx_done_valid[0] && approx_words_q == words_t'(1));
-        cover (approx_done_valid[0] && approx_words_q > words_t'(APPROX_WORDS));
+        cover (approx_done_valid[0] && approx_words_q == words_t'(1) && !approx_stalled);
+        cover (approx_done_valid[0] && approx_words_q > words_t'(APPROX_WORDS) && !approx_stalled);
+        cover (approx_done_valid[0] && approx_stalled);
       end
     end
   end

@@ -54,3 +54,4 @@ formal-ntru:
 	$(call rf_sby,ntru,bmc_conv)
 	$(call rf_sby,ntru,cover_conv)
 	$(call rf_sby,ntru,prove_approx cover_approx)
+	$(call rf_sby,ntru,prove1 cover1 prove_approx1)
