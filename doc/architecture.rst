@@ -709,9 +709,10 @@ time. The module is ``rf_ntru_core`` in ``rtl/ntru``.
    * - ``op``
      - One of the operations below
    * - ``logn``
-     - 2 to ``MAX_LOGN``, or 1 to ``MAX_LOGN`` for ``NTRU_NORM``,
-       ``NTRU_LIFT`` and ``NTRU_APPROX`` (asserted). Ignored by
-       ``NTRU_CLEAR``.
+     - 0 to ``MAX_LOGN`` for ``NTRU_INV``, ``NTRU_PMUL`` and ``NTRU_PSCALE``,
+       1 to ``MAX_LOGN`` for ``NTRU_FWD``, ``NTRU_NORM``, ``NTRU_LIFT`` and
+       ``NTRU_APPROX``, and 2 to ``MAX_LOGN`` for the conversions (asserted).
+       Ignored by ``NTRU_CLEAR``.
    * - ``a``, ``b``, ``y``, ``tw``
      - Base rows of the operands, the result and the twiddle table or product
        vector
@@ -853,6 +854,10 @@ a group (16 products). After its last group a pass drains for 15 cycles (13
 for a pointwise pass), so the next pass reads only rows already written. A
 pass takes G = max(1, n/16) groups. ``NTRU_FWD`` has logn passes and
 ``NTRU_INV`` has logn butterfly passes and one scale pass.
+
+A plane below four words takes one row, whose group is row 0 alone. A
+butterfly of degree 2 takes words 0 and 1 of the row, and words 2 and 3 are
+written as zero. The inverse of degree 1 is its scale pass alone.
 
 ``NTRU_NORM`` and ``NTRU_LIFT`` are pointwise passes with other addressing,
 one group for each four rows of the result. A group k of ``NTRU_NORM`` reads
@@ -1123,15 +1128,20 @@ G = max(1, n/16):
      - 1,547
      - 2,827
 
+The formulas hold below logn 2 as well. At logn 1 ``NTRU_FWD`` takes 20
+cycles and ``NTRU_INV`` 41, at logn 0 ``NTRU_INV`` takes 22, and the pointwise
+products take 22 at both.
+
 The testbench checks the cycle count of every command against these figures,
 at logn 2 to 8 in ``make test-ntru`` and at logn 9 and 10 in
-``make test-ntru-slow``. ``make test-ntru`` also runs the pairings and the
-approximations at logn 1. An approximation is counted only when run with
+``make test-ntru-slow``. ``make test-ntru`` also runs the transforms, the
+pairings and the approximations at logn 1 and the inverse and the pointwise
+products at logn 0. An approximation is counted only when run with
 ``f64_ready`` held high, and each is run again with random stalls, where only
 the values are checked. ``make formal-ntru`` proves the latency of
-``NTRU_NORM`` and ``NTRU_LIFT`` at logn 2 with the other NTT operations, and
-that of ``NTRU_APPROX`` at logn 2 for every word count with ``f64_ready``
-held high, both unbounded. The RESIDUE column gives 8 G, to which the fixed 18
+``NTRU_NORM`` and ``NTRU_LIFT`` with the other NTT operations, and that of
+``NTRU_APPROX`` for every word count with ``f64_ready`` held high, at logn 1
+and 2, all unbounded. The RESIDUE column gives 8 G, to which the fixed 18
 cycles are added once. At logn 10 a transform uses 94 % of the two lanes. At
 small n the drain of each pass dominates (80 butterflies in 116 cycles at
 logn 5), and a conversion round still takes 8 cycles below n = 16.

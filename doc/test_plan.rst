@@ -374,9 +374,23 @@ Unit tests
        flag set), in place and over its own residues. A flush in
        mid-operation at logn 8 and 2, and in the middle of a residue command
        at logn 8 with the cleared registers checked two cycles later and the
-       command run again. The cycle count of every command against
-       ``op_cycles``. 316 operations. Expected values come from Python
-       integers in the generator, which forms the prime list again.
+       command run again. The transforms and pointwise products at logn 1,
+       and the inverse and pointwise products at logn 0. The field norm and
+       lift pairings at logn 1 to 8, apart and in place, with the pairings
+       checked in the generator against the norm and lift of polynomials
+       evaluated directly up to logn 6. The approximation stream at logn 1 to
+       8 for the word counts and bounds of the schedule at each degree and
+       for W = 1, 2, 9, 10, 11 and 314 where they fit, with exact ties and
+       near-ties of the rounding, a sticky bit below the three-word window,
+       negative values with zero low words, the extremes and bit 31 set at
+       random, each run with ready held high and again with ready dropped at
+       random, every beat checked against ``rfmodel.keygen.approximate``, and
+       a stream cut off by a flush and run again. The memory clear cut off by
+       a flush (the top rows still hold their pattern) and then run whole,
+       with every row read back as zero. The cycle count of every command
+       against ``op_cycles``, for an approximation only when run with ready
+       held high. 568 operations. Expected values come from Python integers
+       in the generator, which forms the prime list again.
      - passes
    * - ``rf_ntru``
      - ``test-ntru-slow``
@@ -384,7 +398,9 @@ Unit tests
        of 1 and 3 words, CRT of 2 and 3 primes with the centering), K = 40 at
        logn 2, K = 24 at logn 5, and the widest values of the schedule at
        logn 2: residues of 209 words and a CRT of 314 primes centered at
-       B = 9706 (W = 314) over its own residues. 444 operations.
+       B = 9706 (W = 314) over its own residues. The pairings and the
+       approximations at logn 9 and 10 for the word counts of the schedule
+       that fit the memory, and the memory clear. 488 operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd``
