@@ -43,13 +43,24 @@ module rf_ntru_conv #(
   localparam int unsigned TAIL_LAST = CONV_TAIL - 2;
   localparam int unsigned POWER_WORDS = ROOT_LOG - 1;
 
-  // memory phases of a round: single row, group rows, product row write
-  localparam int unsigned SINGLE_PHASE = 4;
-  localparam int unsigned GROUP_PHASE = 5;
-  localparam int unsigned PRODUCT_PHASE = 2;
+  // the product row is written after the last word unit result of its round
+  localparam int unsigned PRODUCT_PHASE = 6;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [DIGIT_W-1:0] digit_t;
+  typedef logic [ITEM_W-1:0] item_t;
+  typedef logic signed [BITS_W+1:0] offset_t;
+
+  // where an item of a round sits: its word segment, coefficient, word unit chain, and its row
+  // and word in the run of rows the round reads or writes
+  typedef struct packed {
+    logic [ITEM_W-1:0] segment;
+    logic [ITEM_W-1:0] coef;
+    logic [SLOT_W-1:0] chain;
+    logic [ITEM_W-1:0] row;
+    logic [ROW_SEL_W-1:0] word;
+    logic active;
+  } place_t;
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -70,19 +81,38 @@ module rf_ntru_conv #(
   round_index_t round_last;
   round_group_t group_last;
   logic pass_last;
-  logic [ROW_ADDR_W-1:0] plane_shift;
-  logic [GROUP_ROWS-1:0] row_mask;
+  row_addr_t plane_shift;
+  logic [2:0] group_log;
+  logic [1:0] run_shift;
+  split_t digit_log;
+  split_t word_log;
   logic signed_top;
   rf_ntru_round_t fetch;
 
-  assign plane_shift = ROW_ADDR_W'(op_q.logn - 4'd2);
-  assign row_mask = (op_q.logn == 4'd2) ? 4'b0001 : (op_q.logn == 4'd3) ? 4'b0011 : 4'b1111;
-  assign signed_top = op_q.op == NTRU_RESIDUE;
+  // coefficients of a group, as a power of two, and rows of a plane inside a run
+  assign group_log   = (op_q.logn >= 4'(GROUP_LOG)) ? 3'(GROUP_LOG) : 3'(op_q.logn);
+  assign run_shift   = (group_log >= 3'd2) ? 2'(group_log - 3'd2) : 2'd0;
+  assign plane_shift = (op_q.logn >= 4'd2) ? row_addr_t'(4'(op_q.logn - 4'd2)) : '0;
+  assign signed_top  = op_q.op == NTRU_RESIDUE;
+
+  // the splits follow the held command, one cycle late, which the first fetch cycle of a
+  // round never reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      digit_log <= '0;
+      word_log  <= '0;
+    end else begin
+      digit_log <= digit_split(32'(op_q.logn), 32'(op_q.words));
+      word_log  <= word_split(32'(op_q.logn));
+    end
+  end
 
   rf_ntru_conv_round #(
       .cmd_t(cmd_t)
   ) u_round (
       .op(op_q),
+      .digit_log(digit_log),
+      .word_log(word_log),
       .run(state == SEQ_RUN),
       .pass(pass),
       .gap(gap),
@@ -203,92 +233,154 @@ module rf_ntru_conv #(
     end
   end
 
-  // fetch: the single row in phase 4, the group rows in phase 5
+  // item placement. Lane chains put segment s of coefficient c in item s n + c, and word
+  // loops run 2^word_log consecutive words of a coefficient in consecutive phases of one lane.
+  // From 16 coefficients both are item c.
 
-  logic group_read;
-  logic single_read;
-  row_addr_t group_base;
-  row_addr_t single_row;
+  function automatic logic word_kind(round_kind_e kind);
+    return kind inside {KIND_WORD, KIND_SIGN, KIND_OUT};
+  endfunction
+
+  function automatic place_t place_of(int unsigned item, round_kind_e kind, logic [2:0] coef_log,
+                                      logic [1:0] rows_log, split_t run_log);
+    place_t place;
+    int unsigned slot;
+    slot  = item >> 1;
+    place = '0;
+    if (word_kind(kind)) begin
+      place.segment = ITEM_W'(slot & ((1 << run_log) - 1));
+      place.chain = SLOT_W'(slot >> run_log);
+      place.coef = ITEM_W'(((slot >> run_log) << 1) | (item & 1));
+    end else begin
+      place.segment = ITEM_W'(item >> coef_log);
+      place.chain = SLOT_W'(slot);
+      place.coef = ITEM_W'(item & ((1 << coef_log) - 1));
+    end
+    place.row = ITEM_W'((32'(place.segment) << rows_log) + (32'(place.coef) >> ROW_SEL_W));
+    place.word = ROW_SEL_W'(place.coef);
+    place.active = 32'(place.coef) < (1 << coef_log);
+    return place;
+  endfunction
+
+  // planes a round reads from its word on, at most its segments or word run
+
+  function automatic round_index_t run_planes(round_index_t limit, words_t word, split_t run_log);
+    round_index_t left;
+    left = limit - round_index_t'(word);
+    return (left < (round_index_t'(1) << run_log)) ? left : (round_index_t'(1) << run_log);
+  endfunction
+
+  // fetch: the rows of the round and the word of each item
+
   row_addr_t group_offset;
+  logic run_valid;
+  row_addr_t run_row;
+  round_index_t planes;
+  logic [GROUP_LOG:0] run_rows;
+  logic [ITEMS-1:0][ITEM_W-1:0] item_row;
+  logic [ITEMS-1:0][ROW_SEL_W-1:0] item_word;
+  logic [ITEMS-1:0] item_load;
+  logic single_valid;
+  row_addr_t single_row;
+  word_t [ITEMS-1:0] hold_group;
+  row_t hold_single;
 
   assign group_offset = row_addr_t'({group, 2'b00});
+  assign single_row   = op_q.b + (row_addr_t'(fetch.word) >> ROW_SEL_W);
 
   always_comb begin
-    group_read  = 1'b0;
-    single_read = 1'b0;
-    group_base  = '0;
-    single_row  = op_q.b + (row_addr_t'(fetch.word) >> ROW_SEL_W);
+    run_valid = 1'b0;
+    run_row = group_offset;
+    planes = round_index_t'(1);
+    single_valid = 1'b0;
     unique case (fetch.kind)
       KIND_SCALE: begin
-        group_read = 1'b1;
-        group_base = op_q.tw;
+        run_valid = 1'b1;
+        run_row += op_q.tw;
       end
       KIND_DIGIT: begin
-        group_read = 1'b1;
-        group_base = (op_q.op == NTRU_RESIDUE) ? op_q.a : op_q.y;
-        group_base += row_addr_t'(fetch.word) << plane_shift;
+        run_valid = 1'b1;
+        run_row += (op_q.op == NTRU_RESIDUE) ? op_q.a : op_q.y;
+        run_row += row_addr_t'(fetch.word) << plane_shift;
+        planes = run_planes(round_index_t'(op_q.words), fetch.word, digit_log);
       end
       KIND_DIFF: begin
-        group_read = 1'b1;
-        group_base = op_q.a + (row_addr_t'(fetch.word) << plane_shift);
+        run_valid = 1'b1;
+        run_row += op_q.a + (row_addr_t'(fetch.word) << plane_shift);
       end
       KIND_WORD: begin
-        group_read  = fetch.word < op_q.words;
-        single_read = fetch.word < op_q.words;
-        group_base  = op_q.y + (row_addr_t'(fetch.word) << plane_shift);
+        run_valid = fetch.word < op_q.words;
+        single_valid = fetch.word < op_q.words;
+        run_row += op_q.y + (row_addr_t'(fetch.word) << plane_shift);
+        planes = run_planes(round_index_t'(op_q.words), fetch.word, word_log);
       end
       KIND_SIGN, KIND_OUT: begin
-        group_read  = 1'b1;
-        single_read = 1'b1;
-        group_base  = op_q.a + (row_addr_t'(fetch.word) << plane_shift);
+        run_valid = 1'b1;
+        single_valid = 1'b1;
+        run_row += op_q.a + (row_addr_t'(fetch.word) << plane_shift);
+        planes = run_planes(round_index_t'(op_q.words), fetch.word, word_log);
       end
       default: ;
     endcase
+    run_rows = (group_log == 3'(GROUP_LOG)) ? (GROUP_LOG + 1)'(GROUP_ROWS) :
+        (GROUP_LOG + 1)'(planes << run_shift);
   end
 
-  // issue operands: group rows for the whole period, the single row staged one cycle
-
-  word_t [ITEMS-1:0] hold_group;
-  row_t single_q;
-  row_t hold_single;
-  logic group_arrive;
-  logic single_arrive;
-  logic [1:0] group_pipe;
-  logic [1:0] single_pipe;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_pipe  <= '0;
-      single_pipe <= '0;
-    end else begin
-      group_pipe  <= {group_pipe[0], group_read && phase == slot_t'(GROUP_PHASE)};
-      single_pipe <= {single_pipe[0], single_read && phase == slot_t'(SINGLE_PHASE)};
+  always_comb begin
+    for (int unsigned e = 0; e < ITEMS; e++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      place_t place;
+      /* verilator lint_on UNUSEDSIGNAL */
+      round_index_t plane;
+      place = place_of(e, fetch.kind, group_log, run_shift,
+                       word_kind(fetch.kind) ? word_log : digit_log);
+      plane = round_index_t'(fetch.word) + round_index_t'(place.segment);
+      item_row[e] = place.row;
+      item_word[e] = place.word;
+      unique case (fetch.kind)
+        KIND_SCALE: item_load[e] = 1'b1;
+        KIND_DIGIT: begin
+          item_load[e] = place.active && 32'(place.segment) < (1 << digit_log) &&
+              plane < round_index_t'(op_q.words);
+        end
+        KIND_DIFF: item_load[e] = place.active && place.segment == '0;
+        KIND_WORD, KIND_SIGN, KIND_OUT:
+        item_load[e] = place.active && plane < round_index_t'(op_q.words);
+        default: item_load[e] = 1'b0;
+      endcase
     end
   end
 
-  assign group_arrive  = group_pipe[1];
-  assign single_arrive = single_pipe[1];
-
-  always_ff @(posedge clk) begin
-    if (group_arrive) hold_group <= rd_data;
-    else if (period_end) hold_group <= '0;
-    if (single_arrive) single_q <= rd_data[0];
-    if (period_end) hold_single <= single_q;
-    if (!busy) begin
-      hold_group <= '0;
-      single_q <= '0;
-      hold_single <= '0;
-    end
-  end
+  rf_ntru_conv_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(!busy),
+      .phase(phase),
+      .digit_round(fetch.kind == KIND_DIGIT),
+      .run_valid(run_valid),
+      .run_row(run_row),
+      .run_rows(run_rows),
+      .item_row(item_row),
+      .item_word(item_word),
+      .item_load(item_load),
+      .single_valid(single_valid),
+      .single_row(single_row),
+      .rd_valid(rd_valid),
+      .rd_row(rd_row),
+      .rd_data(rd_data),
+      .hold_group(hold_group),
+      .hold_single(hold_single)
+  );
 
   // lane operands of issue item 2 phase + lane
 
   // TW[2^s] = psi^(2^(9 - s)), from the squaring chain
   word_t [POWER_WORDS-1:0] powers;
+  // 2^(31 segments) R mod p, the multiplier of a split residue chain
+  word_t stride;
   word_t one;
   word_t [ITEMS-1:0] out_buf;
   word_t [ITEMS-1:0] mixed;
-  word_t product_word;
   logic [LANES-1:0] word_valid;
   word_op_e word_op;
   word_t [LANES-1:0] word_s;
@@ -297,6 +389,13 @@ module rf_ntru_conv #(
   logic [LANES-1:0] word_out_valid;
   word_t [LANES-1:0] word_out;
   logic [LANES-1:0] word_misfit;
+  words_t issue_segment;
+  slot_t issue_chain;
+  words_t issue_word;
+  logic word_first;
+  logic word_last;
+  logic word_top;
+  digit_t word_mask;
 
   function automatic word_t digit_mod(word_t value, logic top, word_t p);
     word_t low;
@@ -312,35 +411,73 @@ module rf_ntru_conv #(
     return item >= (1 << stage) && item < (2 << stage);
   endfunction
 
-  assign product_word = (op_q.words == '0) ? 32'd1 :
-                        (issue.word < op_q.words) ? hold_single[issue.word[ROW_SEL_W-1:0]] : '0;
+  // position of the bound inside a centered output word, B - 31 word
+  function automatic offset_t bound_offset(logic [BITS_W-1:0] bits, words_t word);
+    return $signed({2'b00, bits}) - $signed({2'b00, BITS_W'(word) << 5}) +
+        $signed({2'b00, BITS_W'(word)});
+  endfunction
+
+  // digit bits at or above the bound, which must all equal the sign
+  function automatic digit_t fit_mask(offset_t low);
+    if (low <= 0) return '1;
+    if (low >= offset_t'(DIGIT_W)) return '0;
+    return ~((digit_t'(1) << low[4:0]) - digit_t'(1));
+  endfunction
+
+  // the running product takes word j of P_j as 0, and P_0 = 1
+  function automatic word_t product_word(words_t word, words_t words, row_t single);
+    if (words == '0) return 32'd1;
+    return (word < words) ? single[word[ROW_SEL_W-1:0]] : '0;
+  endfunction
+
+  // the two word units of a phase run the same word of two coefficients
+  always_comb begin
+    offset_t low;
+    issue_segment = words_t'(32'(phase) & ((1 << word_log) - 1));
+    issue_chain = slot_t'(32'(phase) >> word_log);
+    issue_word = issue.word + issue_segment;
+    low = bound_offset(op_q.bits, issue_word);
+    word_first = issue_word == '0;
+    word_last = issue_word + words_t'(1) == op_q.words;
+    word_top = issue.kind == KIND_OUT && low >= 0 && low < offset_t'(DIGIT_W);
+    word_mask = (issue.kind == KIND_OUT) ? fit_mask(low) : '0;
+  end
 
   always_comb begin
     lane_mode = LANE_MUL;
     unique case (issue.kind)
-      KIND_DIGIT: lane_mode = LANE_MAC;
-      KIND_DIFF:  lane_mode = LANE_GS;
-      default:    ;
+      KIND_DIGIT, KIND_FOLD: lane_mode = LANE_MAC;
+      KIND_DIFF: lane_mode = LANE_GS;
+      default: ;
     endcase
     for (int unsigned l = 0; l < LANES; l++) begin
       int unsigned item;
-      logic in_poly;
+      /* verilator lint_off UNUSEDSIGNAL */
+      place_t place;
+      /* verilator lint_on UNUSEDSIGNAL */
+      words_t limit;
       item = LANES * 32'(phase) + l;
-      in_poly = row_mask[item>>ROW_SEL_W];
+      place = place_of(item, issue.kind, group_log, run_shift,
+                       word_kind(issue.kind) ? word_log : digit_log);
+      limit = (issue.kind == KIND_WORD) ? op_q.words + words_t'(1) : op_q.words;
       lane_valid[l] = 1'b0;
       lane_u[l] = '0;
       lane_v[l] = '0;
       lane_w[l] = '0;
       word_valid[l] = 1'b0;
-      word_s[l] = mixed[item];
-      word_m[l] = (issue.kind == KIND_WORD) ? product_word : hold_single[issue.word[ROW_SEL_W-1:0]];
-      word_x[l] = (issue.word < op_q.words) ? hold_group[item] : '0;
+      word_s[l] = mixed[place.coef];
+      word_m[l] = (issue.kind == KIND_WORD) ? product_word(issue_word, op_q.words, hold_single) :
+          hold_single[issue_word[ROW_SEL_W-1:0]];
+      word_x[l] = (issue_word < op_q.words) ? hold_group[item] : '0;
       // the first word round takes its digit from the lane in the cycle it is formed
-      if (issue.kind == KIND_WORD && issue.first) word_s[l] = lane_out1[l];
+      if (issue.kind == KIND_WORD && issue.first && 32'(phase) == 32'(place.coef) >> 1) begin
+        word_s[l] = lane_out1[l];
+      end
       unique case (issue.kind)
         KIND_CHAIN: begin
           lane_valid[l] = item == 0;
-          lane_u[l] = issue.first ? op_q.scale : lane_out0[0];
+          if (!issue.first) lane_u[l] = lane_out0[0];
+          else lane_u[l] = (op_q.op == NTRU_TWIDDLE) ? op_q.scale : op_q.radix;
           lane_w[l] = lane_u[l];
         end
         KIND_SEED: begin
@@ -355,18 +492,30 @@ module rf_ntru_conv #(
           lane_w[l] = powers[issue.stage];
         end
         KIND_DIGIT: begin
-          lane_valid[l] = in_poly;
+          lane_valid[l] = place.active && 32'(place.segment) < (1 << digit_log);
           lane_u[l] = issue.first ? '0 : lane_out0[l];
-          lane_v[l] = digit_mod(hold_group[item], issue.first && signed_top, op_q.prime.p);
+          lane_v[l] = digit_mod(
+            hold_group[item],
+            signed_top && issue.word + words_t'(place.segment) + words_t'(1) == op_q.words,
+            op_q.prime.p
+          );
+          lane_w[l] = (digit_log == '0) ? op_q.radix : stride;
+        end
+        KIND_FOLD: begin
+          // top segment first, each fold multiplies by the radix and adds the next one down
+          lane_valid[l] = place.active && place.segment == '0;
+          lane_u[l] = issue.first ? out_buf[ITEM_W'((((1 << digit_log) - 1) << group_log) + item)] :
+              lane_out0[l];
+          lane_v[l] = out_buf[ITEM_W'((((1<<digit_log)-2-32'(issue.stage))<<group_log)+item)];
           lane_w[l] = op_q.radix;
         end
         KIND_DIFF: begin
-          lane_valid[l] = in_poly;
+          lane_valid[l] = place.active && place.segment == '0;
           lane_u[l] = hold_group[item];
           lane_v[l] = (op_q.words == '0) ? '0 : lane_out0[l];
           lane_w[l] = op_q.scale;
         end
-        KIND_WORD, KIND_SIGN, KIND_OUT: word_valid[l] = in_poly;
+        KIND_WORD, KIND_SIGN, KIND_OUT: word_valid[l] = place.active && issue_word < limit;
         default: ;
       endcase
       if (!lane_valid[l]) begin
@@ -399,28 +548,30 @@ module rf_ntru_conv #(
         .clear(!busy),
         .in_valid(word_valid[l]),
         .op(word_op),
-        .first(issue.first),
-        .last(issue.last),
-        .top(issue.top),
-        .slot(phase),
+        .first(word_first),
+        .last(word_last),
+        .top(word_top),
+        .slot(issue_chain),
         .s(word_s[l]),
         .m(word_m[l]),
         .x(word_x[l]),
-        .mask(issue.mask),
+        .mask(word_mask),
         .out_valid(word_out_valid[l]),
         .out(word_out[l]),
         .misfit(word_misfit[l])
     );
   end
 
-  // the running product p_0 .. p_j, one word a round in the first group
+  // the running product p_0 .. p_j in the first group, the words of a round on consecutive
+  // phases
 
   logic  product_valid;
   logic  product_out_valid;
   word_t product_out;
   logic  product_misfit;
 
-  assign product_valid = issue.kind == KIND_WORD && issue.group == '0 && phase == '0;
+  assign product_valid = issue.kind == KIND_WORD && issue.group == '0 && issue_chain == '0 &&
+      issue_word <= op_q.words;
 
   rf_ntru_word u_product (
       .clk(clk),
@@ -428,12 +579,12 @@ module rf_ntru_conv #(
       .clear(!busy),
       .in_valid(product_valid),
       .op(WORD_MAC),
-      .first(issue.first),
+      .first(word_first),
       .last(1'b0),
       .top(1'b0),
       .slot('0),
       .s(product_valid ? op_q.prime.p : '0),
-      .m(product_valid ? product_word : '0),
+      .m(product_valid ? product_word(issue_word, op_q.words, hold_single) : '0),
       .x('0),
       .mask('0),
       .out_valid(product_out_valid),
@@ -441,22 +592,39 @@ module rf_ntru_conv #(
       .misfit(product_misfit)
   );
 
-  // results of output item 2 phase + lane
+  // results of output item 2 phase + lane. Word loop results go to their row and word of the
+  // run, lane chains stay at their item.
 
   word_t [ITEMS-1:0] out_next;
   word_t [ITEMS-1:0] write_q;
   row_t product_row;
+  logic product_take;
   logic product_write;
+  words_t result_segment;
+  words_t result_word;
+  words_t result_last_word;
+
+  assign result_segment = words_t'(32'(phase) & ((1 << word_log) - 1));
+  assign result_word = result.word + result_segment;
+  assign result_last_word = (result.word + words_t'((1 << word_log) - 1) < op_q.words) ?
+      result.word + words_t'((1 << word_log) - 1) : op_q.words;
+  assign product_take = result.kind == KIND_WORD && result.group == '0 &&
+      32'(phase) < (1 << word_log) && result_word <= op_q.words;
 
   always_comb begin
     out_next = out_buf;
     for (int unsigned l = 0; l < LANES; l++) begin
       int unsigned item;
-      item = LANES * 32'(phase) + l;
+      /* verilator lint_off UNUSEDSIGNAL */
+      place_t place;
+      /* verilator lint_on UNUSEDSIGNAL */
+      item  = LANES * 32'(phase) + l;
+      place = place_of(item, result.kind, group_log, run_shift, word_log);
       unique case (result.kind)
         KIND_SEED: if (seed_item(result.stage, item)) out_next[item] = lane_out0[l];
         KIND_SCALE, KIND_DIGIT: out_next[item] = lane_out0[l];
-        KIND_WORD, KIND_OUT: out_next[item] = word_out[l];
+        KIND_FOLD: if (result.last) out_next[item] = lane_out0[l];
+        KIND_WORD, KIND_OUT: if (place.active) out_next[{place.row[1:0], place.word}] = word_out[l];
         default: ;
       endcase
     end
@@ -467,14 +635,13 @@ module rf_ntru_conv #(
     if (period_end && result.write) write_q <= out_next;
     if (result.kind == KIND_SEED && result.write) write_q[0] <= one;
     if (result.kind == KIND_CHAIN && phase == '0) begin
-      powers[CHAIN_ROUNDS-1-32'(result.stage)] <= lane_out0[0];
+      if (op_q.op == NTRU_TWIDDLE) powers[CHAIN_ROUNDS-1-32'(result.stage)] <= lane_out0[0];
+      else stride <= lane_out0[0];
     end
     if (result.kind == KIND_DIFF) begin
       for (int unsigned l = 0; l < LANES; l++) mixed[LANES*32'(phase)+l] <= lane_out1[l];
     end
-    if (result.kind == KIND_WORD && result.group == '0 && phase == '0) begin
-      product_row[result.word[ROW_SEL_W-1:0]] <= product_out;
-    end
+    if (product_take) product_row[result_word[ROW_SEL_W-1:0]] <= product_out;
     if (product_write) product_row <= '0;
     // R mod p for p between 2^30 and 2^31, where 2 <= 2^32 / p < 4, formed from the held
     // command because the chain reads it only after nine rounds
@@ -489,6 +656,7 @@ module rf_ntru_conv #(
       out_buf <= '0;
       write_q <= '0;
       powers <= '0;
+      stride <= '0;
       one <= '0;
       mixed <= '0;
       product_row <= '0;
@@ -503,53 +671,63 @@ module rf_ntru_conv #(
     else if (result.kind == KIND_OUT && word_misfit != '0) size_q <= 1'b1;
   end
 
-  // write: group rows in phase 0 of the period after the output, product rows in phase 2
+  // write: the run of the stored round in phases 0 and 1, one aligned block each, and product
+  // rows in phase 6
 
-  logic group_write;
-  row_addr_t write_base;
+  logic [1:0] write_block;
+  row_addr_t write_run;
+  logic [GROUP_ROWS-1:0] write_rows;
+  logic [GROUP_ROWS-1:0][ROW_WORDS-1:0] write_words;
 
   assign product_write = result.kind == KIND_WORD && result.group == '0 &&
       phase == slot_t'(PRODUCT_PHASE) &&
-      (result.word[ROW_SEL_W-1:0] == '1 || result.word == op_q.words);
-  assign group_write = store.write && phase == '0;
+      (result_last_word[ROW_SEL_W-1:0] == '1 || result_last_word == op_q.words);
+  assign write_block = {store.write && phase == slot_t'(1), store.write && phase == '0};
 
   always_comb begin
-    write_base = op_q.y + (row_addr_t'(store.word) << plane_shift);
+    write_run = op_q.y + (row_addr_t'(store.word) << plane_shift) + row_addr_t'({store.group, 2'b00});
     unique case (store.kind)
-      KIND_SEED:  write_base = op_q.tw;
-      KIND_SCALE: write_base = op_q.tw + (row_addr_t'(1) << (store.stage - 4'd2));
-      KIND_DIGIT: write_base = op_q.y;
-      default:    ;
+      KIND_SEED: write_run = op_q.tw;
+      KIND_SCALE:
+      write_run = op_q.tw + (row_addr_t'(1) << (store.stage - 4'd2)) + row_addr_t'({store.group, 2'b00});
+      KIND_DIGIT, KIND_FOLD: write_run = op_q.y + row_addr_t'({store.group, 2'b00});
+      default: ;
     endcase
+    for (int unsigned o = 0; o < GROUP_ROWS; o++) begin
+      words_t plane;
+      plane = store.word + ((group_log == 3'(GROUP_LOG)) ? '0 : words_t'(o >> run_shift));
+      unique case (store.kind)
+        KIND_SCALE: write_rows[o] = 1'b1;
+        KIND_WORD: write_rows[o] = plane <= op_q.words;
+        KIND_OUT: write_rows[o] = plane < op_q.words && bound_offset(op_q.bits, plane) >= 0;
+        default: write_rows[o] = o < (1 << run_shift) || group_log == 3'(GROUP_LOG);
+      endcase
+    end
+    // below four coefficients a plane row holds n words and the rest are written as zero
+    for (int unsigned w = 0; w < ROW_WORDS; w++) write_words[0][w] = w < (1 << group_log);
+    for (int unsigned o = 1; o < GROUP_ROWS; o++) write_words[o] = write_words[0];
   end
 
   always_comb begin
     wr_valid = '0;
+    wr_row   = '0;
+    wr_data  = '0;
     for (int unsigned q = 0; q < GROUP_ROWS; q++) begin
-      wr_row[q]  = write_base + row_addr_t'({store.group, 2'(q)});
-      wr_data[q] = write_q[q*ROW_WORDS+:ROW_WORDS];
+      int unsigned o;
+      logic second;
+      second = q < 32'(write_run[1:0]);
+      o = q + (second ? GROUP_ROWS : 0) - 32'(write_run[1:0]);
+      wr_row[q] = row_addr_t'({write_run[ROW_ADDR_W-1:2], 2'b00}) + row_addr_t'(q) +
+          (second ? row_addr_t'(GROUP_ROWS) : '0);
+      for (int unsigned w = 0; w < ROW_WORDS; w++) begin
+        wr_data[q][w] = write_words[o%GROUP_ROWS][w] ? write_q[(o%GROUP_ROWS)*ROW_WORDS+w] : '0;
+      end
+      wr_valid[q] = write_rows[o%GROUP_ROWS] && write_block[second];
     end
-    if (group_write) wr_valid = row_mask;
     if (product_write) begin
       wr_valid[0] = 1'b1;
-      wr_row[0]   = op_q.tw + (row_addr_t'(result.word) >> ROW_SEL_W);
+      wr_row[0]   = op_q.tw + (row_addr_t'(result_last_word) >> ROW_SEL_W);
       wr_data[0]  = product_row;
-    end
-  end
-
-  // read requests
-
-  always_comb begin
-    rd_valid = '0;
-    rd_row   = '0;
-    if (group_read && phase == slot_t'(GROUP_PHASE)) begin
-      rd_valid = row_mask;
-      for (int unsigned q = 0; q < GROUP_ROWS; q++)
-      rd_row[q] = group_base + group_offset + row_addr_t'(q);
-    end
-    if (single_read && phase == slot_t'(SINGLE_PHASE)) begin
-      rd_valid[0] = 1'b1;
-      rd_row[0]   = single_row;
     end
   end
 
@@ -570,9 +748,12 @@ module rf_ntru_conv #(
   ));
   a_conv_op :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_ready |-> conv_op(cmd.op));
+  // the residue, the crt steps and the centering run from one coefficient, the twiddle build
+  // from the smallest transform
   a_logn :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && cmd_ready |-> cmd.logn >= 4'(rf_pkg::RF_MIN_LOGN) && 32'(cmd.logn) <= CFG.max_logn);
+    cmd_valid && cmd_ready |-> 32'(cmd.logn) <= CFG.max_logn &&
+    (cmd.op != NTRU_TWIDDLE || cmd.logn >= 4'(rf_pkg::RF_MIN_LOGN)));
   // the digit reduction and the seed one take primes above 2^30
   a_prime :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -583,23 +764,38 @@ module rf_ntru_conv #(
   a_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid && cmd_ready |->
-    ((cmd.a | cmd.y | cmd.tw) & ((cmd.logn >= 4'd4) ? row_addr_t'(3) : row_addr_t'((1 << (cmd.logn - 4'd2)) - 1))) == '0);
+    ((cmd.a | cmd.y | cmd.tw) & ((cmd.logn >= 4'd4) ? row_addr_t'(3) :
+                                 (cmd.logn == 4'd3) ? row_addr_t'(1) : row_addr_t'(0))) == '0);
   a_words :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid && cmd_ready && cmd.op != NTRU_TWIDDLE && cmd.op != NTRU_CRT |-> cmd.words != '0);
   a_product_result :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    result.kind == KIND_WORD && result.group == '0 && phase == '0 |-> product_out_valid && !product_misfit);
+    product_take |-> product_out_valid && !product_misfit);
   a_write_phase :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid != '0 |-> rd_valid == '0);
+  a_split_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == SEQ_RUN && phase != '0 |->
+    digit_log == digit_split(
+      32'(op_q.logn), 32'(op_q.words)
+  ) && word_log == word_split(
+      32'(op_q.logn)
+  ));
   a_lane_results :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (result.kind == KIND_DIGIT || result.kind == KIND_DIFF || result.kind == KIND_SCALE) &&
-    row_mask[2'(phase>>1)] |-> lane_out_valid == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) busy && $past(
+      busy, LANE_LATENCY
+  ) |-> (lane_out_valid & $past(
+      lane_valid, LANE_LATENCY
+  )) == $past(
+      lane_valid, LANE_LATENCY
+  ));
   a_word_results :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (result.kind == KIND_WORD || result.kind == KIND_OUT) && row_mask[2'(phase>>1)]
-    |-> word_out_valid == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) busy && $past(
+      busy, LANE_LATENCY
+  ) |-> word_out_valid == $past(
+      word_valid, LANE_LATENCY
+  ));
 `endif
 
 endmodule

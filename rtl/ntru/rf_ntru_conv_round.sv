@@ -2,9 +2,11 @@ module rf_ntru_conv_round #(
     parameter type cmd_t = rf_ntru_pkg::rf_ntru_cmd_t
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
-    // the decode reads the kind, logn, word count and bound of the command
+    // the decode reads the kind, logn and word count of the command
     input cmd_t op,
     /* verilator lint_on UNUSEDSIGNAL */
+    input rf_ntru_pkg::split_t digit_log,
+    input rf_ntru_pkg::split_t word_log,
     input logic run,
     input rf_ntru_pkg::round_pass_t pass,
     input rf_ntru_pkg::round_gap_t gap,
@@ -19,30 +21,28 @@ module rf_ntru_conv_round #(
 
   import rf_ntru_pkg::*;
 
-  typedef logic [DIGIT_W-1:0] digit_t;
-  typedef logic signed [BITS_W+1:0] offset_t;
-
-  // position of the bound inside a centered output word, B - 31 word
-  function automatic offset_t bound_offset(logic [BITS_W-1:0] bits, words_t word);
-    return $signed({2'b00, bits}) - $signed({2'b00, BITS_W'(word) << 5}) +
-        $signed({2'b00, BITS_W'(word)});
-  endfunction
-
-  // digit bits at or above the bound, which must all equal the sign
-  function automatic digit_t fit_mask(offset_t low);
-    if (low <= 0) return '1;
-    if (low >= offset_t'(DIGIT_W)) return '0;
-    return ~((digit_t'(1) << low[4:0]) - digit_t'(1));
-  endfunction
-
   logic [3:0] scale_stage;
+  round_index_t words;
+  round_index_t segments;
+  round_index_t segment_rounds;
+  round_index_t power_rounds;
+  round_index_t digit_total;
+  round_index_t word_total;
+  round_index_t crt_words;
 
   assign scale_stage = 4'(pass) + 4'(SEED_LOG - 1);
+  assign words = round_index_t'(op.words);
+  assign segments = round_index_t'(1) << digit_log;
+  assign power_rounds = round_index_t'(digit_log);
+  assign segment_rounds = (words + segments - round_index_t'(1)) >> digit_log;
+  assign digit_total = (digit_log == '0) ? words : power_rounds + segment_rounds + segments;
+  assign crt_words = (op.op == NTRU_CRT) ? words + round_index_t'(1) : words;
+  assign word_total = (crt_words + (round_index_t'(1) << word_log) - round_index_t'(1)) >> word_log;
 
   always_comb begin
     round_last = '0;
-    group_last = (op.logn >= 4'd4) ? round_group_t'((1 << (op.logn - 4'd4)) - 1) : '0;
-    pass_last  = 1'b1;
+    group_last = (op.logn >= 4'(GROUP_LOG)) ? round_group_t'((1 << (op.logn - 4'(GROUP_LOG))) - 1) : '0;
+    pass_last = 1'b1;
     unique case (op.op)
       NTRU_TWIDDLE: begin
         if (pass == '0) begin
@@ -53,22 +53,56 @@ module rf_ntru_conv_round #(
         end
         pass_last = 32'(scale_stage) + 1 >= 32'(op.logn);
       end
-      NTRU_RESIDUE: round_last = round_index_t'(op.words) - round_index_t'(1);
-      NTRU_CRT: round_last = (round_index_t'(op.words) << 1) + round_index_t'(1);
-      default: round_last = (round_index_t'(op.words) << 1) - round_index_t'(1);
+      NTRU_RESIDUE: round_last = digit_total - round_index_t'(1);
+      NTRU_CRT: round_last = digit_total + word_total;
+      default: round_last = (word_total << 1) - round_index_t'(1);
     endcase
   end
 
+  // the residue chain: squarings, segment rounds from the top, an idle round, then the fold
+
+  rf_ntru_round_t digit;
+  round_index_t   segment_end;
+  round_index_t   fold_step;
+
+  assign segment_end = power_rounds + segment_rounds;
+  assign fold_step   = round - segment_end - round_index_t'(1);
+
   always_comb begin
-    words_t  words;
-    words_t  offset;
-    offset_t low;
-    words = op.words;
-    offset = words_t'(round) - words;
-    low = bound_offset(op.bits, offset);
+    digit = '0;
+    digit.group = group;
+    if (digit_log == '0) begin
+      digit.kind  = KIND_DIGIT;
+      digit.word  = words_t'(words - round - round_index_t'(1));
+      digit.first = round == '0;
+      digit.write = round == round_last;
+    end else if (round < power_rounds) begin
+      digit.kind  = KIND_CHAIN;
+      digit.stage = 4'(round);
+      digit.first = round == '0;
+    end else if (round < segment_end) begin
+      digit.kind  = KIND_DIGIT;
+      digit.word  = words_t'((segment_end - round - round_index_t'(1)) << digit_log);
+      digit.first = round == power_rounds;
+    end else if (round > segment_end) begin
+      digit.kind  = KIND_FOLD;
+      digit.stage = 4'(fold_step);
+      digit.first = fold_step == '0;
+      digit.last  = fold_step + round_index_t'(2) == segments;
+      digit.write = fold_step + round_index_t'(2) == segments && op.op == NTRU_RESIDUE;
+    end
+  end
+
+  // word loops: consecutive words of a coefficient from the word of the round up
+
+  round_index_t word_round;
+
+  assign word_round = (op.op == NTRU_CRT) ? round - digit_total - round_index_t'(1) :
+      (round < word_total) ? round : round - word_total;
+
+  always_comb begin
     fetch = '0;
     fetch.group = group;
-    fetch.mask = '0;
     if (run && gap == '0) begin
       unique case (op.op)
         NTRU_TWIDDLE: begin
@@ -86,42 +120,25 @@ module rf_ntru_conv_round #(
             fetch.write = round == round_last;
           end
         end
-        NTRU_RESIDUE: begin
-          fetch.kind  = KIND_DIGIT;
-          fetch.word  = words - words_t'(round) - words_t'(1);
-          fetch.first = round == '0;
-          fetch.write = round == round_last;
-        end
+        NTRU_RESIDUE: fetch = digit;
         NTRU_CRT: begin
-          if (round < round_index_t'(words)) begin
-            fetch.kind  = KIND_DIGIT;
-            fetch.word  = words - words_t'(round) - words_t'(1);
-            fetch.first = round == '0;
-          end else if (round == round_index_t'(words)) begin
+          if (round < digit_total) begin
+            fetch = digit;
+          end else if (round == digit_total) begin
             fetch.kind = KIND_DIFF;
-            fetch.word = words;
+            fetch.word = op.words;
           end else begin
             fetch.kind  = KIND_WORD;
-            fetch.word  = offset - words_t'(1);
-            fetch.first = offset == words_t'(1);
-            fetch.last  = round == round_last;
+            fetch.word  = words_t'(word_round << word_log);
+            fetch.first = word_round == '0;
             fetch.write = 1'b1;
           end
         end
         default: begin
-          if (round < round_index_t'(words)) begin
-            fetch.kind  = KIND_SIGN;
-            fetch.word  = words_t'(round);
-            fetch.first = round == '0;
-            fetch.last  = round + round_index_t'(1) == round_index_t'(words);
-          end else begin
-            fetch.kind  = KIND_OUT;
-            fetch.word  = offset;
-            fetch.first = offset == '0;
-            fetch.mask  = fit_mask(low);
-            fetch.write = low >= 0;
-            fetch.top   = low >= 0 && low < offset_t'(DIGIT_W);
-          end
+          fetch.kind  = (round < word_total) ? KIND_SIGN : KIND_OUT;
+          fetch.word  = words_t'(word_round << word_log);
+          fetch.first = word_round == '0;
+          fetch.write = round >= word_total;
         end
       endcase
     end

@@ -83,7 +83,8 @@ package rf_ntru_pkg;
     KIND_DIFF,
     KIND_WORD,
     KIND_SIGN,
-    KIND_OUT
+    KIND_OUT,
+    KIND_FOLD
   } round_kind_e;
 
   typedef struct packed {
@@ -94,8 +95,6 @@ package rf_ntru_pkg;
     logic first;
     logic last;
     logic write;
-    logic top;
-    logic [DIGIT_W-1:0] mask;
   } rf_ntru_round_t;
 
   // one prime: p = 1 mod 2^(max_logn + 1), p < 2^31, and p0i = -1/p mod 2^32
@@ -184,6 +183,44 @@ package rf_ntru_pkg;
     return (logn >= 4) ? (1 << (logn - 4)) : 1;
   endfunction
 
+  // conversions below 16 coefficients: the residue chain of a coefficient splits into 2^s
+  // interleaved word segments, and a word loop runs several consecutive words of a coefficient
+  // a round on one word unit, so that the 16 items of a round stay in use
+  localparam int unsigned GROUP_LOG = 4;
+  localparam int unsigned SPLIT_W = 3;
+  localparam int unsigned WORD_RUN_LOG = 2;
+
+  typedef logic [SPLIT_W-1:0] split_t;
+
+  // rounds of a residue chain over a word count in 2^split segments: the squarings that form
+  // the segment stride, the segment rounds, one idle round and the fold of the segments
+  function automatic int unsigned digit_rounds(int unsigned words, int unsigned split);
+    if (split == 0) return words;
+    return split + ((words + (1 << split) - 1) >> split) + (1 << split);
+  endfunction
+
+  function automatic split_t digit_split(int unsigned logn, int unsigned words);
+    int unsigned best;
+    best = 0;
+    for (int unsigned split = 1; split <= GROUP_LOG; split++) begin
+      if (logn + split <= GROUP_LOG && digit_rounds(words, split) < digit_rounds(words, best)) begin
+        best = split;
+      end
+    end
+    return split_t'(best);
+  endfunction
+
+  // consecutive words of a coefficient in one round of a word loop
+  function automatic split_t word_split(int unsigned logn);
+    if (logn >= GROUP_LOG) return '0;
+    if (logn + WORD_RUN_LOG >= GROUP_LOG) return split_t'(GROUP_LOG - logn);
+    return split_t'(WORD_RUN_LOG);
+  endfunction
+
+  function automatic int unsigned word_rounds(int unsigned logn, int unsigned words);
+    return (words + (1 << word_split(logn)) - 1) >> word_split(logn);
+  endfunction
+
   // rounds of a conversion, with the idle rounds before each twiddle scale pass
   function automatic int unsigned conv_rounds(rf_ntru_op_e op, int unsigned logn,
                                               int unsigned words);
@@ -194,9 +231,12 @@ package rf_ntru_pkg;
         for (int unsigned s = SEED_LOG; s < logn; s++) total += SCALE_GAP + (1 << (s - SEED_LOG));
         return total;
       end
-      NTRU_RESIDUE: return groups_of(logn) * words;
-      NTRU_CRT: return groups_of(logn) * (2 * words + 2);
-      default: return groups_of(logn) * 2 * words;
+      NTRU_RESIDUE: return groups_of(logn) * digit_rounds(words, 32'(digit_split(logn, words)));
+      NTRU_CRT: begin
+        return groups_of(logn) *
+            (digit_rounds(words, 32'(digit_split(logn, words))) + 1 + word_rounds(logn, words + 1));
+      end
+      default: return groups_of(logn) * 2 * word_rounds(logn, words);
     endcase
   endfunction
 
