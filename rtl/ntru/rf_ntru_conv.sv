@@ -40,7 +40,6 @@ module rf_ntru_conv #(
   localparam int unsigned SLOT_W = $clog2(ROUND_PERIOD);
   localparam int unsigned TAIL_W = 5;
   localparam int unsigned ROW_SEL_W = $clog2(ROW_WORDS);
-  localparam int unsigned TAIL_LAST = CONV_TAIL - 2;
   localparam int unsigned POWER_WORDS = ROOT_LOG - 1;
 
   // the product row is written after the last word unit result of its round
@@ -164,7 +163,7 @@ module rf_ntru_conv #(
                   group <= '0;
                   if (pass_last) begin
                     state <= SEQ_DRAIN;
-                    tail  <= TAIL_W'(TAIL_LAST);
+                    tail  <= TAIL_W'(conv_tail(op_q.op, 32'(op_q.logn)) - 2);
                   end else begin
                     pass <= pass + round_pass_t'(1);
                     gap  <= round_gap_t'(SCALE_GAP);

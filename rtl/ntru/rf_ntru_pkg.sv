@@ -221,6 +221,11 @@ package rf_ntru_pkg;
     return (words + (1 << word_split(logn)) - 1) >> word_split(logn);
   endfunction
 
+  // a word loop below 16 coefficients can store its last run in two blocks, one cycle apart
+  function automatic int unsigned conv_tail(rf_ntru_op_e op, int unsigned logn);
+    return CONV_TAIL + ((logn < GROUP_LOG && (op == NTRU_CRT || op == NTRU_CENTER)) ? 1 : 0);
+  endfunction
+
   // rounds of a conversion, with the idle rounds before each twiddle scale pass
   function automatic int unsigned conv_rounds(rf_ntru_op_e op, int unsigned logn,
                                               int unsigned words);
@@ -247,7 +252,7 @@ package rf_ntru_pkg;
       NTRU_FWD: return 1 + logn * pass_cycles(logn, BFLY_PERIOD);
       NTRU_INV: return 1 + logn * pass_cycles(logn, BFLY_PERIOD) + pass_cycles(logn, POINT_PERIOD);
       NTRU_PMUL, NTRU_PSCALE: return 1 + pass_cycles(logn, POINT_PERIOD);
-      default: return ROUND_PERIOD * conv_rounds(op, logn, words) + CONV_TAIL;
+      default: return ROUND_PERIOD * conv_rounds(op, logn, words) + conv_tail(op, logn);
     endcase
   endfunction
 

@@ -12,6 +12,8 @@ import argparse
 import random
 from pathlib import Path
 
+import cases_conv
+
 MAX_LOGN = 10
 ROOT_ORDER = 2 << MAX_LOGN
 R = 1 << 32
@@ -396,6 +398,7 @@ def build(seed, logns):
         transform_cases(script, rng, first, logn, kinds)
         transform_cases(script, rng, primes[(index + 3) % len(primes)], logn, ["random"])
     conversion_cases(script, rng, logns)
+    cases_conv.conversion_cases(script, rng, logns, Prime, prime_list)
     # an operation cut off by a flush, then the same operation run whole
     for logn, after in ((logns[-1], 57), (logns[0], 3)):
         prime = primes[1]
