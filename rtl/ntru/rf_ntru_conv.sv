@@ -101,7 +101,7 @@ module rf_ntru_conv #(
       digit_log <= '0;
       word_log  <= '0;
     end else begin
-      digit_log <= digit_split(32'(op_q.logn), 32'(op_q.words));
+      digit_log <= digit_split(32'(op_q.logn), 32'(op_q.words), op_q.op == NTRU_CRT);
       word_log  <= word_split(32'(op_q.logn));
     end
   end
@@ -375,8 +375,8 @@ module rf_ntru_conv #(
 
   // TW[2^s] = psi^(2^(9 - s)), from the squaring chain
   word_t [POWER_WORDS-1:0] powers;
-  // 2^(31 segments) R mod p, the multiplier of a split residue chain
-  word_t stride;
+  // 2^(31 2^(k + 1)) R mod p: the fold weights, and the last one the stride of the segments
+  word_t [GROUP_LOG-1:0] fold_weights;
   word_t one;
   word_t [ITEMS-1:0] out_buf;
   word_t [ITEMS-1:0] mixed;
@@ -404,6 +404,11 @@ module rf_ntru_conv #(
     if (top && value[DIGIT_W-1]) return low + p - 32'h8000_0000;
     if (top) return low;
     return (low >= p) ? less : low;
+  endfunction
+
+  // a fold level takes the top segment of every block of 2^(level + 1) segments
+  function automatic logic fold_top(logic active, logic [ITEM_W-1:0] segment, logic [3:0] level);
+    return active && 32'(segment) < (1 << digit_log) && ((32'(segment) + 1) & ((2 << level) - 1)) == 0;
   endfunction
 
   function automatic logic seed_item(logic [3:0] stage, int unsigned item);
@@ -498,20 +503,22 @@ module rf_ntru_conv #(
             signed_top && issue.word + words_t'(place.segment) + words_t'(1) == op_q.words,
             op_q.prime.p
           );
-          lane_w[l] = (digit_log == '0) ? op_q.radix : stride;
+          lane_w[l] = (digit_log == '0) ? op_q.radix : fold_weights[digit_log-split_t'(1)];
         end
         KIND_FOLD: begin
-          // top segment first, each fold multiplies by the radix and adds the next one down
-          lane_valid[l] = place.active && place.segment == '0;
-          lane_u[l] = issue.first ? out_buf[ITEM_W'((((1 << digit_log) - 1) << group_log) + item)] :
-              lane_out0[l];
-          lane_v[l] = out_buf[ITEM_W'((((1<<digit_log)-2-32'(issue.stage))<<group_log)+item)];
-          lane_w[l] = op_q.radix;
+          // the top segment of each pair of blocks takes the block below it, which is one
+          // phase earlier or, at one coefficient and the first level, on lane 0 of this cycle
+          lane_valid[l] = fold_top(place.active, place.segment, issue.stage);
+          lane_u[l] = lane_out0[l];
+          lane_v[l] = out_buf[ITEM_W'(item-(1<<(32'(issue.stage)+32'(group_log))))];
+          if (group_log == '0 && issue.stage == '0) lane_v[l] = lane_out0[0];
+          lane_w[l] = (issue.stage == '0) ? op_q.radix : fold_weights[issue.stage-4'd1];
         end
         KIND_DIFF: begin
           lane_valid[l] = place.active && place.segment == '0;
           lane_u[l] = hold_group[item];
           lane_v[l] = (op_q.words == '0) ? '0 : lane_out0[l];
+          if (digit_log != '0) lane_v[l] = out_buf[ITEM_W'((((1<<digit_log)-1)<<group_log)+item)];
           lane_w[l] = op_q.scale;
         end
         KIND_WORD, KIND_SIGN, KIND_OUT: word_valid[l] = place.active && issue_word < limit;
@@ -622,7 +629,8 @@ module rf_ntru_conv #(
       unique case (result.kind)
         KIND_SEED: if (seed_item(result.stage, item)) out_next[item] = lane_out0[l];
         KIND_SCALE, KIND_DIGIT: out_next[item] = lane_out0[l];
-        KIND_FOLD: if (result.last) out_next[item] = lane_out0[l];
+        KIND_FOLD:
+        if (fold_top(place.active, place.segment, result.stage)) out_next[item] = lane_out0[l];
         KIND_WORD, KIND_OUT: if (place.active) out_next[{place.row[1:0], place.word}] = word_out[l];
         default: ;
       endcase
@@ -632,10 +640,16 @@ module rf_ntru_conv #(
   always_ff @(posedge clk) begin
     out_buf <= out_next;
     if (period_end && result.write) write_q <= out_next;
+    // the folded residue of coefficient c sits in the top segment
+    if (period_end && result.write && result.kind == KIND_FOLD) begin
+      for (int unsigned c = 0; c < ITEMS; c++) begin
+        write_q[c] <= out_next[ITEM_W'((((1<<digit_log)-1)<<group_log)+c)];
+      end
+    end
     if (result.kind == KIND_SEED && result.write) write_q[0] <= one;
     if (result.kind == KIND_CHAIN && phase == '0) begin
       if (op_q.op == NTRU_TWIDDLE) powers[CHAIN_ROUNDS-1-32'(result.stage)] <= lane_out0[0];
-      else stride <= lane_out0[0];
+      else fold_weights[result.stage] <= lane_out0[0];
     end
     if (result.kind == KIND_DIFF) begin
       for (int unsigned l = 0; l < LANES; l++) mixed[LANES*32'(phase)+l] <= lane_out1[l];
@@ -655,7 +669,7 @@ module rf_ntru_conv #(
       out_buf <= '0;
       write_q <= '0;
       powers <= '0;
-      stride <= '0;
+      fold_weights <= '0;
       one <= '0;
       mixed <= '0;
       product_row <= '0;
@@ -777,7 +791,7 @@ module rf_ntru_conv #(
   assert property (@(posedge clk) disable iff (!rst_n)
     state == SEQ_RUN && phase != '0 |->
     digit_log == digit_split(
-      32'(op_q.logn), 32'(op_q.words)
+      32'(op_q.logn), 32'(op_q.words), op_q.op == NTRU_CRT
   ) && word_log == word_split(
       32'(op_q.logn)
   ));

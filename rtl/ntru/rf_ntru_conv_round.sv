@@ -23,7 +23,6 @@ module rf_ntru_conv_round #(
 
   logic [3:0] scale_stage;
   round_index_t words;
-  round_index_t segments;
   round_index_t segment_rounds;
   round_index_t power_rounds;
   round_index_t digit_total;
@@ -32,10 +31,10 @@ module rf_ntru_conv_round #(
 
   assign scale_stage = 4'(pass) + 4'(SEED_LOG - 1);
   assign words = round_index_t'(op.words);
-  assign segments = round_index_t'(1) << digit_log;
   assign power_rounds = round_index_t'(digit_log);
-  assign segment_rounds = (words + segments - round_index_t'(1)) >> digit_log;
-  assign digit_total = (digit_log == '0) ? words : power_rounds + segment_rounds + segments;
+  assign segment_rounds = (words + (round_index_t'(1) << digit_log) - round_index_t'(1)) >> digit_log;
+  assign digit_total = (digit_log == '0) ? words :
+      (power_rounds << 1) + segment_rounds + ((op.op == NTRU_CRT) ? round_index_t'(1) : '0);
   assign crt_words = (op.op == NTRU_CRT) ? words + round_index_t'(1) : words;
   assign word_total = (crt_words + (round_index_t'(1) << word_log) - round_index_t'(1)) >> word_log;
 
@@ -59,14 +58,14 @@ module rf_ntru_conv_round #(
     endcase
   end
 
-  // the residue chain: squarings, segment rounds from the top, an idle round, then the fold
+  // the residue chain: squarings, segment rounds from the top, then one fold round a level
 
   rf_ntru_round_t digit;
   round_index_t   segment_end;
-  round_index_t   fold_step;
+  round_index_t   fold_level;
 
   assign segment_end = power_rounds + segment_rounds;
-  assign fold_step   = round - segment_end - round_index_t'(1);
+  assign fold_level  = round - segment_end;
 
   always_comb begin
     digit = '0;
@@ -84,12 +83,12 @@ module rf_ntru_conv_round #(
       digit.kind  = KIND_DIGIT;
       digit.word  = words_t'((segment_end - round - round_index_t'(1)) << digit_log);
       digit.first = round == power_rounds;
-    end else if (round > segment_end) begin
+    end else if (fold_level < power_rounds) begin
       digit.kind  = KIND_FOLD;
-      digit.stage = 4'(fold_step);
-      digit.first = fold_step == '0;
-      digit.last  = fold_step + round_index_t'(2) == segments;
-      digit.write = fold_step + round_index_t'(2) == segments && op.op == NTRU_RESIDUE;
+      digit.stage = 4'(fold_level);
+      digit.first = fold_level == '0;
+      digit.last  = fold_level + round_index_t'(1) == power_rounds;
+      digit.write = fold_level + round_index_t'(1) == power_rounds && op.op == NTRU_RESIDUE;
     end
   end
 

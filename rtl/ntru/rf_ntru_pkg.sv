@@ -193,17 +193,23 @@ package rf_ntru_pkg;
   typedef logic [SPLIT_W-1:0] split_t;
 
   // rounds of a residue chain over a word count in 2^split segments: the squarings that form
-  // the segment stride, the segment rounds, one idle round and the fold of the segments
-  function automatic int unsigned digit_rounds(int unsigned words, int unsigned split);
+  // the stride and the fold weights, the segment rounds and one fold round a level. The CRT
+  // step waits one more round for the folded value.
+  function automatic int unsigned digit_rounds(int unsigned words, int unsigned split,
+                                               logic settle);
     if (split == 0) return words;
-    return split + ((words + (1 << split) - 1) >> split) + (1 << split);
+    return 2 * split + ((words + (1 << split) - 1) >> split) + (settle ? 1 : 0);
   endfunction
 
-  function automatic split_t digit_split(int unsigned logn, int unsigned words);
+  function automatic split_t digit_split(int unsigned logn, int unsigned words, logic settle);
     int unsigned best;
     best = 0;
     for (int unsigned split = 1; split <= GROUP_LOG; split++) begin
-      if (logn + split <= GROUP_LOG && digit_rounds(words, split) < digit_rounds(words, best)) begin
+      if (logn + split <= GROUP_LOG && digit_rounds(
+              words, split, settle
+          ) < digit_rounds(
+              words, best, settle
+          )) begin
         best = split;
       end
     end
@@ -236,10 +242,12 @@ package rf_ntru_pkg;
         for (int unsigned s = SEED_LOG; s < logn; s++) total += SCALE_GAP + (1 << (s - SEED_LOG));
         return total;
       end
-      NTRU_RESIDUE: return groups_of(logn) * digit_rounds(words, 32'(digit_split(logn, words)));
+      NTRU_RESIDUE: begin
+        return groups_of(logn) * digit_rounds(words, 32'(digit_split(logn, words, 1'b0)), 1'b0);
+      end
       NTRU_CRT: begin
-        return groups_of(logn) *
-            (digit_rounds(words, 32'(digit_split(logn, words))) + 1 + word_rounds(logn, words + 1));
+        return groups_of(logn) * (digit_rounds(words, 32'(digit_split(logn, words, 1'b1)), 1'b1) +
+                                  1 + word_rounds(logn, words + 1));
       end
       default: return groups_of(logn) * 2 * word_rounds(logn, words);
     endcase

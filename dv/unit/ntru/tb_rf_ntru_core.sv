@@ -234,7 +234,7 @@ module tb_rf_ntru_core;
       end
       if (c > 1 && (dut.u_conv.hold_group != '0 || dut.u_conv.hold_single != '0 ||
                     dut.u_conv.u_read.single_q != '0 || dut.u_conv.u_read.stage != '0 ||
-                    dut.u_conv.out_buf != '0 || dut.u_conv.write_q != '0 || dut.u_conv.stride != '0 ||
+                    dut.u_conv.out_buf != '0 || dut.u_conv.write_q != '0 || dut.u_conv.fold_weights != '0 ||
                     dut.u_conv.mixed != '0 || dut.u_conv.powers != '0 || dut.u_conv.product_row != '0 ||
                     dut.u_conv.g_word[0].u_word.carry != '0 || dut.u_conv.g_word[1].u_word.carry != '0)) begin
         fail("conversion values held after a flush");
