@@ -7,5 +7,6 @@ rtl/ntru/rf_ntru_ntt.sv
 rtl/ntru/rf_ntru_word.sv
 rtl/ntru/rf_ntru_conv_round.sv
 rtl/ntru/rf_ntru_conv_read.sv
+rtl/ntru/rf_ntru_conv_write.sv
 rtl/ntru/rf_ntru_conv.sv
 rtl/ntru/rf_ntru_core.sv

@@ -42,24 +42,10 @@ module rf_ntru_conv #(
   localparam int unsigned ROW_SEL_W = $clog2(ROW_WORDS);
   localparam int unsigned POWER_WORDS = ROOT_LOG - 1;
 
-  // the product row is written after the last word unit result of its round
-  localparam int unsigned PRODUCT_PHASE = 6;
-
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [DIGIT_W-1:0] digit_t;
   typedef logic [ITEM_W-1:0] item_t;
   typedef logic signed [BITS_W+1:0] offset_t;
-
-  // where an item of a round sits: its word segment, coefficient, word unit chain, and its row
-  // and word in the run of rows the round reads or writes
-  typedef struct packed {
-    logic [ITEM_W-1:0] segment;
-    logic [ITEM_W-1:0] coef;
-    logic [SLOT_W-1:0] chain;
-    logic [ITEM_W-1:0] row;
-    logic [ROW_SEL_W-1:0] word;
-    logic active;
-  } place_t;
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -80,19 +66,15 @@ module rf_ntru_conv #(
   round_index_t round_last;
   round_group_t group_last;
   logic pass_last;
-  row_addr_t plane_shift;
   logic [2:0] group_log;
-  logic [1:0] run_shift;
   split_t digit_log;
   split_t word_log;
   logic signed_top;
   rf_ntru_round_t fetch;
 
   // coefficients of a group, as a power of two, and rows of a plane inside a run
-  assign group_log   = (op_q.logn >= 4'(GROUP_LOG)) ? 3'(GROUP_LOG) : 3'(op_q.logn);
-  assign run_shift   = (group_log >= 3'd2) ? 2'(group_log - 3'd2) : 2'd0;
-  assign plane_shift = (op_q.logn >= 4'd2) ? row_addr_t'(4'(op_q.logn - 4'd2)) : '0;
-  assign signed_top  = op_q.op == NTRU_RESIDUE;
+  assign group_log  = group_log_of(op_q.logn);
+  assign signed_top = op_q.op == NTRU_RESIDUE;
 
   // the splits follow the held command, one cycle late, which the first fetch cycle of a
   // round never reads
@@ -232,138 +214,22 @@ module rf_ntru_conv #(
     end
   end
 
-  // item placement. Lane chains put segment s of coefficient c in item s n + c, and word
-  // loops run 2^word_log consecutive words of a coefficient in consecutive phases of one lane.
-  // From 16 coefficients both are item c.
-
-  function automatic logic word_kind(round_kind_e kind);
-    return kind inside {KIND_WORD, KIND_SIGN, KIND_OUT};
-  endfunction
-
-  function automatic place_t place_of(int unsigned item, round_kind_e kind, logic [2:0] coef_log,
-                                      logic [1:0] rows_log, split_t run_log);
-    place_t place;
-    int unsigned slot;
-    slot  = item >> 1;
-    place = '0;
-    if (word_kind(kind)) begin
-      place.segment = ITEM_W'(slot & ((1 << run_log) - 1));
-      place.chain = SLOT_W'(slot >> run_log);
-      place.coef = ITEM_W'(((slot >> run_log) << 1) | (item & 1));
-    end else begin
-      place.segment = ITEM_W'(item >> coef_log);
-      place.chain = SLOT_W'(slot);
-      place.coef = ITEM_W'(item & ((1 << coef_log) - 1));
-    end
-    place.row = ITEM_W'((32'(place.segment) << rows_log) + (32'(place.coef) >> ROW_SEL_W));
-    place.word = ROW_SEL_W'(place.coef);
-    place.active = 32'(place.coef) < (1 << coef_log);
-    return place;
-  endfunction
-
-  // planes a round reads from its word on, at most its segments or word run
-
-  function automatic round_index_t run_planes(round_index_t limit, words_t word, split_t run_log);
-    round_index_t left;
-    left = limit - round_index_t'(word);
-    return (left < (round_index_t'(1) << run_log)) ? left : (round_index_t'(1) << run_log);
-  endfunction
-
   // fetch: the rows of the round and the word of each item
 
-  row_addr_t group_offset;
-  logic run_valid;
-  row_addr_t run_row;
-  round_index_t planes;
-  logic [GROUP_LOG:0] run_rows;
-  logic [ITEMS-1:0][ITEM_W-1:0] item_row;
-  logic [ITEMS-1:0][ROW_SEL_W-1:0] item_word;
-  logic [ITEMS-1:0] item_load;
-  logic single_valid;
-  row_addr_t single_row;
   word_t [ITEMS-1:0] hold_group;
   row_t hold_single;
 
-  assign group_offset = row_addr_t'({group, 2'b00});
-  assign single_row   = op_q.b + (row_addr_t'(fetch.word) >> ROW_SEL_W);
-
-  always_comb begin
-    run_valid = 1'b0;
-    run_row = group_offset;
-    planes = round_index_t'(1);
-    single_valid = 1'b0;
-    unique case (fetch.kind)
-      KIND_SCALE: begin
-        run_valid = 1'b1;
-        run_row += op_q.tw;
-      end
-      KIND_DIGIT: begin
-        run_valid = 1'b1;
-        run_row += (op_q.op == NTRU_RESIDUE) ? op_q.a : op_q.y;
-        run_row += row_addr_t'(fetch.word) << plane_shift;
-        planes = run_planes(round_index_t'(op_q.words), fetch.word, digit_log);
-      end
-      KIND_DIFF: begin
-        run_valid = 1'b1;
-        run_row += op_q.a + (row_addr_t'(fetch.word) << plane_shift);
-      end
-      KIND_WORD: begin
-        run_valid = fetch.word < op_q.words;
-        single_valid = fetch.word < op_q.words;
-        run_row += op_q.y + (row_addr_t'(fetch.word) << plane_shift);
-        planes = run_planes(round_index_t'(op_q.words), fetch.word, word_log);
-      end
-      KIND_SIGN, KIND_OUT: begin
-        run_valid = 1'b1;
-        single_valid = 1'b1;
-        run_row += op_q.a + (row_addr_t'(fetch.word) << plane_shift);
-        planes = run_planes(round_index_t'(op_q.words), fetch.word, word_log);
-      end
-      default: ;
-    endcase
-    run_rows = (group_log == 3'(GROUP_LOG)) ? (GROUP_LOG + 1)'(GROUP_ROWS) :
-        (GROUP_LOG + 1)'(planes << run_shift);
-  end
-
-  always_comb begin
-    for (int unsigned e = 0; e < ITEMS; e++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      place_t place;
-      /* verilator lint_on UNUSEDSIGNAL */
-      round_index_t plane;
-      place = place_of(e, fetch.kind, group_log, run_shift,
-                       word_kind(fetch.kind) ? word_log : digit_log);
-      plane = round_index_t'(fetch.word) + round_index_t'(place.segment);
-      item_row[e] = place.row;
-      item_word[e] = place.word;
-      unique case (fetch.kind)
-        KIND_SCALE: item_load[e] = 1'b1;
-        KIND_DIGIT: begin
-          item_load[e] = place.active && 32'(place.segment) < (1 << digit_log) &&
-              plane < round_index_t'(op_q.words);
-        end
-        KIND_DIFF: item_load[e] = place.active && place.segment == '0;
-        KIND_WORD, KIND_SIGN, KIND_OUT:
-        item_load[e] = place.active && plane < round_index_t'(op_q.words);
-        default: item_load[e] = 1'b0;
-      endcase
-    end
-  end
-
-  rf_ntru_conv_read u_read (
+  rf_ntru_conv_read #(
+      .cmd_t(cmd_t)
+  ) u_read (
       .clk(clk),
       .rst_n(rst_n),
       .clear(!busy),
+      .op(op_q),
+      .fetch(fetch),
+      .digit_log(digit_log),
+      .word_log(word_log),
       .phase(phase),
-      .digit_round(fetch.kind == KIND_DIGIT),
-      .run_valid(run_valid),
-      .run_row(run_row),
-      .run_rows(run_rows),
-      .item_row(item_row),
-      .item_word(item_word),
-      .item_load(item_load),
-      .single_valid(single_valid),
-      .single_row(single_row),
       .rd_valid(rd_valid),
       .rd_row(rd_row),
       .rd_data(rd_data),
@@ -415,12 +281,6 @@ module rf_ntru_conv #(
     return item >= (1 << stage) && item < (2 << stage);
   endfunction
 
-  // position of the bound inside a centered output word, B - 31 word
-  function automatic offset_t bound_offset(logic [BITS_W-1:0] bits, words_t word);
-    return $signed({2'b00, bits}) - $signed({2'b00, BITS_W'(word) << 5}) +
-        $signed({2'b00, BITS_W'(word)});
-  endfunction
-
   // digit bits at or above the bound, which must all equal the sign
   function automatic digit_t fit_mask(offset_t low);
     if (low <= 0) return '1;
@@ -457,12 +317,11 @@ module rf_ntru_conv #(
     for (int unsigned l = 0; l < LANES; l++) begin
       int unsigned item;
       /* verilator lint_off UNUSEDSIGNAL */
-      place_t place;
+      rf_ntru_place_t place;
       /* verilator lint_on UNUSEDSIGNAL */
       words_t limit;
       item = LANES * 32'(phase) + l;
-      place = place_of(item, issue.kind, group_log, run_shift,
-                       word_kind(issue.kind) ? word_log : digit_log);
+      place = place_of(item, issue.kind, op_q.logn, word_loop(issue.kind) ? word_log : digit_log);
       limit = (issue.kind == KIND_WORD) ? op_q.words + words_t'(1) : op_q.words;
       lane_valid[l] = 1'b0;
       lane_u[l] = '0;
@@ -608,12 +467,9 @@ module rf_ntru_conv #(
   logic product_write;
   words_t result_segment;
   words_t result_word;
-  words_t result_last_word;
 
   assign result_segment = words_t'(32'(phase) & ((1 << word_log) - 1));
   assign result_word = result.word + result_segment;
-  assign result_last_word = (result.word + words_t'((1 << word_log) - 1) < op_q.words) ?
-      result.word + words_t'((1 << word_log) - 1) : op_q.words;
   assign product_take = result.kind == KIND_WORD && result.group == '0 &&
       32'(phase) < (1 << word_log) && result_word <= op_q.words;
 
@@ -622,10 +478,10 @@ module rf_ntru_conv #(
     for (int unsigned l = 0; l < LANES; l++) begin
       int unsigned item;
       /* verilator lint_off UNUSEDSIGNAL */
-      place_t place;
+      rf_ntru_place_t place;
       /* verilator lint_on UNUSEDSIGNAL */
       item  = LANES * 32'(phase) + l;
-      place = place_of(item, result.kind, group_log, run_shift, word_log);
+      place = place_of(item, result.kind, op_q.logn, word_log);
       unique case (result.kind)
         KIND_SEED: if (seed_item(result.stage, item)) out_next[item] = lane_out0[l];
         KIND_SCALE, KIND_DIGIT: out_next[item] = lane_out0[l];
@@ -684,65 +540,23 @@ module rf_ntru_conv #(
     else if (result.kind == KIND_OUT && word_misfit != '0) size_q <= 1'b1;
   end
 
-  // write: the run of the stored round in phases 0 and 1, one aligned block each, and product
-  // rows in phase 6
+  // write: the run of the stored round and the product rows
 
-  logic [1:0] write_block;
-  row_addr_t write_run;
-  logic [GROUP_ROWS-1:0] write_rows;
-  logic [GROUP_ROWS-1:0][ROW_WORDS-1:0] write_words;
-
-  assign product_write = result.kind == KIND_WORD && result.group == '0 &&
-      phase == slot_t'(PRODUCT_PHASE) &&
-      (result_last_word[ROW_SEL_W-1:0] == '1 || result_last_word == op_q.words);
-  assign write_block = {store.write && phase == slot_t'(1), store.write && phase == '0};
-
-  always_comb begin
-    write_run = op_q.y + (row_addr_t'(store.word) << plane_shift) + row_addr_t'({store.group, 2'b00});
-    unique case (store.kind)
-      KIND_SEED: write_run = op_q.tw;
-      KIND_SCALE:
-      write_run = op_q.tw + (row_addr_t'(1) << (store.stage - 4'd2)) + row_addr_t'({store.group, 2'b00});
-      KIND_DIGIT, KIND_FOLD: write_run = op_q.y + row_addr_t'({store.group, 2'b00});
-      default: ;
-    endcase
-    for (int unsigned o = 0; o < GROUP_ROWS; o++) begin
-      words_t plane;
-      plane = store.word + ((group_log == 3'(GROUP_LOG)) ? '0 : words_t'(o >> run_shift));
-      unique case (store.kind)
-        KIND_SCALE: write_rows[o] = 1'b1;
-        KIND_WORD: write_rows[o] = plane <= op_q.words;
-        KIND_OUT: write_rows[o] = plane < op_q.words && bound_offset(op_q.bits, plane) >= 0;
-        default: write_rows[o] = o < (1 << run_shift) || group_log == 3'(GROUP_LOG);
-      endcase
-    end
-    // below four coefficients a plane row holds n words and the rest are written as zero
-    for (int unsigned w = 0; w < ROW_WORDS; w++) write_words[0][w] = w < (1 << group_log);
-    for (int unsigned o = 1; o < GROUP_ROWS; o++) write_words[o] = write_words[0];
-  end
-
-  always_comb begin
-    wr_valid = '0;
-    wr_row   = '0;
-    wr_data  = '0;
-    for (int unsigned q = 0; q < GROUP_ROWS; q++) begin
-      int unsigned o;
-      logic second;
-      second = q < 32'(write_run[1:0]);
-      o = q + (second ? GROUP_ROWS : 0) - 32'(write_run[1:0]);
-      wr_row[q] = row_addr_t'({write_run[ROW_ADDR_W-1:2], 2'b00}) + row_addr_t'(q) +
-          (second ? row_addr_t'(GROUP_ROWS) : '0);
-      for (int unsigned w = 0; w < ROW_WORDS; w++) begin
-        wr_data[q][w] = write_words[o%GROUP_ROWS][w] ? write_q[(o%GROUP_ROWS)*ROW_WORDS+w] : '0;
-      end
-      wr_valid[q] = write_rows[o%GROUP_ROWS] && write_block[second];
-    end
-    if (product_write) begin
-      wr_valid[0] = 1'b1;
-      wr_row[0]   = op_q.tw + (row_addr_t'(result_last_word) >> ROW_SEL_W);
-      wr_data[0]  = product_row;
-    end
-  end
+  rf_ntru_conv_write #(
+      .cmd_t(cmd_t)
+  ) u_write (
+      .op(op_q),
+      .store(store),
+      .result(result),
+      .phase(phase),
+      .word_log(word_log),
+      .write_q(write_q),
+      .product_row(product_row),
+      .product_write(product_write),
+      .wr_valid(wr_valid),
+      .wr_row(wr_row),
+      .wr_data(wr_data)
+  );
 
 `ifndef SYNTHESIS
   logic [15:0] elapsed;

@@ -1,30 +1,30 @@
-module rf_ntru_conv_read (
+module rf_ntru_conv_read #(
+    parameter type cmd_t = rf_ntru_pkg::rf_ntru_cmd_t
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the fetch reads the bases, logn and word count of the command
+    input cmd_t op,
+    input rf_ntru_pkg::rf_ntru_round_t fetch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input rf_ntru_pkg::split_t digit_log,
+    input rf_ntru_pkg::split_t word_log,
     input logic [$clog2(rf_ntru_pkg::ROUND_PERIOD)-1:0] phase,
-    input logic digit_round,
-    input logic run_valid,
-    input rf_ntru_pkg::row_addr_t run_row,
-    input logic [rf_ntru_pkg::GROUP_LOG:0] run_rows,
-    input logic [rf_ntru_pkg::GROUP_ROWS*rf_ntru_pkg::ROW_WORDS-1:0][rf_ntru_pkg::GROUP_LOG-1:0] item_row,
-    input logic [rf_ntru_pkg::GROUP_ROWS*rf_ntru_pkg::ROW_WORDS-1:0][1:0] item_word,
-    input logic [rf_ntru_pkg::GROUP_ROWS*rf_ntru_pkg::ROW_WORDS-1:0] item_load,
-    input logic single_valid,
-    input rf_ntru_pkg::row_addr_t single_row,
 
     output logic [rf_ntru_pkg::GROUP_ROWS-1:0] rd_valid,
     output rf_ntru_pkg::row_addr_t [rf_ntru_pkg::GROUP_ROWS-1:0] rd_row,
     input rf_ntru_pkg::row_t [rf_ntru_pkg::GROUP_ROWS-1:0] rd_data,
 
-    output rf_ntru_pkg::word_t [rf_ntru_pkg::GROUP_ROWS*rf_ntru_pkg::ROW_WORDS-1:0] hold_group,
+    output rf_ntru_pkg::word_t [rf_ntru_pkg::ROUND_ITEMS-1:0] hold_group,
     output rf_ntru_pkg::row_t hold_single
 );
 
   import rf_ntru_pkg::*;
 
-  localparam int unsigned ITEMS = GROUP_ROWS * ROW_WORDS;
+  localparam int unsigned ITEMS = ROUND_ITEMS;
   localparam int unsigned SLOT_W = $clog2(ROUND_PERIOD);
   localparam int unsigned BLOCK_W = 3;
   localparam int unsigned SINGLE_PHASE = 4;
@@ -38,6 +38,93 @@ module rf_ntru_conv_read (
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BLOCK_W-1:0] block_t;
+
+  // planes a round reads from its word on, at most its segments or word run
+  function automatic round_index_t run_planes(round_index_t limit, words_t word, split_t run_log);
+    round_index_t left;
+    left = limit - round_index_t'(word);
+    return (left < (round_index_t'(1) << run_log)) ? left : (round_index_t'(1) << run_log);
+  endfunction
+
+  // the run of rows of the fetched round and the row and word of each item in it
+
+  logic digit_round;
+  logic run_valid;
+  row_addr_t run_row;
+  round_index_t planes;
+  logic [GROUP_LOG:0] run_rows;
+  logic [ITEMS-1:0][ROUND_ITEM_W-1:0] item_row;
+  logic [ITEMS-1:0][ROW_WORD_W-1:0] item_word;
+  logic [ITEMS-1:0] item_load;
+  logic single_valid;
+  row_addr_t single_row;
+  row_addr_t plane_shift;
+
+  assign digit_round = fetch.kind == KIND_DIGIT;
+  assign plane_shift = (op.logn >= 4'd2) ? row_addr_t'(4'(op.logn - 4'd2)) : '0;
+  assign single_row  = op.b + (row_addr_t'(fetch.word) >> ROW_WORD_W);
+
+  always_comb begin
+    run_valid = 1'b0;
+    run_row = row_addr_t'({fetch.group, 2'b00});
+    planes = round_index_t'(1);
+    single_valid = 1'b0;
+    unique case (fetch.kind)
+      KIND_SCALE: begin
+        run_valid = 1'b1;
+        run_row += op.tw;
+      end
+      KIND_DIGIT: begin
+        run_valid = 1'b1;
+        run_row += (op.op == NTRU_RESIDUE) ? op.a : op.y;
+        run_row += row_addr_t'(fetch.word) << plane_shift;
+        planes = run_planes(round_index_t'(op.words), fetch.word, digit_log);
+      end
+      KIND_DIFF: begin
+        run_valid = 1'b1;
+        run_row += op.a + (row_addr_t'(fetch.word) << plane_shift);
+      end
+      KIND_WORD: begin
+        run_valid = fetch.word < op.words;
+        single_valid = fetch.word < op.words;
+        run_row += op.y + (row_addr_t'(fetch.word) << plane_shift);
+        planes = run_planes(round_index_t'(op.words), fetch.word, word_log);
+      end
+      KIND_SIGN, KIND_OUT: begin
+        run_valid = 1'b1;
+        single_valid = 1'b1;
+        run_row += op.a + (row_addr_t'(fetch.word) << plane_shift);
+        planes = run_planes(round_index_t'(op.words), fetch.word, word_log);
+      end
+      default: ;
+    endcase
+    run_rows = (group_log_of(op.logn) == 3'(GROUP_LOG)) ?
+        (GROUP_LOG + 1)'(GROUP_ROWS) : (GROUP_LOG + 1)'(planes << run_shift_of(op.logn));
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < ITEMS; e++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      rf_ntru_place_t place;
+      /* verilator lint_on UNUSEDSIGNAL */
+      round_index_t   plane;
+      place = place_of(e, fetch.kind, op.logn, word_loop(fetch.kind) ? word_log : digit_log);
+      plane = round_index_t'(fetch.word) + round_index_t'(place.segment);
+      item_row[e] = place.row;
+      item_word[e] = place.word;
+      unique case (fetch.kind)
+        KIND_SCALE: item_load[e] = 1'b1;
+        KIND_DIGIT: begin
+          item_load[e] = place.active && 32'(place.segment) < (1 << digit_log) &&
+              plane < round_index_t'(op.words);
+        end
+        KIND_DIFF: item_load[e] = place.active && place.segment == '0;
+        KIND_WORD, KIND_SIGN, KIND_OUT:
+        item_load[e] = place.active && plane < round_index_t'(op.words);
+        default: item_load[e] = 1'b0;
+      endcase
+    end
+  end
 
   // blocks of four rows from a multiple of four take the four banks, so a run of rows is
   // read one aligned block a cycle

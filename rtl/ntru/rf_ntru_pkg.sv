@@ -216,6 +216,66 @@ package rf_ntru_pkg;
     return split_t'(best);
   endfunction
 
+  // where an item of a round sits: its word segment and coefficient, and its row and word in
+  // the run of rows the round reads or writes. Lane chains put segment s of coefficient c in
+  // item s n + c, and word loops run consecutive words of a coefficient in consecutive phases
+  // of one lane. From 16 coefficients both are item c.
+  localparam int unsigned ROUND_ITEMS = GROUP_ROWS * ROW_WORDS;
+  localparam int unsigned ROUND_ITEM_W = $clog2(ROUND_ITEMS);
+  localparam int unsigned ROW_WORD_W = $clog2(ROW_WORDS);
+
+  typedef logic [ROUND_ITEM_W-1:0] round_item_t;
+
+  typedef struct packed {
+    round_item_t segment;
+    round_item_t coef;
+    round_item_t row;
+    logic [ROW_WORD_W-1:0] word;
+    logic active;
+  } rf_ntru_place_t;
+
+  // coefficients of a group, as a power of two
+  function automatic logic [2:0] group_log_of(logic [3:0] logn);
+    return (logn >= 4'(GROUP_LOG)) ? 3'(GROUP_LOG) : 3'(logn);
+  endfunction
+
+  // rows of a plane inside a run of rows
+  function automatic logic [1:0] run_shift_of(logic [3:0] logn);
+    return (group_log_of(logn) >= 3'd2) ? 2'(group_log_of(logn) - 3'd2) : 2'd0;
+  endfunction
+
+  function automatic logic word_loop(round_kind_e kind);
+    return kind inside {KIND_WORD, KIND_SIGN, KIND_OUT};
+  endfunction
+
+  function automatic rf_ntru_place_t place_of(int unsigned item, round_kind_e kind,
+                                              logic [3:0] logn, split_t run_log);
+    rf_ntru_place_t place;
+    int unsigned slot;
+    int unsigned coef_log;
+    slot = item >> 1;
+    coef_log = 32'(group_log_of(logn));
+    place = '0;
+    if (word_loop(kind)) begin
+      place.segment = round_item_t'(slot & ((1 << run_log) - 1));
+      place.coef = round_item_t'(((slot >> run_log) << 1) | (item & 1));
+    end else begin
+      place.segment = round_item_t'(item >> coef_log);
+      place.coef = round_item_t'(item & ((1 << coef_log) - 1));
+    end
+    place.row =
+        round_item_t'((32'(place.segment) << run_shift_of(logn)) + (32'(place.coef) >> ROW_WORD_W));
+    place.word = ROW_WORD_W'(place.coef);
+    place.active = 32'(place.coef) < (1 << coef_log);
+    return place;
+  endfunction
+
+  // position of the bound inside a centered output word, B - 31 word
+  function automatic logic signed [BITS_W+1:0] bound_offset(logic [BITS_W-1:0] bits, words_t word);
+    return $signed({2'b00, bits}) - $signed({2'b00, BITS_W'(word) << 5}) +
+        $signed({2'b00, BITS_W'(word)});
+  endfunction
+
   // consecutive words of a coefficient in one round of a word loop
   function automatic split_t word_split(int unsigned logn);
     if (logn >= GROUP_LOG) return '0;
