@@ -9,6 +9,10 @@
 # every conversion started from reset ends inside the bound. abc pdr does not finish this harness
 # reliably within 900 s, so it has no prove task.
 # cover_conv: smtbmc bitwuzla to 130 cycles, each of the four conversions completed.
+# bmc_small, cover_small: the same for rf_ntru_conv at one coefficient with up to 12 words, where
+# the residue chains split into 2 and 4 segments and the word loops run four words a round. The
+# longest command there is a CRT step of 12 words, 123 cycles. The twiddle build needs logn 2
+# and is left out.
 
 [tasks]
 prove ntt
@@ -16,6 +20,8 @@ bmc ntt
 cover ntt
 bmc_conv conv
 cover_conv conv
+bmc_small small
+cover_small small
 
 [options]
 prove: mode prove
@@ -27,6 +33,10 @@ cover: mode cover
 cover: depth 80
 cover_conv: mode cover
 cover_conv: depth 130
+bmc_small: mode bmc
+bmc_small: depth 130
+cover_small: mode cover
+cover_small: depth 130
 timeout 3000
 
 [engines]
@@ -35,10 +45,13 @@ bmc: smtbmc bitwuzla
 bmc_conv: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 cover_conv: smtbmc bitwuzla
+bmc_small: smtbmc bitwuzla
+cover_small: smtbmc bitwuzla
 
 [script]
 ntt: read_slang -D SYNTHESIS -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 conv: read_slang -D SYNTHESIS -G CONV=1 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
+small: read_slang -D SYNTHESIS -G CONV=1 -G LOGN=0 -G WORDS_LIMIT=12 -f rtl/ntru.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 hierarchy -top rf_formal_ntru
 proc
 prep -top rf_formal_ntru

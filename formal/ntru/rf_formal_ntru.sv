@@ -166,6 +166,8 @@ module rf_formal_ntru
       assume (conv_op(cmd[0].op) == CONV);
       // a residue and a centering take at least one word
       if (cmd[0].op == NTRU_RESIDUE || cmd[0].op == NTRU_CENTER) assume (cmd[0].words != '0);
+      // the twiddle build starts at four coefficients
+      if (LOGN < 2) assume (cmd[0].op != NTRU_TWIDDLE);
     end
   end
 
@@ -226,7 +228,7 @@ module rf_formal_ntru
     if (started && rst_n) begin
       for (int o = 0; o < 4; o++) begin
         if (!CONV) cover (done_valid[0] && done[0].op == rf_ntru_op_e'(o));
-        else cover (conv_done_valid[0] && conv_done[0].op == rf_ntru_op_e'(o + 4));
+        else if (o != 0 || LOGN >= 2) cover (conv_done_valid[0] && conv_done[0].op == rf_ntru_op_e'(o + 4));
       end
     end
   end

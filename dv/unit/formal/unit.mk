@@ -53,3 +53,5 @@ formal-ntru:
 	$(call rf_sby,ntru,bmc)
 	$(call rf_sby,ntru,bmc_conv)
 	$(call rf_sby,ntru,cover_conv)
+	$(call rf_sby,ntru,bmc_small)
+	$(call rf_sby,ntru,cover_small)
