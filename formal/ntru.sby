@@ -17,6 +17,10 @@
 # ten words completed without a stall, and one completed after a stall.
 # prove1, cover1, prove_approx1: the prove and cover of the NTT operations and the prove of the
 # approximation at logn 1 (degree 2). The inverse of degree 1 is run in simulation only.
+# bmc_small, cover_small: the same for rf_ntru_conv at one coefficient with up to 12 words, where
+# the residue chains split into 2 and 4 segments and the word loops run four words a round. The
+# longest command there is a CRT step of 12 words, 123 cycles. The twiddle build needs logn 2
+# and is left out.
 
 [tasks]
 prove ntt
@@ -29,6 +33,8 @@ cover_approx approx
 prove1 ntt1
 cover1 ntt1
 prove_approx1 approx1
+bmc_small small
+cover_small small
 
 [options]
 prove: mode prove
@@ -47,6 +53,10 @@ cover1: depth 80
 prove_approx1: mode prove
 cover_approx: mode cover
 cover_approx: depth 40
+bmc_small: mode bmc
+bmc_small: depth 130
+cover_small: mode cover
+cover_small: depth 130
 timeout 3000
 
 [engines]
@@ -61,12 +71,16 @@ cover1: smtbmc bitwuzla
 prove_approx1: abc pdr
 cover_approx: smtbmc bitwuzla
 
+bmc_small: smtbmc bitwuzla
+cover_small: smtbmc bitwuzla
+
 [script]
 ntt: read_slang -D SYNTHESIS -f rtl/ntru_core.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 conv: read_slang -D SYNTHESIS -G CONV=1 -f rtl/ntru_core.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 approx: read_slang -D SYNTHESIS -G APPROX=1 -f rtl/ntru_core.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 ntt1: read_slang -D SYNTHESIS -G LOGN=1 -f rtl/ntru_core.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 approx1: read_slang -D SYNTHESIS -G APPROX=1 -G LOGN=1 -f rtl/ntru_core.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
+small: read_slang -D SYNTHESIS -G CONV=1 -G LOGN=0 -G WORDS_LIMIT=12 -f rtl/ntru_core.f formal/ntru/rf_formal_ntru.sv --top rf_formal_ntru
 hierarchy -top rf_formal_ntru
 proc
 prep -top rf_formal_ntru

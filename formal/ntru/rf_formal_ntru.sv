@@ -216,6 +216,8 @@ module rf_formal_ntru
           else assume (ntt_op(cmd[0].op));
       // a residue and a centering take at least one word
       if (cmd[0].op == NTRU_RESIDUE || cmd[0].op == NTRU_CENTER) assume (cmd[0].words != '0);
+      // the twiddle build starts at four coefficients
+      if (LOGN < 2) assume (cmd[0].op != NTRU_TWIDDLE);
     end
   end
 
@@ -304,8 +306,9 @@ module rf_formal_ntru
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       for (int o = 0; o < 4; o++) begin
-        if (CONV) cover (conv_done_valid[0] && conv_done[0].op == rf_ntru_op_e'(o + 4));
-        else if (!APPROX) cover (done_valid[0] && done[0].op == rf_ntru_op_e'(o));
+        if (CONV) begin
+          if (o != 0 || LOGN >= 2) cover (conv_done_valid[0] && conv_done[0].op == rf_ntru_op_e'(o + 4));
+        end else if (!APPROX) cover (done_valid[0] && done[0].op == rf_ntru_op_e'(o));
       end
       if (!CONV && !APPROX) begin
         cover (done_valid[0] && done[0].op == NTRU_NORM);

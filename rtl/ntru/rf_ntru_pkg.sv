@@ -88,7 +88,8 @@ package rf_ntru_pkg;
     KIND_DIFF,
     KIND_WORD,
     KIND_SIGN,
-    KIND_OUT
+    KIND_OUT,
+    KIND_FOLD
   } round_kind_e;
 
   typedef struct packed {
@@ -99,8 +100,6 @@ package rf_ntru_pkg;
     logic first;
     logic last;
     logic write;
-    logic top;
-    logic [DIGIT_W-1:0] mask;
   } rf_ntru_round_t;
 
   // one prime: p = 1 mod 2^(max_logn + 1), p < 2^31, and p0i = -1/p mod 2^32
@@ -189,6 +188,115 @@ package rf_ntru_pkg;
     return (logn >= 4) ? (1 << (logn - 4)) : 1;
   endfunction
 
+  // conversions below 16 coefficients: the residue chain of a coefficient splits into 2^s
+  // interleaved word segments, and a word loop runs several consecutive words of a coefficient
+  // a round on one word unit, so that the 16 items of a round stay in use
+  localparam int unsigned GROUP_LOG = 4;
+  localparam int unsigned SPLIT_W = 3;
+  localparam int unsigned WORD_RUN_LOG = 2;
+
+  typedef logic [SPLIT_W-1:0] split_t;
+
+  // rounds of a residue chain over a word count in 2^split segments: the squarings that form
+  // the stride and the fold weights, the segment rounds and one fold round a level. The CRT
+  // step waits one more round for the folded value.
+  function automatic int unsigned digit_rounds(int unsigned words, int unsigned split,
+                                               logic settle);
+    if (split == 0) return words;
+    return 2 * split + ((words + (1 << split) - 1) >> split) + (settle ? 1 : 0);
+  endfunction
+
+  function automatic split_t digit_split(int unsigned logn, int unsigned words, logic settle);
+    int unsigned best;
+    best = 0;
+    for (int unsigned split = 1; split <= GROUP_LOG; split++) begin
+      if (logn + split <= GROUP_LOG && digit_rounds(
+              words, split, settle
+          ) < digit_rounds(
+              words, best, settle
+          )) begin
+        best = split;
+      end
+    end
+    return split_t'(best);
+  endfunction
+
+  // where an item of a round sits: its word segment and coefficient, and its row and word in
+  // the run of rows the round reads or writes. Lane chains put segment s of coefficient c in
+  // item s n + c, and word loops run consecutive words of a coefficient in consecutive phases
+  // of one lane. From 16 coefficients both are item c.
+  localparam int unsigned ROUND_ITEMS = GROUP_ROWS * ROW_WORDS;
+  localparam int unsigned ROUND_ITEM_W = $clog2(ROUND_ITEMS);
+  localparam int unsigned ROW_WORD_W = $clog2(ROW_WORDS);
+
+  typedef logic [ROUND_ITEM_W-1:0] round_item_t;
+
+  typedef struct packed {
+    round_item_t segment;
+    round_item_t coef;
+    round_item_t row;
+    logic [ROW_WORD_W-1:0] word;
+    logic active;
+  } rf_ntru_place_t;
+
+  // coefficients of a group, as a power of two
+  function automatic logic [2:0] group_log_of(logic [3:0] logn);
+    return (logn >= 4'(GROUP_LOG)) ? 3'(GROUP_LOG) : 3'(logn);
+  endfunction
+
+  // rows of a plane inside a run of rows
+  function automatic logic [1:0] run_shift_of(logic [3:0] logn);
+    return (group_log_of(logn) >= 3'd2) ? 2'(group_log_of(logn) - 3'd2) : 2'd0;
+  endfunction
+
+  function automatic logic word_loop(round_kind_e kind);
+    return kind inside {KIND_WORD, KIND_SIGN, KIND_OUT};
+  endfunction
+
+  function automatic rf_ntru_place_t place_of(int unsigned item, round_kind_e kind,
+                                              logic [3:0] logn, split_t run_log);
+    rf_ntru_place_t place;
+    int unsigned slot;
+    int unsigned coef_log;
+    slot = item >> 1;
+    coef_log = 32'(group_log_of(logn));
+    place = '0;
+    if (word_loop(kind)) begin
+      place.segment = round_item_t'(slot & ((1 << run_log) - 1));
+      place.coef = round_item_t'(((slot >> run_log) << 1) | (item & 1));
+    end else begin
+      place.segment = round_item_t'(item >> coef_log);
+      place.coef = round_item_t'(item & ((1 << coef_log) - 1));
+    end
+    place.row =
+        round_item_t'((32'(place.segment) << run_shift_of(logn)) + (32'(place.coef) >> ROW_WORD_W));
+    place.word = ROW_WORD_W'(place.coef);
+    place.active = 32'(place.coef) < (1 << coef_log);
+    return place;
+  endfunction
+
+  // position of the bound inside a centered output word, B - 31 word
+  function automatic logic signed [BITS_W+1:0] bound_offset(logic [BITS_W-1:0] bits, words_t word);
+    return $signed({2'b00, bits}) - $signed({2'b00, BITS_W'(word) << 5}) +
+        $signed({2'b00, BITS_W'(word)});
+  endfunction
+
+  // consecutive words of a coefficient in one round of a word loop
+  function automatic split_t word_split(int unsigned logn);
+    if (logn >= GROUP_LOG) return '0;
+    if (logn + WORD_RUN_LOG >= GROUP_LOG) return split_t'(GROUP_LOG - logn);
+    return split_t'(WORD_RUN_LOG);
+  endfunction
+
+  function automatic int unsigned word_rounds(int unsigned logn, int unsigned words);
+    return (words + (1 << word_split(logn)) - 1) >> word_split(logn);
+  endfunction
+
+  // a word loop below 16 coefficients can store its last run in two blocks, one cycle apart
+  function automatic int unsigned conv_tail(rf_ntru_op_e op, int unsigned logn);
+    return CONV_TAIL + ((logn < GROUP_LOG && (op == NTRU_CRT || op == NTRU_CENTER)) ? 1 : 0);
+  endfunction
+
   // rounds of a conversion, with the idle rounds before each twiddle scale pass
   function automatic int unsigned conv_rounds(rf_ntru_op_e op, int unsigned logn,
                                               int unsigned words);
@@ -199,9 +307,14 @@ package rf_ntru_pkg;
         for (int unsigned s = SEED_LOG; s < logn; s++) total += SCALE_GAP + (1 << (s - SEED_LOG));
         return total;
       end
-      NTRU_RESIDUE: return groups_of(logn) * words;
-      NTRU_CRT: return groups_of(logn) * (2 * words + 2);
-      default: return groups_of(logn) * 2 * words;
+      NTRU_RESIDUE: begin
+        return groups_of(logn) * digit_rounds(words, 32'(digit_split(logn, words, 1'b0)), 1'b0);
+      end
+      NTRU_CRT: begin
+        return groups_of(logn) * (digit_rounds(words, 32'(digit_split(logn, words, 1'b1)), 1'b1) +
+                                  1 + word_rounds(logn, words + 1));
+      end
+      default: return groups_of(logn) * 2 * word_rounds(logn, words);
     endcase
   endfunction
 
@@ -282,7 +395,7 @@ package rf_ntru_pkg;
       NTRU_APPROX: return approx_cycles(logn, words);
       // the whole memory, with logn given as MAX_LOGN of the build
       NTRU_CLEAR: return (2 << logn) / BANKS + 1;
-      default: return ROUND_PERIOD * conv_rounds(op, logn, words) + CONV_TAIL;
+      default: return ROUND_PERIOD * conv_rounds(op, logn, words) + conv_tail(op, logn);
     endcase
   endfunction
 

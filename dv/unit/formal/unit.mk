@@ -55,3 +55,5 @@ formal-ntru:
 	$(call rf_sby,ntru,cover_conv)
 	$(call rf_sby,ntru,prove_approx cover_approx)
 	$(call rf_sby,ntru,prove1 cover1 prove_approx1)
+	$(call rf_sby,ntru,bmc_small)
+	$(call rf_sby,ntru,cover_small)
