@@ -37,6 +37,14 @@ SOLVE_REASONS = ("gcd", "size", "reduction", "FG range")
 KNOWN_REJECTS = [
     (2, 1, 1, "gcd"),
     (2, 51, 2, "FG range"),
+    (10, 47, 16, "gcd"),
+    (10, 48, 32, "reduction"),
+]
+
+# no drawn candidate leaves a bound of the schedule, so the size path is reached with
+# inputs far outside the candidate checks: logn, label, f, g, reason
+CRAFTED = [
+    (2, "crafted_descent_size", [30000, -30000, 30000, 1], [20000, 1, -20000, 20000], "size"),
 ]
 
 # solve phases whose cycle counts the controller states: per logn, a dictionary from the
@@ -287,6 +295,16 @@ def main():
                 raise SystemExit("logn %d seed %d candidate %d: solve gave %s, expected %s" %
                                  (logn, stream, wanted, reason, reason_wanted))
             label = "seed%d_candidate%d_%s" % (stream, wanted, reason.replace(" ", "_"))
+            write_case(out, number, logn, label, f, g, reason, key, trace, rng)
+            summary.append((logn, reason))
+            number += 1
+
+        for logn, label, f, g, reason_wanted in CRAFTED:
+            if logn not in args.logn:
+                continue
+            reason, key, trace = solve(f, g, logn)
+            if reason != reason_wanted:
+                raise SystemExit("%s: solve gave %s, expected %s" % (label, reason, reason_wanted))
             write_case(out, number, logn, label, f, g, reason, key, trace, rng)
             summary.append((logn, reason))
             number += 1
