@@ -1,4 +1,3 @@
 -f rtl/ntru.f
--f rtl/ntru_gcd.f
 -f rtl/fft.f
 dv/unit/ntru_solve/tb_rf_ntru_solve.sv
