@@ -403,6 +403,19 @@ Unit tests
      - ``test-ntru-gcd-slow``
      - Logn 9 and 10, 16 fixed and 10 random cases each.
      - passes (``make test-slow``)
+   * - ``rf_ntru`` (solver top)
+     - ``test-ntru-solve``
+     - Keys that solve at logn 2 to 8 (two a logn), the rejections for
+       ``gcd`` and ``FG range`` at logn 2 and a ``size`` rejection in the
+       descent from crafted inputs, with every value of the solve, the
+       result, F and G, the wipe and the phase cycle counts (Solve
+       testbench below).
+     - fails, no ``rf_ntru`` on this tree
+   * - ``rf_ntru`` (solver top)
+     - ``test-ntru-solve-slow``
+     - One key each at logn 9 and 10, and the rejections for ``gcd`` and
+       ``reduction`` at logn 10, with the checks of ``test-ntru-solve``.
+     - not run, no ``rf_ntru`` on this tree (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
