@@ -413,8 +413,9 @@ Unit tests
      - fails, no ``rf_ntru`` on this tree
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve-slow``
-     - One key each at logn 9 and 10, and the rejections for ``gcd`` and
-       ``reduction`` at logn 10, with the checks of ``test-ntru-solve``.
+     - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,
+       and the rejections for ``gcd`` and ``reduction`` at logn 10, with the
+       checks of ``test-ntru-solve``.
      - not run, no ``rf_ntru`` on this tree (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
@@ -507,6 +508,108 @@ A build with its logn 2 and 3 run took up to 102 seconds under a load of 15 to
 20 on eight cores, and ``make test-centers`` took 3 to 8.5 minutes for the six
 builds, depending on how much of each earlier build Verilator could reuse. The
 logn 9 runs of ``make test-centers-full`` took 78 to 149 seconds per build.
+
+Solve testbench
+~~~~~~~~~~~~~~~
+
+The solve testbench in ``dv/unit/ntru_solve`` runs whole NTRU solves on the
+solver top ``rf_ntru``. The pass port of ``rf_ntru`` drives an ``rf_fft``
+directly, as the F pass arbitration connects them, with an ``rf_fpu`` on its
+pipes. The approximation stream goes into the binary64 input of ``rf_fft``,
+and the coefficient output of ``rf_fft`` returns the rounded factors k. A
+model of ``rf_const`` serves the prime table, the schedule rows of the solve's
+logn and the FFT twiddles from files that ``gen_cases.py`` writes from the
+model's constant image. Every read returns its row two cycles after the
+request, and the ports carry all ones in every other cycle. A request to the
+key region port of ``rf_fft`` is an error.
+
+``gen_cases.py`` draws candidates as ``KEYGEN`` draws them, with the keygen
+stream, the base key table and the candidate checks of ``rfmodel.keygen``,
+from fixed seeds. Each candidate that passes the checks is solved by
+``rfmodel.keygen.solve`` with a kept trace. For a key the generator takes the
+accepted candidate of a ``KEYGEN`` stream and every candidate of that stream
+rejected inside the solve, and it checks that the key equals the one of
+``rfmodel.keygen.generate``. The rejections inside the solve were found by the
+generator's ``--search`` option, and their seed and candidate index are kept
+in the generator, which fails when the model gives another reason for them.
+
+The testbench sends the solve command and f and g with random gaps between
+the beats. At every trace pulse it reads the traced planes from the solver
+memory three cycles later, through the flop model of the four banks, and
+compares them with the model's values of that depth and step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Trace
+     - Words
+     - Model value
+   * - ``TRACE_FG``
+     - f, g words of the depth
+     - f_d and g_d, at every pulse of the depth (the descent runs again
+       before each depth of the ascent). All 32 bits of every word.
+   * - ``TRACE_FG_TOP``
+     - F, G words of depth logn
+     - F = q v and G = q u. Every depth from 1 to logn must have been traced
+       before.
+   * - ``TRACE_LIFT``
+     - lifted words
+     - F and G of the depth after the lift. All 32 bits of every word.
+   * - ``TRACE_K``
+     - 2
+     - k of the step, one polynomial, ``base_f`` equal to ``base_g``
+   * - ``TRACE_STEP``
+     - W_(t+1)
+     - F and G after step t
+
+Bits 30 to 0 of each word are compared, and bit 31 as well where the value
+comes from ``NTRU_CENTER``, which writes 0 into it in the lower words and the
+sign in the top word. A value that fails its bound is compared as its
+truncation to the traced words. Pulses other than ``TRACE_FG`` must follow the
+order of the model: ``TRACE_FG_TOP``, then for each depth of the ascent
+``TRACE_LIFT`` and ``TRACE_K`` and ``TRACE_STEP`` of each step from step 0.
+``trace.words`` must equal the word count of the table. A rejection may end
+the trace with the value that failed or without it. After the completion the
+testbench checks the result code and the tag, reads F and G twice with random
+gaps on ``small_out_ready`` and compares them with the model, and then starts
+a wipe. Every row of the solver memory must read zero after ``wipe_done``,
+and every wipe must take the same number of cycles.
+
+The testbench times the phases of each solve from the last beat of g, using
+the trace pulses as marks: ``descent`` up to the first ``TRACE_FG`` of depth
+logn, ``gcd`` up to ``TRACE_FG_TOP``, ``lift_d`` up to ``TRACE_LIFT`` of depth
+d, ``reduce_d`` up to the ``TRACE_STEP`` of the last step of depth d,
+``final`` up to the completion, and ``solve`` for the whole. A phase that a
+rejection cuts short is not timed. Each phase must take the same number of
+cycles in every solve of a logn and must equal the count that the controller
+documents, which the generator holds in ``DOCUMENTED_CYCLES``. A phase
+without a documented count is an error. The testbench prints the counts of
+every phase per logn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Target
+     - logn
+     - Cases
+   * - ``test-ntru-solve``
+     - 2 to 8
+     - Two keys a logn, a ``gcd`` and an ``FG range`` rejection at logn 2,
+       and a ``size`` rejection in the descent at logn 2 from crafted
+       inputs (f = 30000, -30000, 30000, 1 and g = 20000, 1, -20000, 20000)
+   * - ``test-ntru-solve-slow``
+     - 9 and 10
+     - One key a logn, a ``reduction`` rejection at logn 9, and a ``gcd``
+       and a ``reduction`` rejection at logn 10
+
+No drawn candidate was rejected for ``size`` anywhere in the solve, in
+20,000 candidates that passed the checks at each of logn 2, 3 and 4 and 400
+at each of logn 5 to 10, so the size checks after the lift and after a
+reduction step and the bound of F and G at depth logn are not reached. The
+crafted case reaches only the bound of the descent. A ``reduction`` rejection
+was found at logn 9 and 10 and at no smaller logn.
 
 Top-level tests
 ---------------
