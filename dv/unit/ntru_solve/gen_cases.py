@@ -117,6 +117,7 @@ def trace_events(trace, logn):
     events = []
     fg = {}
     step = 0
+    level = logn
     for name, level, values in trace:
         row = plan.rows[level]
         degree = row.degree
@@ -135,11 +136,11 @@ def trace_events(trace, logn):
             step += 1
         else:
             raise ValueError("unknown trace entry %s" % name)
-    return fg, events
+    return fg, events, (level, step)
 
 
 def write_case(out, number, logn, label, f, g, reason, key, trace, rng):
-    fg, events = trace_events(trace, logn)
+    fg, events, last = trace_events(trace, logn)
     last_fg = max(fg) if fg else 0
     tag = rng.getrandbits(8)
     out.append("case %d %d %d %d %s" % (number, logn, RESULTS[reason], tag, label))
@@ -159,6 +160,13 @@ def write_case(out, number, logn, label, f, g, reason, key, trace, rng):
                                                   optional))
         words = planes(values, words) if kind == TRACE_K else pair_planes(values, words)
         out.append(" ".join("%08x" % w for w in words))
+    if reason == "reduction":
+        # the factors of the step that fails hold zeros where they are out of range, and the
+        # solver may trace them or not; they are not compared
+        level, step = last
+        degree = schedule.plan(logn).rows[level].degree
+        out.append("event %d %d %d 2 %d 0 2" % (TRACE_K, level, step, degree))
+        out.append(" ".join(["00000000"] * (2 * degree)))
     if key is not None:
         F, G = key
         out.append("key " + " ".join(str(v) for v in F + G))

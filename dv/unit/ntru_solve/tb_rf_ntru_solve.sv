@@ -287,7 +287,7 @@ module tb_rf_ntru_solve;
     int words;
     int degree;
     bit centered;
-    bit optional;
+    int optional;
     word_t values[];
   endclass
 
@@ -314,6 +314,12 @@ module tb_rf_ntru_solve;
       int'(TRACE_K): return "K";
       default: return "STEP";
     endcase
+  endfunction
+
+  function automatic string poly_name(int kind, int unsigned poly);
+    if (kind == int'(TRACE_K)) return "k";
+    if (kind == int'(TRACE_FG)) return (poly == 0) ? "f" : "g";
+    return (poly == 0) ? "F" : "G";
   endfunction
 
   function automatic void compare(expect_c expected, rf_ntru_trace_t seen);
@@ -343,7 +349,7 @@ module tb_rf_ntru_solve;
             bad++;
             if (bad <= 4) begin
               fail($sformatf("%s: %s word %0d of coefficient %0d is %08x, expected %08x", where,
-                             (poly == 0) ? "f" : "g", plane, coef, value, expected.values[index]));
+                             poly_name(expected.kind, poly), plane, coef, value, expected.values[index]));
             end
           end
           index++;
@@ -397,6 +403,7 @@ module tb_rf_ntru_solve;
       events.delete();
       return;
     end
+    if (expected.optional == 2) return;
     compare(expected, seen);
     unique case (expected.kind)
       int'(TRACE_FG_TOP): begin
@@ -601,7 +608,7 @@ module tb_rf_ntru_solve;
         e.depth = depth;
         e.step = 0;
         e.centered = 1'b1;
-        e.optional = optional[0];
+        e.optional = optional;
         fg_expect[depth] = e;
       end else if (word == "event") begin
         void'($fscanf(fd, "%d %d %d %d %d %d %d", kind, depth, step, words, degree, centered, optional));
@@ -610,7 +617,7 @@ module tb_rf_ntru_solve;
         e.depth = depth;
         e.step = step;
         e.centered = centered[0];
-        e.optional = optional[0];
+        e.optional = optional;
         events.push_back(e);
       end else if (word == "key") begin
         key_out = new[2 << case_logn];
@@ -713,13 +720,13 @@ module tb_rf_ntru_solve;
                      case_label, done_seen.result, done_seen.tag, case_result, case_tag));
     end
     for (int d = 1; d <= case_logn; d++) begin
-      if (fg_expect[d] != null && !fg_seen[d] && !fg_expect[d].optional) begin
+      if (fg_expect[d] != null && !fg_seen[d] && fg_expect[d].optional == 0) begin
         fail($sformatf("case %0d: f, g of depth %0d never traced", traces_case, d));
       end
     end
     missing = 1'b0;
     foreach (events[i]) begin
-      if (!events[i].optional && !missing) begin
+      if (events[i].optional == 0 && !missing) begin
         fail($sformatf("case %0d: %0d values of the model never traced, the first %s depth %0d step %0d",
                        traces_case, events.size(), kind_name(events[i].kind), events[i].depth,
                        events[i].step));
