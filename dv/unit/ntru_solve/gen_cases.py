@@ -37,6 +37,7 @@ SOLVE_REASONS = ("gcd", "size", "reduction", "FG range")
 KNOWN_REJECTS = [
     (2, 1, 1, "gcd"),
     (2, 51, 2, "FG range"),
+    (8, 32, 34, "reduction"),
     (9, 9, 6, "reduction"),
     (10, 47, 16, "gcd"),
     (10, 48, 32, "reduction"),

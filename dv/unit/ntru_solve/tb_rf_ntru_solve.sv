@@ -305,6 +305,7 @@ module tb_rf_ntru_solve;
   int unsigned traces_checked = 0;
   int unsigned traces_case = 0;
   bit solving = 1'b0;
+  bit verbose = 1'b0;
 
   function automatic string kind_name(int kind);
     unique case (kind)
@@ -374,6 +375,10 @@ module tb_rf_ntru_solve;
   function automatic void check_trace(rf_ntru_trace_t seen, longint unsigned at);
     expect_c expected;
     traces_checked++;
+    if (verbose) begin
+      $display("%0d: trace %s depth %0d step %0d words %0d at rows %0d and %0d", at - intake_end,
+               kind_name(int'(seen.kind)), seen.depth, seen.step, seen.words, seen.base_f, seen.base_g);
+    end
     if (!solving) begin
       fail($sformatf("trace pulse of kind %0d outside a solve", seen.kind));
       return;
@@ -760,11 +765,15 @@ module tb_rf_ntru_solve;
     string dir;
     longint unsigned timeout;
     int cases;
+    int only_logn;
     timeout = 20_000_000;
     cases = 0;
     if (!$value$plusargs("cases=%s", dir)) dir = ".";
     void'($value$plusargs("timeout=%d", timeout));
     void'($value$plusargs("stall=%d", stall_percent));
+    verbose = $test$plusargs("verbose");
+    // +logn=d runs only the cases of that logn
+    if (!$value$plusargs("logn=%d", only_logn)) only_logn = 0;
     $readmemh({dir, "/primes.hex"}, prime_table);
     $readmemh({dir, "/sched.hex"}, sched_table);
     $readmemh({dir, "/twiddles.hex"}, twiddle_table);
@@ -781,6 +790,7 @@ module tb_rf_ntru_solve;
     repeat (4) @(negedge clk);
     run_wipe();
     while (read_case()) begin
+      if (only_logn != 0 && case_logn != only_logn) continue;
       run_case(timeout);
       cases++;
     end

@@ -3,7 +3,7 @@ TEST_SLOW_TARGETS += test-ntru-solve-slow
 
 NTRU_SOLVE_DV := $(ROOT)/dv/unit/ntru_solve
 NTRU_SOLVE_TB ?= -f $(NTRU_SOLVE_DV)/tb.f
-# extra plusargs, for example +timeout=200000 +stall=0
+# extra plusargs, for example +timeout=200000 +stall=0 +logn=5 +verbose
 NTRU_SOLVE_ARGS ?=
 
 .PHONY: test-ntru-solve test-ntru-solve-slow
