@@ -407,7 +407,8 @@ Unit tests
      - ``test-ntru-solve``
      - Keys that solve at logn 2 to 8 (two a logn), the rejections for
        ``gcd`` and ``FG range`` at logn 2 and a ``size`` rejection in the
-       descent from crafted inputs, with every value of the solve, the
+       descent from crafted inputs, a ``reduction`` rejection at logn 8,
+       with every value of the solve, the
        result, F and G, the wipe and the phase cycle counts (Solve
        testbench below).
      - fails, no ``rf_ntru`` on this tree
@@ -569,8 +570,10 @@ sign in the top word. A value that fails its bound is compared as its
 truncation to the traced words. Pulses other than ``TRACE_FG`` must follow the
 order of the model: ``TRACE_FG_TOP``, then for each depth of the ascent
 ``TRACE_LIFT`` and ``TRACE_K`` and ``TRACE_STEP`` of each step from step 0.
-``trace.words`` must equal the word count of the table. A rejection may end
-the trace with the value that failed or without it. After the completion the
+``trace.words`` must equal the word count of the table. A ``size`` rejection
+may end the trace with the value that failed or without it, and a
+``reduction`` rejection may trace the factors of the step that failed, which
+are not compared. After the completion the
 testbench checks the result code and the tag, reads F and G twice with random
 gaps on ``small_out_ready`` and compares them with the model, and then starts
 a wipe. Every row of the solver memory must read zero after ``wipe_done``,
@@ -597,8 +600,9 @@ every phase per logn.
    * - ``test-ntru-solve``
      - 2 to 8
      - Two keys a logn, a ``gcd`` and an ``FG range`` rejection at logn 2,
-       and a ``size`` rejection in the descent at logn 2 from crafted
-       inputs (f = 30000, -30000, 30000, 1 and g = 20000, 1, -20000, 20000)
+       a ``reduction`` rejection at logn 8, and a ``size`` rejection in the
+       descent at logn 2 from crafted inputs (f = 30000, -30000, 30000, 1
+       and g = 20000, 1, -20000, 20000)
    * - ``test-ntru-solve-slow``
      - 9 and 10
      - One key a logn, a ``reduction`` rejection at logn 9, and a ``gcd``
@@ -609,7 +613,8 @@ No drawn candidate was rejected for ``size`` anywhere in the solve, in
 at each of logn 5 to 10, so the size checks after the lift and after a
 reduction step and the bound of F and G at depth logn are not reached. The
 crafted case reaches only the bound of the descent. A ``reduction`` rejection
-was found at logn 9 and 10 and at no smaller logn.
+was found at logn 8, 9 and 10 and at no smaller logn. A ``gcd`` rejection was
+found at every logn, and the one of logn 2 is used.
 
 Top-level tests
 ---------------
