@@ -426,6 +426,35 @@ Unit tests
      - ``test-ntru-gcd-slow``
      - Logn 9 and 10, 16 fixed and 10 random cases each.
      - passes (``make test-slow``)
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl``
+     - Two keys a logn at logn 2 to 7 from ``rfmodel.keygen``, f and g fed
+       with random gaps for one key of each logn, on stand-ins of the core,
+       ``rf_ntru_gcd`` and ``rf_ntru_babai`` that keep ``op_cycles``,
+       ``gcd_latency`` and a fixed reduction time and log every command, row
+       write, row job, start and trace pulse. ``ctrl_check.py`` replays the
+       log on a model of the solver memory with the operations as
+       documented (transforms by direct evaluation, pairings, residues, CRT
+       steps, centering, multiply-subtract), the gcd by
+       ``rfmodel.keygen.bezout`` and each reduction by
+       ``rfmodel.keygen.reduce``. It checks the twiddle table under every
+       transform, the prime, constant and product vector of every CRT step,
+       the scale of every inverse transform and the schedule fields of every
+       reduction start, and compares every traced value, the result and the
+       final F and G with ``rfmodel.keygen.solve``. The controller asserts
+       its cycle counts against the stand-ins. Two reads of F and G with a
+       random ready and a wipe follow each solve. A third key of each logn
+       is cut off by a flush at a random cycle of its first 4,000 after the
+       intake, after which the controller and the stand-ins must stay idle
+       for 20 cycles and a wipe must complete. The stand-in core reads
+       rows back as zero, so the copies of F and G are replayed from the
+       logged job and the range check always passes in this test.
+     - passes
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl-slow``
+     - One key each at logn 8, 9 and 10, with the checks of
+       ``test-ntru-ctrl`` and no flush.
+     - passes (``make test-slow``)
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve``
      - Keys that solve at logn 2 to 8 (two a logn), the rejections for

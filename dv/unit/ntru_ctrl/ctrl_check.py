@@ -34,13 +34,13 @@ def gen(args):
     with open(args.out, "w") as out:
         for logn in args.logn:
             found = 0
-            while found < args.count:
+            while found < args.count + (1 if args.flush else 0):
                 seed = bytes(rng.getrandbits(8) for _ in range(48))
                 result = keygen.generate(logn, seed, limit=64)
                 if result.key is None:
                     continue
                 f, g, _, _ = result.key
-                out.write("%d %d\n" % (logn, found % 2))
+                out.write("%d %d\n" % (logn, 2 if found == 0 and args.flush else found % 2))
                 out.write(" ".join(str(v) for v in f + g) + "\n")
                 found += 1
     with open(args.out + ".primes", "w") as out:
@@ -359,6 +359,7 @@ def check(args):
     inputs = []
     solves = 0
     moving = False
+    flushes = 0
     with open(args.log) as log:
         for line in log:
             words = line.split()
@@ -389,12 +390,15 @@ def check(args):
                 replay.reduce(fields)
             elif kind == "TRACE":
                 replay.trace(*fields)
+            elif kind == "FLUSH":
+                flushes += 1
             elif kind == "DONE":
                 replay.done(*fields)
                 solves += 1
     if solves == 0:
         replay.fail("no solve in the log")
-    print("%d solves, %d checks, %d errors" % (solves, replay.checks, replay.errors))
+    print("%d solves, %d flushed, %d checks, %d errors" % (solves, flushes, replay.checks,
+                                                          replay.errors))
     print("TEST PASSED" if replay.errors == 0 else "TEST FAILED")
     return 0 if replay.errors == 0 else 1
 
@@ -407,6 +411,7 @@ def main():
     g.add_argument("--logn", type=int, nargs="+", default=[2, 3, 4, 5, 6])
     g.add_argument("--count", type=int, default=2)
     g.add_argument("--seed", type=int, default=1)
+    g.add_argument("--flush", action="store_true", help="first key of each logn cut off by a flush")
     c = sub.add_parser("check")
     c.add_argument("--log", required=True)
     args = parser.parse_args()

@@ -221,6 +221,11 @@ module tb_rf_ntru_ctrl;
                 core_row_wdata[1], core_row_wdata[2], core_row_wdata[3]);
     end
     if (core_row_valid && !core_row_ready) fail("row request while the core is busy");
+    if (flush) begin
+      core_left <= 0;
+      core_done_valid <= 1'b0;
+      row_read_q <= '0;
+    end
   end
 
   // gcd unit: done after its latency
@@ -244,6 +249,11 @@ module tb_rf_ntru_ctrl;
       gcd_left <= rf_ntru_gcd_pkg::gcd_wipe_latency(rf_ntru_gcd_pkg::gcd_words(CFG.max_logn)) - 1;
       gcd_busy <= 1'b1;
     end
+    if (flush) begin
+      gcd_left <= 0;
+      gcd_busy <= 1'b0;
+      gcd_done <= 1'b0;
+    end
   end
 
   // reduction: logged, then done with the word count of the depth
@@ -266,6 +276,10 @@ module tb_rf_ntru_ctrl;
       $fdisplay(log_fd, "REDUCE %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", reduce.depth,
                 reduce.base_f, reduce.base_g, reduce.fg_words, reduce.base_F, reduce.base_G,
                 reduce.base_k, reduce.lift_bits, reduce.lo, reduce.hi, reduce.steps, reduce.logn);
+    end
+    if (flush) begin
+      reduce_left <= 0;
+      reduce_done_valid <= 1'b0;
     end
   end
 
@@ -325,6 +339,33 @@ module tb_rf_ntru_ctrl;
       small_in_valid = 1'b0;
     end
     start = cycle;
+    if (stall == 2) begin
+      // abandon the solve at a random cycle, then check that everything stops
+      repeat ($urandom_range(
+          4000, 1
+      )) begin
+        @(negedge clk);
+        if (solve_done_valid) break;
+      end
+      @(negedge clk);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      $fdisplay(log_fd, "FLUSH %0d", cycle);
+      if (busy || core_cmd_valid || core_row_valid || gcd_start || reduce_valid)
+        fail("controller active in the cycle after a flush");
+      repeat (20) begin
+        @(negedge clk);
+        if (busy || core_cmd_valid || core_row_valid || solve_done_valid)
+          fail("controller active after a flush");
+      end
+      wipe = 1'b1;
+      @(negedge clk);
+      wipe = 1'b0;
+      while (!wipe_done) @(posedge clk);
+      @(negedge clk);
+      return;
+    end
     while (!solve_done_valid) @(posedge clk);
     $fdisplay(log_fd, "DONE %0d %0d", solve_done.result, cycle - start);
     if (solve_done.tag != 8'(logn)) fail("tag of the completion");
