@@ -113,6 +113,16 @@ module rf_ntru #(
 
   assign core_flush = flush;
 
+`ifndef SYNTHESIS
+  logic reduce_running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reduce_running <= 1'b0;
+    else if (flush || reduce_done_valid) reduce_running <= 1'b0;
+    else if (reduce_valid && reduce_ready) reduce_running <= 1'b1;
+  end
+`endif
+
   rf_ntru_ctrl #(
       .CFG(CFG),
       .solve_cmd_t(solve_cmd_t),
@@ -269,5 +279,11 @@ module rf_ntru #(
       .trace_valid(reduce_trace_valid),
       .trace(reduce_trace)
   );
+
+`ifndef SYNTHESIS
+  // the reduction alone uses rf_fft and its streams
+  a_pass_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid || f64_valid |-> reduce_running);
+`endif
 
 endmodule

@@ -1,7 +1,7 @@
 module rf_ntru_ctrl_op #(
     parameter rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT,
     parameter type prime_t = rf_pkg::rf_prime_t,
-    parameter type cmd_t   = rf_ntru_pkg::rf_ntru_cmd_t
+    parameter type cmd_t = rf_ntru_pkg::rf_ntru_cmd_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,7 +65,7 @@ module rf_ntru_ctrl_op #(
   word_t scale_q;
   logic [3:0] scale_left_q;
   logic scale_run_q;
-  logic scale_wait_count;
+  logic scale_pending_q;
   logic mont_valid;
   word_t mont_y;
 
@@ -211,7 +211,7 @@ module rf_ntru_ctrl_op #(
   rf_ntru_mont u_mont (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(scale_run_q && !scale_wait_count),
+      .in_valid(scale_run_q && !scale_pending_q),
       .a(scale_q),
       .b(prime_q.half),
       .p(prime_q.p),
@@ -227,7 +227,7 @@ module rf_ntru_ctrl_op #(
       scale_q <= '0;
       scale_left_q <= '0;
       scale_run_q <= 1'b0;
-      scale_wait_count <= 1'b0;
+      scale_pending_q <= 1'b0;
       crt_base_q <= '0;
       crt_p0_q <= '0;
       crt_p1_q <= '0;
@@ -239,7 +239,7 @@ module rf_ntru_ctrl_op #(
       scale_q <= '0;
       scale_left_q <= '0;
       scale_run_q <= 1'b0;
-      scale_wait_count <= 1'b0;
+      scale_pending_q <= 1'b0;
       crt_base_q <= '0;
       crt_p0_q <= '0;
       crt_p1_q <= '0;
@@ -260,15 +260,15 @@ module rf_ntru_ctrl_op #(
           scale_q <= prime.r2;
           scale_left_q <= (step == ST_D_PRIME) ? logm_in - 4'd1 : logm_lift;
           scale_run_q <= (step == ST_D_PRIME) ? logm_in != 4'd1 : logm_lift != 4'd0;
-          scale_wait_count <= 1'b0;
+          scale_pending_q <= 1'b0;
         end
       end else if (scale_run_q) begin
-        if (!scale_wait_count) scale_wait_count <= 1'b1;
+        if (!scale_pending_q) scale_pending_q <= 1'b1;
         if (mont_valid) begin
           scale_q <= mont_y;
           scale_left_q <= scale_left_q - 4'd1;
           scale_run_q <= scale_left_q != 4'd1;
-          scale_wait_count <= 1'b0;
+          scale_pending_q <= 1'b0;
         end
       end
 
@@ -291,5 +291,14 @@ module rf_ntru_ctrl_op #(
       end
     end
   end
+
+`ifndef SYNTHESIS
+  a_mont_result :
+  assert property (@(posedge clk) disable iff (!rst_n) mont_valid |-> scale_run_q && scale_pending_q);
+  a_scale_below_p :
+  assert property (@(posedge clk) disable iff (!rst_n) step inside {ST_D_INV_F, ST_D_INV_G, ST_L_INV} |-> scale_q < prime_q.p);
+  a_crt_primes :
+  assert property (@(posedge clk) disable iff (!rst_n) step == ST_C_PRIME |-> crt_primes_q != '0);
+`endif
 
 endmodule
