@@ -556,11 +556,13 @@ Key generation
 ``rf_kgen`` for the flow of the job and ``rf_ntru`` for the NTRU solve. The
 algorithm, its schedule and its failure reasons are those of
 doc/falcon_math.rst. Neither unit is instantiated in ``rf_falcon`` in this
-version, whose build completes the opcode ``INVALID``. The arithmetic of
-``rf_ntru`` and the extended GCD unit ``rf_ntru_gcd`` are built in
-``rtl/ntru`` and tested as units (``rtl/ntru.f`` and ``rtl/ntru_gcd.f``, which
-``rtl/rf_falcon.f`` does not include). The subsections from Solver memory to
-Stopping and wiping describe them as built. The rest of this section gives the
+version, whose build completes the opcode ``INVALID``. The solver
+``rf_ntru`` is built in ``rtl/ntru`` and tested as a unit (``rtl/ntru.f``,
+which ``rtl/rf_falcon.f`` does not include). It holds the op engine
+``rf_ntru_core`` (``rtl/ntru_core.f``), the extended GCD unit ``rf_ntru_gcd``
+(``rtl/ntru_gcd.f``), the reduction sequencer ``rf_ntru_babai`` and the
+controller ``rf_ntru_ctrl``. The subsections from Solver memory to Solve
+cycles describe them as built. The rest of this section gives the
 planned structure and budgets of the whole job, and Parts not yet built lists
 what remains.
 
@@ -683,12 +685,12 @@ data returns two cycles after the request. A bank must take at most one
 request a cycle, which is asserted over the four read and four write ports.
 The macros have no write mask, so every write is a whole row.
 
-The schedule needs at most 7,168 words at logn 10 and 3,584 at logn 9 (f and
-g of the current depth and the larger of the lift and one reduction step,
-with f and g of each depth formed again from depth 0 before its ascent). The
-twiddle table of the active prime takes n more words while transforms run.
-It is not settled whether the schedule figure counts it. With it, the peak at
-logn 10 is 8,192 words, which is exactly the capacity.
+The controller places every value of a solve by the memory map of Memory
+map below. A plane of degree 1 or 2 takes a whole row. A solve of logn 10
+holds at most 8,192 words at once (2,048 rows, the whole memory at
+``MAX_LOGN`` 10), and a solve of logn 9 at most 4,096 words (1,024 rows, the
+whole memory at ``MAX_LOGN`` 9). Both peaks fall in the reduction of depth 0,
+which holds f, g, F and G of two words each and the two planes of k.
 
 Lanes
 ~~~~~
@@ -1382,6 +1384,408 @@ at ``MAX_LOGN`` 10 and 108 at ``MAX_LOGN`` 9. The wipe must run after every
 A kill during a wipe leaves it incomplete, so a wipe must then be started
 again.
 
+Solver top
+~~~~~~~~~~
+
+``rf_ntru`` connects four units. ``u_ctrl`` (``rf_ntru_ctrl``) runs the
+solve, ``u_core`` (``rf_ntru_core``) holds the solver memory and runs the
+operations, ``u_gcd`` (``rf_ntru_gcd``) finds the cofactors of the
+resultants, and ``u_babai`` (``rf_ntru_babai``) runs the reduction of one
+depth. The controller drives the command port and the row port of the core.
+While a reduction runs it hands both ports to ``rf_ntru_babai``, which also
+owns the pass port and the work memory of ``rf_fft``. The binary64 stream of
+``NTRU_APPROX`` goes from the core straight to the ``f64`` port, and the
+rounded factors return on the ``k`` port to ``rf_ntru_babai``. The types of
+``rf_pkg`` are type parameters, and ``CFG`` sets ``MAX_LOGN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Abandons the solve, the read or the wipe (Solve cycles)
+   * - ``wipe``, ``wipe_done``
+     - in, out
+     - Starts a wipe while the solver is idle and no solve is offered.
+       ``wipe_done`` pulses once the solver memory, the RAMs of
+       ``rf_ntru_gcd`` and the controller registers are clear.
+   * - ``busy``
+     - out
+     - A solve, a read or a wipe runs
+   * - ``solve_valid``, ``solve_ready``, ``solve_cmd``
+     - in, out, in
+     - Solve command (``rf_solve_cmd_t``, logn and tag), taken only while
+       idle
+   * - ``small_in_valid``, ``small_in_ready``, ``small_in``
+     - in, out, in
+     - f then g after the command, n coefficients each from coefficient 0,
+       ``last`` on coefficient n - 1 of g (``rf_small_beat_t``)
+   * - ``solve_done_valid``, ``solve_done``
+     - out
+     - One pulse a solve with the result and the tag (``rf_solve_done_t``)
+   * - ``read_valid``, ``read_ready``
+     - in, out
+     - Starts a read of F and G after a solve that ended ``RF_SOLVE_OK``,
+       as often as asked until the next solve or a wipe
+   * - ``small_out_valid``, ``small_out_ready``, ``small_out``
+     - out, in, out
+     - F then G, n coefficients each, ``last`` on coefficient n - 1 of G
+   * - ``prime_req_valid``, ``prime_req``, ``prime``
+     - out, out, in
+     - Prime of the table by index, returned two cycles after the request
+   * - ``sched_req_valid``, ``sched_req``, ``sched``
+     - out, out, in
+     - Schedule row of a depth at the solve's logn, two cycles after the
+       request
+   * - ``pass_valid``, ``pass_ready``, ``pass_cmd``, ``pass_done_valid``,
+       ``pass_done``
+     - out, in, out, in, in
+     - ``rf_fft`` passes of the reduction
+   * - ``f64_valid``, ``f64_ready``, ``f64``
+     - out, in, out
+     - Approximations into ``RF_PASS_LOAD_F64``
+   * - ``k_valid``, ``k_ready``, ``k``
+     - in, out, in
+     - Rounded factors out of ``RF_PASS_STORE_K``
+   * - ``trace_valid``, ``trace``
+     - out
+     - Checkpoint for the testbench (``rf_ntru_trace_t``): kind, depth,
+       step, the base rows of the two values and their word count
+
+A trace pulse comes once a value is complete in the memory. The controller
+raises ``TRACE_FG`` for f and g of each depth every time they are formed,
+``TRACE_FG_TOP`` for F and G of depth logn and ``TRACE_LIFT`` for F and G of
+a depth after the lift. ``rf_ntru_babai`` raises ``TRACE_K`` and
+``TRACE_STEP``. No traced value is written again within 8 cycles of its pulse.
+
+Solver controller
+~~~~~~~~~~~~~~~~~
+
+``rf_ntru_ctrl`` runs one fixed sequence of steps for each logn. A step
+issues one core command and waits for its ``done_valid``, fetches a prime or
+two schedule rows, or runs a job on the row port. The steps, their order and
+their fields depend only on logn and the depth, so a solve takes the same
+cycles whatever its values until it ends. The sequence is:
+
+#. Intake. Four beats of f or g form a row, which is written through the row
+   port. f and g of depth 0 take one plane each at rows 0 and n/4.
+#. Descent steps 1 to logn (below).
+#. The gcd of Rf and Rg on ``rf_ntru_gcd``. A gcd other than 1 ends the
+   solve with ``RF_SOLVE_GCD``.
+#. F = q v and G = q u at degree 1, and their bound check.
+#. Ascent depths logn - 1 down to 0, each a lift and a reduction.
+#. The range check of F and G of depth 0, and ``solve_done``.
+
+A descent step to depth e works on the K = "f, g primes" of depth e, with
+f and g of depth e - 1 (degree M, W words) as its source. For each prime j
+it fetches the prime, builds the twiddle table of degree M (at least 4),
+and then for f and for g runs ``NTRU_RESIDUE`` of the W source planes into a
+scratch plane, ``NTRU_FWD``, ``NTRU_NORM`` into plane j of the residue block
+of the value, and ``NTRU_INV`` of that plane at degree M/2. It then runs the
+CRT steps 0 to K - 1 over each block in place, with two product vectors
+taken in turn, and ``NTRU_CENTER`` in place at the upper "f, g bits" of depth
+e. f and g of depth e are therefore the first planes of the two residue
+blocks. A coefficient outside the bound ends the solve with
+``RF_SOLVE_SIZE`` after the step.
+
+The scale of every inverse transform is R^2 / m mod p for degree m, the
+Montgomery form of R / m. It removes the 1/m of the transform and the R^-1
+that the pairing (``NTRU_NORM`` or ``NTRU_LIFT``) leaves in each point. The
+controller forms it while the twiddle table is built, from prime word 2
+(R^2) by logm Montgomery products with prime word 7 (R / 2) on a
+``rf_ntru_mont`` of its own, 7 cycles a product.
+
+Rf and Rg are W planes of degree 1, word 0 of W consecutive rows. The
+controller serves each word request of ``rf_ntru_gcd`` on the row port in its
+cycle: a read returns bits 30 to 0 of word 0 two cycles later, which is the
+unit's ``MEM_LATENCY`` of 2, and a write of u or v fills word 0 of a row and
+writes 0 into the other words. u and v take the rows of Rf and Rg, because
+the unit reads its inputs in its first 2W cycles and writes its results in
+its last. The controller then writes zero rows for F and G of depth logn
+and the two planes of -q (2^31 - 12289, then all ones), and runs
+``NTRU_MSUB`` at logn 0 twice, F = 0 - (-q) v and G = 0 - (-q) u, with the
+"F, G bits" of depth logn as the bound.
+
+An ascent depth d of degree m works on the K = "lifted primes" of depth d.
+It fetches schedule rows d and d + 1 and, below depth logn - 1, copies F and
+G of depth d + 1 to the rows that the map gives them for depth d and runs
+the descent steps 1 to d again (Memory map). The lift of F then runs, for
+each prime j:
+
+#. Prime fetch and the twiddle table of degree m. From degree 8 the table is
+   built in plane j of the F block, and below it in two rows of its own.
+#. ``NTRU_RESIDUE`` of F' into plane A of degree m/2 and ``NTRU_FWD`` of A
+   (left out at degree 1).
+#. ``NTRU_RESIDUE`` of g of depth d into plane B of degree m and
+   ``NTRU_FWD`` of B.
+#. ``NTRU_LIFT`` of A and B into plane j. From degree 8 the table is built
+   again in B, which the lift has used up.
+#. ``NTRU_INV`` of plane j at degree m.
+
+The CRT steps and ``NTRU_CENTER`` at the lifted bits follow in place, and
+the lift of G with G' and f repeats the same steps. The table is built in
+the plane that the lift overwrites because the lift of depth 0 at logn 10
+must fit next to f, g and the two blocks of F and G (6,144 words), which
+leaves no room for a table of its own. The second build costs one
+``NTRU_TWIDDLE`` a prime. A coefficient outside the lifted bits ends the
+solve with ``RF_SOLVE_SIZE``. Otherwise the controller starts
+``rf_ntru_babai`` with the rows of f, g, F and G and of two planes for k,
+and the schedule fields of the depth, and hands it the core ports. A result
+of ``RF_SOLVE_SIZE`` or ``RF_SOLVE_REDUCTION`` ends the solve with that
+result. F and G of depth d are then the first "F, G words" planes of their
+blocks.
+
+After depth 0 the controller reads every row of F and G of depth 0 and takes
+bits 30 to 0 of each word as a signed value. A value outside [-127, 127]
+ends the solve with ``RF_SOLVE_RANGE``. Every rejection ends the solve at
+the end of the step that found it, with ``solve_done`` in the next cycle.
+A read streams bits 15 to 0 of each word of F and then G.
+
+The row port carries one request a cycle, and only while the core runs no
+operation (asserted). Its jobs are the intake, the gcd words, the fill of the
+zero rows and -q (one row a cycle), the copy of F and G (a read every other
+cycle, written three cycles later, two cycles a row), the range check (one
+read a cycle) and the output stream. The controller asserts that every
+schedule row that ``rf_const`` returns equals the copy of the schedule in
+the memory map package, and that the word count of the gcd unit equals the
+"f, g words" of depth logn.
+
+Memory map
+~~~~~~~~~~
+
+The rows of every value are fixed per logn and depth by the constant
+package ``rf_ntru_map_pkg``, which ``scripts/ntru_map.py`` generates from the
+schedule of ``rfmodel.schedule``. The generator places each region at the
+lowest row that is a multiple of its plane size (4 rows for the product
+vectors) and overlaps no region live at the same time, places F' and G' of
+each ascent depth from the top of the memory, and stops when a region does
+not fit. It plans logn 9 and below within 1,024 rows, so one table serves
+``MAX_LOGN`` 9 and 10. The package also holds the schedule rows (checked
+against ``rf_const``) and the peak of each logn.
+
+f and g of depth 0 stay in the memory for the whole solve, and of the other
+depths only those that the current step needs. The first descent runs to
+depth logn, and its f and g of depth logn - 1 stay in place through the gcd
+for the lift of depth logn - 1. Every other depth d of the ascent from
+logn - 2 down to 1 runs descent steps 1 to d again before its lift, with F'
+and G' of the depth already moved to the top of the memory. Depth 0 uses f
+and g of depth 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 36
+
+   * - Region
+     - Size
+     - Live
+   * - f and g of depth 0
+     - n/4 rows each, at rows 0 and n/4
+     - the whole solve
+   * - Residue blocks of descent step e
+     - "f, g primes" planes of degree n/2^e, one block for f and one for g
+     - from step e until f and g of depth e are last read
+   * - Twiddle table and scratch plane of step e
+     - a plane of degree n/2^(e-1) each
+     - the prime loop of step e
+   * - Product vectors
+     - two of ceil(K/4) rows
+     - the CRT steps
+   * - u and v
+     - W rows each, on Rf and Rg
+     - gcd to F = q v
+   * - -q
+     - 2 rows
+     - F = q v and G = q u
+   * - F' and G'
+     - "F, G words" of depth d + 1 planes of degree m/2
+     - from the copy to the lift of depth d
+   * - F and G blocks of depth d
+     - "lifted primes" planes of degree m each
+     - from the lift to the copy of depth d - 1
+   * - A and B
+     - a plane of degree m/2 and a plane of degree m
+     - the lift, inside the G block while F is lifted
+   * - k
+     - two planes of degree m
+     - the reduction of depth d
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - logn
+     - Peak held at once
+     - Capacity
+   * - 9
+     - 1,024 rows (4,096 words)
+     - 1,024 rows at ``MAX_LOGN`` 9, 2,048 at 10
+   * - 10
+     - 2,048 rows (8,192 words)
+     - 2,048 rows
+
+The peak is the largest sum of the regions live at one time, from
+``python3 scripts/ntru_map.py --report``. The twiddle table is counted.
+
+Solve cycles
+~~~~~~~~~~~~
+
+Each step of the controller has a fixed cost, and ``rf_ntru_solve_pkg``
+adds them up from ``op_cycles`` and the schedule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Step
+     - Cycles
+   * - Core command
+     - ``op_cycles`` + 1 (issued in the cycle after the previous done)
+   * - Prime fetch
+     - 3
+   * - Fetch of two schedule rows
+     - 4
+   * - Trace at the end of a descent step, of F and G of depth logn and of
+       a lift
+     - 1
+   * - gcd
+     - ``gcd_latency(W, 2)`` + 1
+   * - Zero rows and -q
+     - 2 W_FG + 3, W_FG the "F, G words" of depth logn
+   * - Copy of F and G
+     - 4 R + 3, R rows each
+   * - Range check
+     - 2 (n/4) + 4
+   * - ``solve_done``
+     - 1
+
+``solve_cycles(logn)`` counts a solve from the cycle after the last beat of
+g to ``solve_done``, without the cycles from the start of each reduction to
+its done, and ``gcd_end_cycles(logn)`` counts a solve that ends at the gcd.
+``rf_ntru_ctrl`` asserts both for every solve. The phases below are the
+controller's, from the trace pulses that end them. "Descent" runs from the
+last beat of g to the trace of f and g of depth logn, "gcd" to the trace of
+F and G of depth logn, "first lift" to the trace of the lift of depth
+logn - 1, and "final" from the done of the last reduction to
+``solve_done``. "Solve" adds the reductions, whose cycles are those of
+``rf_ntru_babai``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 12 14 14 10 14 14
+
+   * - logn
+     - Descent
+     - gcd
+     - First lift
+     - ``solve_cycles``
+     - Final
+     - Reductions
+     - Solve
+   * - 2
+     - 1,423
+     - 628
+     - 2,003
+     - 5,617
+     - 7
+     - 2,888
+     - 8,505
+   * - 3
+     - 3,000
+     - 816
+     - 2,805
+     - 11,895
+     - 9
+     - 5,918 to 5,919
+     - 17,813 to 17,814
+   * - 4
+     - 5,861
+     - 1,192
+     - 5,435
+     - 24,414
+     - 13
+     - 10,609 to 10,610
+     - 35,023 to 35,024
+   * - 5
+     - 9,646
+     - 1,756
+     - 10,133
+     - 46,246
+     - 21
+     - 20,172 to 20,173
+     - 66,418 to 66,419
+   * - 6
+     - 20,393
+     - 3,022
+     - 21,129
+     - 94,329
+     - 37
+     - 42,910
+     - 137,239
+   * - 7
+     - 42,860
+     - 6,664
+     - 46,049
+     - 202,795
+     - 69
+     - 105,122
+     - 307,917
+   * - 8
+     - 93,967
+     - 20,714
+     - 105,537
+     - 456,796
+     - 133
+     - 301,039
+     - 757,835
+   * - 9
+     - 219,062
+     - 72,212
+     - 257,163
+     - 1,091,530
+     - 261
+     - not measured
+     - not measured
+   * - 10
+     - 565,331
+     - 266,278
+     - 724,769
+     - 2,905,801
+     - 517
+     - not measured
+     - not measured
+
+The lift of a depth d below logn - 1 takes 4 + ``move_cycles`` +
+``descent_cycles(logn, d)`` + ``lift_cycles``, counted from the done of the
+reduction of depth d + 1. At logn 2 to 8 these are the figures of
+``rf_ntru_solve_pkg``, which ``make test-ntru-solve`` measured for every
+phase of every solve, and the solve column is its measured total. Logn 9
+and 10 are the figures of the package, not yet measured. A solve that ends at
+the gcd takes ``gcd_end_cycles``, 1,952 cycles at logn 2, 290,135 at logn 9
+and 829,440 at logn 10. The reductions of one logn differ by one cycle
+between solves at logn 3, 4 and 5 (known issue).
+
+A wipe runs ``NTRU_CLEAR`` and the wipe of ``rf_ntru_gcd`` side by side and
+pulses ``wipe_done`` max(``op_cycles(NTRU_CLEAR)``,
+``gcd_wipe_latency``) + 2 cycles after the cycle in which ``wipe`` is
+sampled high, 515 cycles at ``MAX_LOGN`` 10 and 259 at 9
+(``wipe_cycles``, asserted). The controller clears its schedule rows, map
+rows, prime, scale and CRT registers in every idle cycle and in the wipe,
+and the row-port engine clears its buffers whenever no job runs. Only the
+rows of F and G of depth 0 and the flag that allows a read are kept after a
+solve, until the next solve or a wipe.
+
+A ``flush`` idles the controller, the core, ``rf_ntru_gcd`` (its kill) and
+``rf_ntru_babai`` at the next edge. No command, row request, gcd start or
+``solve_done`` follows the flush cycle, and the row-port engine drops its
+job and the responses still in flight. The lanes of the core hold operand
+values for at most 8 more cycles (Stopping and wiping), so nothing of the
+solve is left in a register 9 cycles after the flush. The memories are left
+for the wipe.
+
 Parts not yet built
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1393,24 +1797,18 @@ the model:
 * The binary64 approximations of the Babai reduction. Their passes in
   ``rf_fft`` are built, and ``rf_fctx`` holds the binary64 stream of
   ``rf_fft`` idle.
-* The solver controller that runs the schedule of doc/falcon_math.rst over
-  the operations above, fetches primes and schedule rows from ``rf_const``
-  and forms the per-prime constants such as the 1/n scale.
-* The connection of ``rf_ntru_gcd`` to the solver memory.
 * A command that runs several primes or polynomials in one pass or round,
   which the budget below needs at small degrees.
-* The hook of both units into the F wipe. The plan runs ``NTRU_CLEAR``,
-  one row of every bank of the solver memory a cycle, beside the NTT clears,
-  so the wipe after a job keeps its length, and runs the wipe of
-  ``rf_ntru_gcd`` in parallel.
+* The start of the wipe of ``rf_ntru`` from the F wipe. The wipe itself is
+  built (Solve cycles).
 * The instantiation of ``rf_ntru`` and ``rf_ntru_gcd`` in the engine and the
   ``KEYGEN`` opcode, which completes ``INVALID``.
 
-On an abort or a ``ZEROIZE`` that cuts the job off, the solver controller is
-planned to flush ``rf_ntru`` and kill ``rf_ntru_gcd`` rather than wait for the
-end of an operation. Their safe points, 9 cycles and 1 cycle after the
-request, lie well inside the 2^(MAX_LOGN+2) cycles that doc/interface.rst
-states for the solver, and the stores are then left to the F wipe.
+On an abort or a ``ZEROIZE`` that cuts the job off, ``rf_kgen`` is planned
+to flush ``rf_ntru`` rather than wait for the end of a step. Its safe point,
+9 cycles after the request (Solve cycles), lies well inside the
+2^(MAX_LOGN+2) cycles that doc/interface.rst states for the solver, and the
+stores are then left to the F wipe.
 
 Solve budget
 ~~~~~~~~~~~~

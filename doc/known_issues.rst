@@ -134,14 +134,24 @@ Key generation
      - Reason
    * - The ``KEYGEN`` job is not built
      - Opcode ``0x06`` completes ``INVALID``. The algorithm, the model
-       (``rfmodel.keygen``), the constant page 1, the ``rf_pkg`` types, the
-       arithmetic of ``rf_ntru`` (lanes, solver memory and its two
-       sequencers) and ``rf_ntru_gcd`` are built, and the two units are
-       unit-tested. Neither unit is instantiated in the engine. ``rf_kgen``,
-       the multiply-subtract, the binary64 approximations, the solver
-       controller that runs the schedule, the connection of ``rf_ntru_gcd``
-       to the solver memory, the batched conversion command and the hook into
-       the F wipe are not built (Architecture, section Parts not yet built).
+       (``rfmodel.keygen``), the constant page 1, the ``rf_pkg`` types and
+       the solver ``rf_ntru`` (op engine, ``rf_ntru_gcd``, reduction and
+       controller) are built and unit-tested. The solver is not
+       instantiated in the engine. ``rf_kgen``, the batched conversion
+       command and the start of the solver's wipe from the F wipe are not
+       built (Architecture, section Parts not yet built).
+   * - The reduction of a depth varies by one cycle between solves
+     - ``make test-ntru-solve`` measured reductions of one depth that take
+       one cycle more or less in another solve of the same logn (1,811 and
+       1,812 cycles at depth 1 of logn 3, and one depth each at logn 2, 4
+       and 5). Every phase of the controller takes the same cycles in every
+       solve, and every value matched the model. The cause inside
+       ``rf_ntru_babai`` or the ``rf_fft`` passes is not yet found, so the
+       cycles of a whole solve are fixed only to within one cycle a depth.
+   * - The solver is simulated only at ``MAX_LOGN`` 10
+     - The memory map serves ``MAX_LOGN`` 9 and 10 alike (it plans logn 9
+       and below within 1,024 rows), but no testbench builds ``rf_ntru``
+       with ``MAX_LOGN`` 9.
    * - The model rejects about one candidate in eight at logn 10 in the
        reduction
      - In the model, 18 of 150 candidates of logn 10 that passed the

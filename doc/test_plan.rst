@@ -463,7 +463,9 @@ Unit tests
        with every value of the solve, the
        result, F and G, the wipe and the phase cycle counts (Solve
        testbench below).
-     - fails, no ``rf_ntru`` on this tree
+     - fails: every value, result and wipe matches, but the phase cycle
+       counts are not yet typed into the generator, and some reductions
+       vary by one cycle (known issue)
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve-slow``
      - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,
