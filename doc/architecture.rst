@@ -490,7 +490,9 @@ doc/falcon_math.rst. Neither unit is instantiated in ``rf_falcon`` in this
 version, whose build completes the opcode ``INVALID``. The arithmetic of
 ``rf_ntru`` and the extended GCD unit ``rf_ntru_gcd`` are built in
 ``rtl/ntru`` and tested as units (``rtl/ntru.f`` and ``rtl/ntru_gcd.f``, which
-``rtl/rf_falcon.f`` does not include). The subsections from Solver memory to
+``rtl/rf_falcon.f`` does not include). The reduction sequencer
+``rf_ntru_babai`` is built in ``rtl/ntru`` as well and is not yet listed in
+``rtl/ntru.f``, because no solver top instantiates it yet. The subsections from Solver memory to
 Stopping and wiping describe them as built. The rest of this section gives the
 planned structure and budgets of the whole job, and Parts not yet built lists
 what remains.
@@ -1097,6 +1099,235 @@ The latency from the start cycle to ``done`` is given by
 
 ``make test-ntru-gcd`` (logn 2 to 8) and ``make test-ntru-gcd-slow`` (logn 9
 and 10) measure these counts for every case.
+
+Babai reduction
+~~~~~~~~~~~~~~~
+
+``rf_ntru_babai`` runs the Babai reduction of one depth of the ascent
+(doc/falcon_math.rst, "Babai reduction") on F and G in place. The solver
+controller starts it after the lift of the depth and lends it the command port
+and the row port of ``rf_ntru_core`` and the pass port of ``rf_fft`` until its
+completion. It owns the whole ``rf_fft`` work memory while it runs. The
+approximations flow from the core's f64 stream into ``rf_fft`` directly, and the
+rounded factors k come back from ``rf_fft`` on ``k`` and are written into two
+word planes of the solver memory through the row port. The transforms are
+taken at logm = logn - depth, and every binary64 step is a pass, so the
+operation order is that of ``rf_fft`` and the factors equal the model's bit for
+bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Abandons the depth. The unit is idle in the next cycle, raises no
+       ``done_valid`` and issues no request after the flush cycle.
+   * - ``start_valid``, ``start_ready``, ``start``
+     - in, out, in
+     - ``rf_ntru_reduce_t``: logn, depth, the bases of f_d, g_d (fg_words
+       planes each), F and G (lifted words planes each) and of the two k
+       planes, fg_words, the lifted bits B_0, lo, hi and the schedule's step
+       count. ``start_ready`` is high while idle.
+   * - ``done_valid``, ``done``
+     - out
+     - One-cycle pulse with ``rf_ntru_reduce_done_t``: the result
+       (``RF_SOLVE_OK``, ``RF_SOLVE_SIZE`` or ``RF_SOLVE_REDUCTION``) and the
+       word count of the last bound, the F, G words of the depth
+   * - ``core_cmd_valid``, ``core_cmd_ready``, ``core_cmd``,
+       ``core_done_valid``, ``core_done``
+     - out, in, out, in, in
+     - ``NTRU_APPROX`` and ``NTRU_MSUB``, one at a time
+   * - ``row_valid``, ``row_ready``, ``row_write``, ``row_addr``,
+       ``row_wdata``, ``row_rvalid``, ``row_rdata``
+     - out, in, out, out, out, in, in
+     - Writes of the factor rows. Nothing is read.
+   * - ``pass_valid``, ``pass_ready``, ``pass_cmd``, ``pass_done_valid``,
+       ``pass_done``
+     - out, in, out, in, in
+     - Passes of ``rf_fft``, issued back to back as ``pass_ready`` allows
+   * - ``k_valid``, ``k_ready``, ``k``
+     - in, out, in
+     - Factors of ``RF_PASS_STORE_K``, coefficient 0 first
+   * - ``trace_valid``, ``trace``
+     - out
+     - ``TRACE_K`` when the k planes are written and ``TRACE_STEP`` when F and
+       G of a step are complete, with the step index
+
+Step parameters
+^^^^^^^^^^^^^^^
+
+The step count and W_t, s_t, e_t and B_(t+1) are formed in the unit from
+B_0, lo, hi and fg_words by the recurrence of doc/falcon_math.rst, in four
+cycles before each step. The word count floor(B / 31) + 1 is taken as
+(B * 33826) >> 20 plus one, with the product formed by shifts and adds. Because
+31 * 33826 = 2^20 + 30, the product exceeds B / 31 by 30 B / (31 * 2^20), which
+stays below the 1/31 that separates B / 31 from the next integer whenever
+30 B < 2^20, so the quotient is exact for every B below 34,952 and therefore
+over the whole 14-bit field. The scale 2^(-e_t) of ``RF_PASS_STORE_K`` is the
+binary64 value with exponent field 1023 - e_t. The schedule gives e_t from -63
+to 226. The last step is the first with s_t = 0, and its index plus one must
+equal the schedule's count (asserted).
+
+Pass sequence
+^^^^^^^^^^^^^
+
+The depth starts with a prologue, and each step then runs the list below. Work
+addresses are in complex entries, with slot i at i * 2^(MAX_LOGN-1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Round
+     - Pass (a, b to y0)
+     - Core operation
+   * - Prologue
+     - ``RF_PASS_LOAD_F64`` to a, then to b
+     - ``NTRU_APPROX`` of f_d, then of g_d (fg_words)
+   * -
+     - ``RF_PASS_FFT`` of a, of b
+     -
+   * -
+     - ``RF_PASS_NORM2`` a, b to A, ``RF_PASS_RDIV`` A to w with scalar 1.0
+     -
+   * - Step t
+     - ``RF_PASS_LOAD_F64`` to A, then to B
+     - ``NTRU_APPROX`` of F, then of G (W_t)
+   * -
+     - ``RF_PASS_FFT`` of A, of B
+     -
+   * -
+     - ``RF_PASS_CMULJ`` A, a to A, ``RF_PASS_CMULJ`` B, b to B,
+       ``RF_PASS_ADD`` A, B to A, ``RF_PASS_VSCALE`` A, w to A
+     -
+   * -
+     - ``RF_PASS_IFFT`` of A, ``RF_PASS_STORE_K`` of A with 2^(-e_t)
+     - Factor rows through the row port
+   * -
+     -
+     - ``NTRU_MSUB`` of F by k and f_d, then of G by k and g_d, shift s_t,
+       W_t planes, bound B_(t+1)
+
+The FFT and IFFT passes are not issued at logm 1. ``RF_PASS_NORM2`` with two
+inputs gives add(norm2(a).re, norm2(b).re) in its pipe (the combine stage forms
+each squared norm and the post adder adds them), which is the order of
+doc/falcon_math.rst. The first load and its approximation start together, and
+the second load is issued once both are complete, because a feed phase starts
+on an empty engine. The second approximation starts as soon as its load is
+taken, and the rest of the list follows it into the command queue of
+``rf_fft``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Slot
+     - Address at MAX_LOGN 10
+     - Content
+   * - 0
+     - 0
+     - a = FFT(approx(f_d))
+   * - 1
+     - 512
+     - b = FFT(approx(g_d))
+   * - 2
+     - 1,024
+     - w = 1 / (norm2(a) + norm2(b))
+   * - 3
+     - 1,536
+     - The squared norms in the prologue, then A and the quotient of a step,
+       left scaled by ``RF_PASS_STORE_K``
+   * - 4
+     - 2,048
+     - B
+
+The factors arrive in coefficient order and are written four to a row into the
+two k planes at ``base_k``: the low 31-bit digit with bit 31 clear into plane
+0 and the sign word (all ones for a negative k) into plane 1. At logm 1 a row
+holds two factors and its upper words are zero. A row pair is written in the
+two cycles after the fourth factor, so the stream is never held while the core
+is idle.
+
+A done flag of ``RF_PASS_STORE_K`` ends the depth with ``RF_SOLVE_REDUCTION``
+once the pass and the factor rows are complete, without a trace or an MSUB. A
+size flag of either ``NTRU_MSUB`` ends it with ``RF_SOLVE_SIZE`` after both
+have run, after ``TRACE_K`` and without ``TRACE_STEP``. A flush clears the
+parameters, the counters and the factor rows in the next cycle.
+
+Cycles of a depth
+^^^^^^^^^^^^^^^^^
+
+A cycle of a step is counted against the core while a core operation is open,
+against ``rf_fft`` while only passes or factor rows are open, and against the
+unit otherwise. The unit's own share is exactly 12 cycles a step and 4 in the
+prologue (asserted). A step therefore takes
+
+.. code-block:: text
+
+   step(t)  = 2 A(logm, W_t) + 2 op_cycles(NTRU_MSUB, logm, W_t, fg_words, s_t)
+              + P(logm) + 12
+   depth    = prologue + sum of step(t) + 7
+   prologue = 2 A(logm, fg_words) + P'(logm) + 4
+
+where A is the cycle count of ``NTRU_APPROX`` into ``RF_PASS_LOAD_F64`` and
+P'(logm) the share of the prologue's passes. The
+``NTRU_MSUB`` latency is asserted against ``op_cycles``. ``rf_fft`` documents no
+fixed latency for a pass, and a load holds its stream between the two halves of
+the polynomial, so A is op_cycles(``NTRU_APPROX``) plus that hold (21 cycles in
+every approximation measured at logm 2 and 8). P(logm) is the share of the
+passes and the factor rows. It does not depend on W_t or on the data, and it is
+the same in every step of a depth after the first, whose measured window
+starts at the completion of the prologue and is up to three cycles longer.
+``make test-ntru-babai-units`` measured the figures below. Its prologue window
+runs from the start handshake to the completion of ``RF_PASS_RDIV``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 16 56
+
+   * - logm
+     - P(logm)
+     - Prologue
+     - Steps of the depth measured (logn, depth)
+   * - 1
+     - 159
+     - 188 to 208
+     - 4 to 73 (logn 2 to 8, depth logn - 1)
+   * - 2
+     - 224
+     - 250 to 254
+     - 3 to 5 (logn 2 depth 0, 3 depth 1, 4 depth 2)
+   * - 3
+     - 294
+     - 363 to 367
+     - 3 to 7 (logn 3 depth 0, 5 depth 2, 6 depth 3)
+   * - 4
+     - 382
+     - 553 to 566
+     - 3 to 12 (logn 4 depth 0, 7 depth 3, 8 depth 4)
+   * - 5
+     - 500
+     - 888
+     - 3 (logn 5 depth 0)
+   * - 6
+     - 700
+     - 1,531
+     - 3 (logn 6 depth 0)
+   * - 7
+     - 1,044
+     - 2,762
+     - 3 (logn 7 depth 0)
+   * - 8
+     - 1,856
+     - 5,292
+     - 3 (logn 8 depth 0)
+
+The depth of logn 8 at depth 7 (73 steps, 82 lifted words) took 39,856 cycles
+and depth 0 of logn 8 took 117,965. Logm 9 and 10 were not run.
 
 Stopping and wiping
 ~~~~~~~~~~~~~~~~~~~

@@ -403,6 +403,29 @@ Unit tests
      - ``test-ntru-gcd-slow``
      - Logn 9 and 10, 16 fixed and 10 random cases each.
      - passes (``make test-slow``)
+   * - ``rf_ntru_babai``
+     - ``test-ntru-babai``
+     - One depth of the reduction at logn 2 to 8, at depths 0, logn/2 and
+       logn - 1 of a key the model generates, with f_d, g_d and the lifted F
+       and G of the model's solve. Stand-ins of the op engine and of
+       ``rf_fft`` check every field of every core command and pass, stream
+       the model's approximations and factors, and write the model's F and G
+       after each MSUB. Every trace is checked, with the k planes and the
+       W_(t+1) planes of F and G read from memory three cycles later, and the
+       result and word count of the completion. Rejects: F lifted with
+       2^(B_0 - 2) added (size, logn 2 to 8), f = g = 0 (NaN factors,
+       reduction) and f = 1, g = 0 with F at 2^(B_0 - 1) - 1 at the depth of
+       the largest lo (factors beyond 2^31, reduction, logn 4 to 8). 39
+       cases.
+     - passes
+   * - ``rf_ntru_babai``
+     - ``test-ntru-babai-units``
+     - The same 39 cases on ``rf_ntru_core`` (``NTRU_APPROX``,
+       ``NTRU_MSUB``), ``rf_fft`` and ``rf_fpu`` with the twiddle table of the
+       model. Every approximation beat, every factor, every pass flag, the k
+       planes and F and G after every step are checked against the model, and
+       the cycle counts of each step are printed.
+     - passes
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the

@@ -1,4 +1,4 @@
-TEST_TARGETS += test-ntru-babai
+TEST_TARGETS += test-ntru-babai test-ntru-babai-units
 
 NTRU_BABAI_TB := -f $(ROOT)/rtl/ntru.f $(ROOT)/rtl/ntru/rf_ntru_babai.sv $(ROOT)/dv/unit/ntru_babai/tb_rf_ntru_babai.sv
 NTRU_BABAI_UNITS_TB := -f $(ROOT)/rtl/fft.f $(NTRU_BABAI_TB)
