@@ -190,7 +190,7 @@ module rf_ntru_babai #(
   bits_t fg_drop;
 
   // step parameters
-  logic [STEP_W-1:0] step;
+  logic [REDUCE_STEP_W-1:0] step;
   bits_t bound;
   bits_t shift;
   bits_t bound_next;

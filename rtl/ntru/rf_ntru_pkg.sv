@@ -287,7 +287,7 @@ package rf_ntru_pkg;
   endfunction
 
   // babai reduction of one depth of the ascent
-  localparam int unsigned STEP_W = 10;
+  localparam int unsigned REDUCE_STEP_W = 10;
 
   typedef struct packed {
     logic [3:0] logn;
@@ -301,7 +301,7 @@ package rf_ntru_pkg;
     logic [BITS_W-1:0] lift_bits;
     logic [BITS_W-1:0] lo;
     logic [BITS_W-1:0] hi;
-    logic [STEP_W-1:0] steps;
+    logic [REDUCE_STEP_W-1:0] steps;
   } rf_ntru_reduce_t;
 
   typedef struct packed {

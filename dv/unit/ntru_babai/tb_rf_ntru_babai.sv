@@ -706,7 +706,7 @@ module tb_rf_ntru_babai;
           start_cmd.lift_bits = BITS_W'(v[8]);
           start_cmd.lo = BITS_W'(v[9]);
           start_cmd.hi = BITS_W'(v[10]);
-          start_cmd.steps = STEP_W'(v[11]);
+          start_cmd.steps = REDUCE_STEP_W'(v[11]);
         end
         "load": begin
           code = $fscanf(fd, "%d %d", v[0], v[1]);
