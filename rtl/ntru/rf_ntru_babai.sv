@@ -635,27 +635,38 @@ module rf_ntru_babai #(
   logic [CYCLE_W-1:0] op_elapsed;
   logic [CYCLE_W-1:0] own_cycles;
   logic round_start;
+  logic refused;
+  logic held;
 
+  assign refused = (pass_valid && !pass_ready) || (core_cmd_valid && !core_cmd_ready) ||
+      (row_valid && !row_ready);
   assign round_start = (state == ST_IDLE && start_valid) || (state == ST_PARAM && param_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_elapsed <= '0;
       own_cycles <= '0;
+      held <= 1'b0;
     end else begin
       if (core_fire) op_elapsed <= CYCLE_W'(1);
       else op_elapsed <= op_elapsed + 1'b1;
-      if (round_start) own_cycles <= CYCLE_W'(1);
-      else if (!core_open && passes_idle && rows_pending == '0) own_cycles <= own_cycles + 1'b1;
+      if (round_start) begin
+        own_cycles <= CYCLE_W'(1);
+        held <= 1'b0;
+      end else if (!core_open && passes_idle && rows_pending == '0) begin
+        if (refused) held <= 1'b1;
+        else own_cycles <= own_cycles + 1'b1;
+      end
     end
   end
 
+  // the own share is fixed while every port takes a request in the cycle it is offered
   a_step_own :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    state == ST_STEP_END |-> own_cycles == CYCLE_W'(STEP_OWN_CYCLES));
+    state == ST_STEP_END && !held |-> own_cycles == CYCLE_W'(STEP_OWN_CYCLES));
   a_prologue_own :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    state == ST_DRAIN && prologue && passes_idle && core_idle |->
+    state == ST_DRAIN && prologue && passes_idle && core_idle && !held |->
     own_cycles == CYCLE_W'(PROLOGUE_OWN_CYCLES));
   a_msub_latency :
   assert property (@(posedge clk) disable iff (!rst_n || flush)

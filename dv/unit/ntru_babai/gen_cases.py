@@ -272,9 +272,10 @@ def build(out, seed, logns):
         row = schedule.plan(logn).rows[depth]
         F = [x + (1 << (row.big_bits - 2)) for x in F]
         red = reducer(f, g, F, G, logn, depth)
-        if red.result != "size":
-            raise SystemExit(f"the perturbed case of logn {logn} is not a size reject")
-        names.append(write(out, f"logn{logn}_depth{depth}_size", red))
+        if red.result == "ok":
+            raise SystemExit(f"the perturbed case of logn {logn} is not rejected")
+        # at logn 10 the perturbed factors leave their range after ten steps instead
+        names.append(write(out, f"logn{logn}_depth{depth}_{red.result}", red))
         # f = g = 0 gives w = 1/0 and NaN factors
         depth = logn - 1
         f, g, F, G, _ = depth_inputs(f0, g0, logn, depth)
@@ -293,7 +294,13 @@ def build(out, seed, logns):
             if red.result != "reduction":
                 raise SystemExit(f"the small case of logn {logn} is not a reduction reject")
             names.append(write(out, f"logn{logn}_depth{depth}_range", red))
-    (out / "cases.txt").write_text("".join(f"{n}\n" for n in names))
+    # cut off in the prologue and at points inside the steps, each followed by the whole case
+    flushed = []
+    for name, at in (("logn8_depth7", 40), ("logn8_depth7", 2500), ("logn8_depth0", 3000),
+                     ("logn6_depth0", 1200)):
+        if name in names:
+            flushed += [f"flush {name} {at}", name]
+    (out / "cases.txt").write_text("".join(f"{n}\n" for n in names + flushed))
     (out.parent / "twiddles.hex").write_text(
         "".join(f"{f64_bits(re):016x}{f64_bits(im):016x}\n" for re, im in fm.twiddles()))
 

@@ -24,6 +24,17 @@ module tb_rf_ntru_babai;
 
   int errors = 0;
   int checks = 0;
+  // percent of cycles in which a stand-in holds back: pass_ready, row_ready and the factor beats
+  int unsigned stall_percent = 0;
+  logic stall_pass = 1'b0;
+  logic stall_row = 1'b0;
+  logic stall_k = 1'b0;
+
+  always @(negedge clk) begin
+    stall_pass <= $urandom_range(99) < stall_percent;
+    stall_row <= $urandom_range(99) < stall_percent;
+    stall_k <= $urandom_range(99) < stall_percent;
+  end
 
   // expected exchanges of one case, read from its script
 
@@ -272,7 +283,7 @@ module tb_rf_ntru_babai;
   int unsigned beat_index;
 
   assign core_cmd_ready = !core_busy;
-  assign row_ready = !core_busy && !core_cmd_valid;
+  assign row_ready = !core_busy && !core_cmd_valid && !stall_row;
   assign row_rvalid = 1'b0;
   assign row_rdata = '0;
 
@@ -283,7 +294,9 @@ module tb_rf_ntru_babai;
   always_ff @(posedge clk) begin
     core_done_valid <= 1'b0;
     if (row_valid && row_ready && row_write) mem[row_addr] <= row_wdata;
-    if (core_cmd_valid && core_cmd_ready) begin
+    if (flush) begin
+      core_busy <= 1'b0;
+    end else if (core_cmd_valid && core_cmd_ready) begin
       core_now = core_inflight[$];
       core_latency <= op_cycles(core_cmd.op, 32'(core_cmd.logn), 32'(core_cmd.words),
                                 32'(core_cmd.words2), 32'(core_cmd.shift));
@@ -341,21 +354,29 @@ module tb_rf_ntru_babai;
   int unsigned pass_end;
   bit pass_stream_done;
 
-  assign pass_ready = pass_queue.size() + (pass_busy ? 1 : 0) < PASS_QUEUE;
+  assign pass_ready = pass_queue.size() + (pass_busy ? 1 : 0) < PASS_QUEUE && !stall_pass;
   assign f64_ready = pass_busy && pass_now != null && pass_now.op == RF_PASS_LOAD_F64 &&
       !pass_stream_done;
+  // a beat once offered stays until it is taken
+  logic k_held = 1'b0;
+  always_ff @(posedge clk) k_held <= k_valid && !k_ready;
   assign k_valid = pass_busy && pass_now != null && pass_now.op == RF_PASS_STORE_K &&
-      !pass_stream_done && pass_elapsed >= 2;
+      !pass_stream_done && pass_elapsed >= 2 && (!stall_k || k_held);
   assign k.value = k_valid ? pass_now.k[pass_beats] : '0;
   assign k.last = k_valid && pass_beats + 1 == pass_now.k.size();
 
   always_ff @(posedge clk) begin
     pass_done_valid <= 1'b0;
-    if (pass_valid && pass_ready) begin
+    if (flush) begin
+      pass_queue = {};
+      tag_queue = {};
+      pass_busy <= 1'b0;
+    end else if (pass_valid && pass_ready) begin
       pass_queue.push_back(pass_inflight[$]);
       tag_queue.push_back(pass_cmd.tag);
     end
-    if (!pass_busy && pass_queue.size() != 0) begin
+    if (flush) begin
+    end else if (!pass_busy && pass_queue.size() != 0) begin
       pass_now = pass_queue.pop_front();
       tag_now <= tag_queue.pop_front();
       pass_busy <= 1'b1;
@@ -794,10 +815,8 @@ module tb_rf_ntru_babai;
     $fclose(fd);
   endtask
 
-  task automatic run_case(string name, string dir);
-    int unsigned started;
-    int unsigned limit;
-    read_case({dir, "/", name, ".txt"});
+  // the solver memory of a case: zero, then the rows of the script
+  task automatic load_case();
 `ifndef BABAI_UNITS
     foreach (mem[r]) mem[r] = '0;
     foreach (loads[i]) begin
@@ -823,6 +842,13 @@ module tb_rf_ntru_babai;
     loading = 1'b0;
 `endif
     loads = {};
+  endtask
+
+  task automatic run_case(string name, string dir);
+    int unsigned started;
+    int unsigned limit;
+    read_case({dir, "/", name, ".txt"});
+    load_case();
     @(negedge clk);
     start = start_cmd;
     start_valid = 1'b1;
@@ -864,19 +890,70 @@ module tb_rf_ntru_babai;
     $write("\n");
   endtask
 
+  // a case cut off by a flush after `at` cycles: nothing is issued after the flush cycle and no
+  // completion follows
+  task automatic flush_case(string name, string dir, int unsigned at);
+    int unsigned quiet;
+    read_case({dir, "/", name, ".txt"});
+    load_case();
+    @(negedge clk);
+    start = start_cmd;
+    start_valid = 1'b1;
+    #2;
+    while (!start_ready) begin
+      @(negedge clk);
+      #2;
+    end
+    @(negedge clk);
+    start_valid = 1'b0;
+    repeat (at) @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    quiet = 0;
+    repeat (200) begin
+      #2;
+      checks++;
+      if (pass_valid || core_cmd_valid || row_valid || done_valid || trace_valid || !start_ready) begin
+        $display("ERROR %s: request or completion %0d cycles after the flush", name, quiet);
+        errors++;
+      end
+      quiet++;
+      @(negedge clk);
+    end
+    core_expect = {};
+    pass_expect = {};
+    trace_expect = {};
+    trace_due = {};
+    trace_at = {};
+    load_values = {};
+    k_values = {};
+    core_inflight = {};
+    pass_inflight = {};
+    case_done = 1'b0;
+    $display("case %s: flushed after %0d cycles", name, at);
+  endtask
+
   initial begin
     string dir;
     string name;
     int fd;
     int cases = 0;
     if (!$value$plusargs("cases=%s", dir)) dir = "cases";
+    void'($value$plusargs("stall=%d", stall_percent));
     start = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     fd = $fopen({dir, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "TEST FAILED: no case list %s/cases.txt", dir);
     while ($fscanf(fd, "%s", name) == 1) begin
-      run_case(name, dir);
+      int unsigned at;
+      if (name == "flush") begin
+        void'($fscanf(fd, "%s %d", name, at));
+        flush_case(name, dir, at);
+      end else begin
+        run_case(name, dir);
+      end
       cases++;
     end
     $fclose(fd);
