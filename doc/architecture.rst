@@ -1263,8 +1263,10 @@ Cycles of a depth
 
 A cycle of a step is counted against the core while a core operation is open,
 against ``rf_fft`` while only passes or factor rows are open, and against the
-unit otherwise. The unit's own share is exactly 12 cycles a step and 4 in the
-prologue (asserted). A step therefore takes
+unit otherwise. While every port takes each request in the cycle it is offered,
+the unit's own share is exactly 12 cycles a step and 4 in the prologue
+(asserted, and not asserted for a step in which a port held a request back). A
+step therefore takes
 
 .. code-block:: text
 
@@ -1276,10 +1278,12 @@ prologue (asserted). A step therefore takes
 where A is the cycle count of ``NTRU_APPROX`` into ``RF_PASS_LOAD_F64`` and
 P'(logm) the share of the prologue's passes. The
 ``NTRU_MSUB`` latency is asserted against ``op_cycles``. ``rf_fft`` documents no
-fixed latency for a pass, and a load holds its stream between the two halves of
-the polynomial, so A is op_cycles(``NTRU_APPROX``) plus that hold (21 cycles in
-every approximation measured at logm 2 and 8). P(logm) is the share of the
-passes and the factor rows. It does not depend on W_t or on the data, and it is
+fixed latency for a pass, and a load holds its stream while the phase of the
+first half of the polynomial drains, so A exceeds op_cycles(``NTRU_APPROX``).
+The excess measured was 21 cycles at logm 1, 2 and 5 to 8, and 18 to 21 at logm
+3 and 14 to 21 at logm 4, where it depends on the word count. It depends on
+nothing else, so a step of given logm and W_t always takes the same count.
+P(logm) is the share of the passes and the factor rows. It does not depend on W_t or on the data, and it is
 the same in every step of a depth after the first, whose measured window
 starts at the completion of the prologue and is up to three cycles longer.
 ``make test-ntru-babai-units`` measured the figures below. Its prologue window
@@ -1325,9 +1329,22 @@ runs from the start handshake to the completion of ``RF_PASS_RDIV``.
      - 1,856
      - 5,292
      - 3 (logn 8 depth 0)
+   * - 9
+     - 3,624
+     - 10,452
+     - 3 (logn 9 depth 0)
+   * - 10
+     - 7,358
+     - 20,898
+     - 3 (logn 10 depth 0)
 
-The depth of logn 8 at depth 7 (73 steps, 82 lifted words) took 39,856 cycles
-and depth 0 of logn 8 took 117,965. Logm 9 and 10 were not run.
+Logm 9 and 10 were measured by ``make test-ntru-babai-slow``. Logm 5 and 1
+gave the same P there as in ``make test-ntru-babai-units``. The whole depth took
+39,856 cycles at logn 8 depth 7 (73 steps), 117,965 at logn 8 depth 0,
+104,606 at logn 9 depth 8, 431,788 at logn 9 depth 0, 315,307 at logn 10
+depth 9 (270 steps) and 1,649,981 at logn 10 depth 0. The multiply-subtract
+takes most of the deep and the wide depths, for example 2 x 266,773 cycles of
+each 543,000-cycle step at logn 10 depth 0.
 
 Stopping and wiping
 ~~~~~~~~~~~~~~~~~~~

@@ -415,17 +415,29 @@ Unit tests
        result and word count of the completion. Rejects: F lifted with
        2^(B_0 - 2) added (size, logn 2 to 8), f = g = 0 (NaN factors,
        reduction) and f = 1, g = 0 with F at 2^(B_0 - 1) - 1 at the depth of
-       the largest lo (factors beyond 2^31, reduction, logn 4 to 8). 39
-       cases.
+       the largest lo (factors beyond 2^31, reduction, logn 4 to 8). The
+       stand-ins hold back a quarter of the pass requests, factor rows and
+       factor beats at random. Four runs are cut off by a flush (in the
+       prologue and inside the steps of logn 8 depths 7 and 0 and logn 6
+       depth 0), after which the unit must issue nothing and complete nothing
+       for 200 cycles, and each is followed by the whole case. 47 runs.
      - passes
    * - ``rf_ntru_babai``
      - ``test-ntru-babai-units``
-     - The same 39 cases on ``rf_ntru_core`` (``NTRU_APPROX``,
-       ``NTRU_MSUB``), ``rf_fft`` and ``rf_fpu`` with the twiddle table of the
-       model. Every approximation beat, every factor, every pass flag, the k
-       planes and F and G after every step are checked against the model, and
-       the cycle counts of each step are printed.
+     - The same 47 runs, without holding back, on ``rf_ntru_core``
+       (``NTRU_APPROX``, ``NTRU_MSUB``), ``rf_fft`` and ``rf_fpu`` with the
+       twiddle table of the model. Every approximation beat, every factor,
+       every pass flag, the k planes and F and G after every step are checked
+       against the model. The cycles of each step and the excess of each
+       approximation over ``op_cycles`` are printed.
      - passes
+   * - ``rf_ntru_babai``
+     - ``test-ntru-babai-slow``
+     - The checks of ``test-ntru-babai-units`` at logn 9 and 10, depths 0,
+       logn/2 and logn - 1, with the size, NaN and range rejects. At logn 10
+       the perturbed F of depth 9 gives factors out of range at step 10
+       instead of a size reject. 12 runs.
+     - passes (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the

@@ -629,6 +629,24 @@ module tb_rf_ntru_babai;
   bit core_open = 1'b0;
   bit case_done = 1'b0;
 
+  // cycles an approximation takes beyond op_cycles, by logm
+  int unsigned op_start;
+  int unsigned op_expected;
+  int unsigned op_logm;
+  bit approx_hold[string];
+
+  always_ff @(posedge clk) begin
+    if (core_cmd_valid && core_cmd_ready) begin
+      op_start <= now;
+      op_logm <= 32'(core_cmd.logn);
+      op_expected <= (core_cmd.op == NTRU_APPROX) ?
+          op_cycles(NTRU_APPROX, 32'(core_cmd.logn), 32'(core_cmd.words)) : 0;
+    end
+    if (core_done_valid && !flush && core_done.op == NTRU_APPROX) begin
+      approx_hold[$sformatf("logm %2d: %0d", op_logm, now - op_start - op_expected)] = 1'b1;
+    end
+  end
+
   // cycles of a step with a core operation open, the rest being passes and the sequencer's own
   always_ff @(posedge clk) begin
     if (core_cmd_valid && core_cmd_ready) core_open <= 1'b1;
@@ -958,6 +976,7 @@ module tb_rf_ntru_babai;
     end
     $fclose(fd);
     if (cases == 0) $fatal(1, "TEST FAILED: empty case list");
+    foreach (approx_hold[key]) $display("approximation cycles beyond op_cycles at %s", key);
     $display("%0d cases, %0d checks, %0d errors", cases, checks, errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
