@@ -919,7 +919,9 @@ row buffer and the rounding pipeline. Rows already requested wait in a FIFO of
 four rows, and a read is issued only while the FIFO has room for it and the
 reads in flight, so nothing is lost and the stream resumes where it stopped.
 A stall lengthens the operation by at least its own cycles, and the latency of
-the table below holds only while ``f64_ready`` stays high.
+the table below holds only while ``f64_ready`` stays high. ``f64_ready``
+reaches the enables of the whole pipeline in its cycle, so the consumer
+should drive it from a register.
 
 Latency of rf_ntru
 ~~~~~~~~~~~~~~~~~~
@@ -1138,10 +1140,12 @@ at logn 2 to 8 in ``make test-ntru`` and at logn 9 and 10 in
 pairings and the approximations at logn 1 and the inverse and the pointwise
 products at logn 0. An approximation is counted only when run with
 ``f64_ready`` held high, and each is run again with random stalls, where only
-the values are checked. ``make formal-ntru`` proves the latency of
-``NTRU_NORM`` and ``NTRU_LIFT`` with the other NTT operations, and that of
-``NTRU_APPROX`` for every word count with ``f64_ready`` held high, at logn 1
-and 2, all unbounded. The RESIDUE column gives 8 G, to which the fixed 18
+the values are checked. ``make formal-ntru`` proves, unbounded at logn 1 and
+2, the latency of ``NTRU_NORM`` and ``NTRU_LIFT`` with the other NTT
+operations, and for ``NTRU_APPROX`` at every word count the n beats with
+``last`` on the last, a timing that no memory data changes under any pattern
+of ``f64_ready``, and the latency of the table while ``f64_ready`` stays
+high. The RESIDUE column gives 8 G, to which the fixed 18
 cycles are added once. At logn 10 a transform uses 94 % of the two lanes. At
 small n the drain of each pass dominates (80 butterflies in 116 cycles at
 logn 5), and a conversion round still takes 8 cycles below n = 16.

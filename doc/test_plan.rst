@@ -2434,17 +2434,23 @@ in Known issues.
      - ``formal-fifo``, unbounded (abc pdr)
      - passes
    * - F7
-     - ``rf_ntru_ntt``, ``rf_ntru_mont``, ``rf_ntru_conv``
+     - ``rf_ntru_ntt``, ``rf_ntru_mont``, ``rf_ntru_conv``,
+       ``rf_ntru_approx``
      - Two copies of a sequencer that share only the kind, logn 2 and timing
        of their commands, with free operands, addresses, primes, memory data
        and (for ``rf_ntru_conv``) lane results and bounds, keep ``done``,
        ready and busy equal, and ``done`` comes exactly ``op_cycles`` after
-       the command. The copies of ``rf_ntru_conv`` also share the word count
-       (1 to 3, or 0 to 3 for the twiddle build and a CRT step). Two
-       multipliers give their result exactly ``MONT_LATENCY`` cycles after
-       issue.
+       the command. The NTT operations include the pairings. The copies of
+       ``rf_ntru_conv`` also share the word count (1 to 3, or 0 to 3 for the
+       twiddle build and a CRT step). The copies of ``rf_ntru_approx`` share
+       any word count of at least 1 and a free stream ready, keep their
+       stream valid and ``last`` equal, give n beats with ``last`` on the
+       n-th, and take ``op_cycles`` when ready stayed high. The NTT and
+       approximation checks are repeated at logn 1. Two multipliers give
+       their result exactly ``MONT_LATENCY`` cycles after issue.
      - ``formal-ntru``. ``rf_ntru_ntt`` and ``rf_ntru_mont`` unbounded
-       (``prove``, abc pdr) and bounded to 80 cycles (``bmc``).
+       (``prove``, ``prove1``, abc pdr) and bounded to 80 cycles (``bmc``).
+       ``rf_ntru_approx`` unbounded (``prove_approx``, ``prove_approx1``).
        ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``)
      - passes
    * - F8
