@@ -17,6 +17,9 @@ module rf_ntru_clear #(
     output done_t done,
     output logic  busy,
 
+    output logic [rf_ntru_pkg::GROUP_ROWS-1:0] rd_valid,
+    output rf_ntru_pkg::row_addr_t [rf_ntru_pkg::GROUP_ROWS-1:0] rd_row,
+
     output logic [rf_ntru_pkg::GROUP_ROWS-1:0] wr_valid,
     output rf_ntru_pkg::row_addr_t [rf_ntru_pkg::GROUP_ROWS-1:0] wr_row,
     output rf_ntru_pkg::row_t [rf_ntru_pkg::GROUP_ROWS-1:0] wr_data
@@ -32,10 +35,11 @@ module rf_ntru_clear #(
   typedef logic [STEP_W-1:0] step_t;
 
   logic  running;
+  logic  sweep;
   step_t step;
 
-  assign cmd_ready = !running && !flush;
-  assign busy = running;
+  assign cmd_ready = !running && !sweep && !flush;
+  assign busy = running || sweep;
 
   // four consecutive rows from a multiple of four take the four banks
   always_comb begin
@@ -46,9 +50,19 @@ module rf_ntru_clear #(
     end
   end
 
+  // the read registers of the banks still hold the last rows read before the clear, so a
+  // read of rows 0 to 3, already zero, replaces them
+  always_comb begin
+    for (int unsigned q = 0; q < GROUP_ROWS; q++) begin
+      rd_valid[q] = sweep;
+      rd_row[q]   = row_addr_t'(q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
+      sweep <= 1'b0;
       step <= '0;
       done_valid <= 1'b0;
       done <= '0;
@@ -62,12 +76,17 @@ module rf_ntru_clear #(
         step <= step + step_t'(1);
         if (step == step_t'(STEPS - 1)) begin
           running <= 1'b0;
-          done_valid <= 1'b1;
-          done.op <= NTRU_CLEAR;
+          sweep   <= 1'b1;
         end
+      end
+      if (sweep) begin
+        sweep <= 1'b0;
+        done_valid <= 1'b1;
+        done.op <= NTRU_CLEAR;
       end
       if (flush) begin
         running <= 1'b0;
+        sweep <= 1'b0;
         done_valid <= 1'b0;
       end
     end

@@ -51,6 +51,8 @@ module rf_ntru_core #(
   logic clear_busy;
   logic [GROUP_ROWS-1:0] approx_rd_valid;
   row_addr_t [GROUP_ROWS-1:0] approx_rd_row;
+  logic [GROUP_ROWS-1:0] clear_rd_valid;
+  row_addr_t [GROUP_ROWS-1:0] clear_rd_row;
   logic [GROUP_ROWS-1:0] clear_wr_valid;
   row_addr_t [GROUP_ROWS-1:0] clear_wr_row;
   row_t [GROUP_ROWS-1:0] clear_wr_data;
@@ -201,6 +203,8 @@ module rf_ntru_core #(
       .done_valid(clear_done_valid),
       .done(clear_done),
       .busy(clear_busy),
+      .rd_valid(clear_rd_valid),
+      .rd_row(clear_rd_row),
       .wr_valid(clear_wr_valid),
       .wr_row(clear_wr_row),
       .wr_data(clear_wr_data)
@@ -268,7 +272,8 @@ module rf_ntru_core #(
       mem_wr_valid = '0;
     end
     if (clear_busy) begin
-      mem_rd_valid = '0;
+      mem_rd_valid = clear_rd_valid;
+      mem_rd_row   = clear_rd_row;
       mem_wr_valid = clear_wr_valid;
       mem_wr_row   = clear_wr_row;
       mem_wr_data  = clear_wr_data;
@@ -315,7 +320,8 @@ module rf_ntru_core #(
   a_approx_busy :
   assert property (@(posedge clk) disable iff (!rst_n) approx_rd_valid != '0 |-> approx_busy);
   a_clear_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_wr_valid != '0 |-> clear_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (clear_rd_valid | clear_wr_valid) != '0 |-> clear_busy);
   a_memory_sequencer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {ntt_busy || conv_busy, approx_busy, clear_busy}

@@ -234,8 +234,8 @@ package rf_ntru_pkg;
       NTRU_PMUL, NTRU_PSCALE, NTRU_LIFT: return 1 + pass_cycles(logn, POINT_PERIOD);
       NTRU_NORM: return 1 + pass_cycles((logn >= 1) ? logn - 1 : 0, POINT_PERIOD);
       NTRU_APPROX: return approx_cycles(logn, words);
-      // the whole memory, with logn given as MAX_LOGN of the build
-      NTRU_CLEAR: return (2 << logn) / BANKS + 1;
+      // the whole memory and a read of four rows, with logn given as MAX_LOGN of the build
+      NTRU_CLEAR: return (2 << logn) / BANKS + 2;
       default: return ROUND_PERIOD * conv_rounds(op, logn, words) + CONV_TAIL;
     endcase
   endfunction
