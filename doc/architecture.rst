@@ -961,7 +961,7 @@ G = max(1, n/16):
      - (max(1, n/4) - 1) P + R + min(4, n) + 7, with R and P as in
        Approximation stream, while ``f64_ready`` stays high
    * - ``NTRU_CLEAR``
-     - 2^(MAX_LOGN+1) / 4 + 1, 513 at ``MAX_LOGN`` 10 and 257 at 9
+     - 2^(MAX_LOGN+1) / 4 + 2, 514 at ``MAX_LOGN`` 10 and 258 at 9
 
 .. list-table::
    :header-rows: 1
@@ -1301,7 +1301,10 @@ clears its windows, row buffer, rounding stages and output register in every
 idle cycle, and empties and zeroes its row FIFO. A clear cut off by a flush
 leaves the later rows as they were, so the wipe must then start
 ``NTRU_CLEAR`` again. The clear writes rows 4k to 4k + 3 in the cycle k + 1
-after its command.
+after its command. Its last cycle reads rows 0 to 3, which are zero by then,
+because the read register of each bank still holds the last row read before
+the clear, and from the cycle after ``done_valid`` every bank register holds
+zero.
 
 A ``kill`` of ``rf_ntru_gcd`` leaves the unit idle in the next cycle, with no
 memory request, no RAM write and no ``done`` (asserted, and proved by

@@ -240,6 +240,8 @@ def clear_cases(script, rng):
     flush(script, "clear", base.MAX_LOGN, 57)
     script.check(base.ROWS - 16, pattern, "clear cut off by a flush")
     op(script, "clear", base.MAX_LOGN)
+    # the rows read back just before hold the pattern in every bank
+    script.lines.append("banks")
     script.check(0, [0] * (base.ROWS * base.ROW_WORDS), "clear of the whole memory")
 
 

@@ -372,6 +372,17 @@ module tb_rf_ntru_core;
         request.scale = word_t'(scale);
         request.prime = prime;
         run_op(request, size[0]);
+      end else if (word == "banks") begin
+        // the read registers of the four banks, once a read requested in the done cycle is in
+        repeat (3) @(posedge clk);
+        #0.1;
+        checks++;
+        if (dut.u_mem.g_bank[0].u_bank.rdata != '0 ||
+            dut.u_mem.g_bank[1].u_bank.rdata != '0 ||
+            dut.u_mem.g_bank[2].u_bank.rdata != '0 ||
+            dut.u_mem.g_bank[3].u_bank.rdata != '0) begin
+          fail("a bank read register holds a row after the clear");
+        end
       end else if (word == "stream") begin
         int mode;
         int count;
