@@ -765,7 +765,7 @@ Operand rules, all asserted at the command:
   prime of the list meets, because the digit reduction subtracts p once and
   TW[0] = R mod p is formed as 2^32 - 2p or 2^32 - 3p.
 * ``NTRU_RESIDUE``, ``NTRU_CENTER`` and ``NTRU_APPROX`` need a word count of
-  at least 1.
+  at least 1. The W planes of ``NTRU_APPROX`` must lie inside the memory.
 * A plane of degree below 4 takes one row. ``NTRU_NORM`` needs ``a`` on a
   multiple of its plane of degree n and ``y`` on a multiple of the plane of
   degree n/2. ``NTRU_LIFT`` needs ``a`` on a multiple of the plane of degree
@@ -896,9 +896,9 @@ Approximation stream
 ~~~~~~~~~~~~~~~~~~~~
 
 ``rf_ntru_approx`` reads one row a cycle on memory port 0 and handles the four
-coefficients of a row together. A group reads the top plane W - 1 for the
-signs and then the planes W - T to W - 1 from the lowest, R = T + 1 reads,
-or the single plane when T = 1 (R = 1). Groups start every P = max(R, 4)
+coefficients of a row together. With T = min(10, W), a group reads the top
+plane W - 1 for the signs and then the planes W - T to W - 1 from the lowest,
+R = T + 1 reads, or the single plane when T = 1 (R = 1). Groups start every P = max(R, 4)
 cycles, so the stream carries one value a cycle for T up to 3 and four values
 every T + 1 cycles above that.
 

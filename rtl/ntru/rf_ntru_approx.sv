@@ -436,6 +436,11 @@ module rf_ntru_approx #(
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid && cmd_ready |->
     cmd.op == NTRU_APPROX && cmd.words != '0 && cmd.logn != '0 && 32'(cmd.logn) <= CFG.max_logn);
+  // every plane of the value lies inside the memory, so no row address wraps
+  a_planes_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && cmd_ready |->
+    32'(cmd.a) + (32'(cmd.words) << start_shift) <= (2 << CFG.max_logn));
   a_read_room :
   assert property (@(posedge clk) disable iff (!rst_n) pending[READ_LATENCY-1] |-> row_room);
   a_buffer_free :
