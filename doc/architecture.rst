@@ -898,9 +898,9 @@ Approximation stream
 ``rf_ntru_approx`` reads one row a cycle on memory port 0 and handles the four
 coefficients of a row together. With T = min(10, W), a group reads the top
 plane W - 1 for the signs and then the planes W - T to W - 1 from the lowest,
-R = T + 1 reads, or the single plane when T = 1 (R = 1). Groups start every P = max(R, 4)
-cycles, so the stream carries one value a cycle for T up to 3 and four values
-every T + 1 cycles above that.
+R = T + 1 reads, or the single plane when T = 1 (R = 1). Groups start every
+P = max(R, 4) cycles, so the stream carries one value a cycle for T up to 3
+and four values every T + 1 cycles above that.
 
 Each word becomes a word of the magnitude as it arrives. A negative value is
 complemented and 1 is added, the carry moving up while the words below are
