@@ -135,13 +135,15 @@ Key generation
    * - The ``KEYGEN`` job is not built
      - Opcode ``0x06`` completes ``INVALID``. The algorithm, the model
        (``rfmodel.keygen``), the constant page 1, the ``rf_pkg`` types, the
-       arithmetic of ``rf_ntru`` (lanes, solver memory and its two
-       sequencers) and ``rf_ntru_gcd`` are built, and the two units are
-       unit-tested. Neither unit is instantiated in the engine. ``rf_kgen``,
-       the multiply-subtract, the binary64 approximations, the solver
-       controller that runs the schedule, the connection of ``rf_ntru_gcd``
-       to the solver memory, the batched conversion command and the hook into
-       the F wipe are not built (Architecture, section Parts not yet built).
+       arithmetic of ``rf_ntru`` (lanes, solver memory, the sequencers of the
+       transforms and pairings, the conversions, the binary64 approximations
+       and the memory clear) and ``rf_ntru_gcd`` are built, and the two units
+       are unit-tested. Neither unit is instantiated in the engine.
+       ``rf_kgen``, the multiply-subtract, the Babai passes of ``rf_fft``, the
+       solver controller that runs the schedule, the connection of
+       ``rf_ntru_gcd`` to the solver memory, the batched conversion command
+       and the hook into the F wipe are not built (Architecture, section
+       Parts not yet built).
    * - The model rejects about one candidate in eight at logn 10 in the
        reduction
      - In the model, 18 of 150 candidates of logn 10 that passed the
