@@ -836,7 +836,7 @@ Operand rules, all asserted at the command:
   prime of the list meets, because the digit reduction subtracts p once and
   TW[0] = R mod p is formed as 2^32 - 2p or 2^32 - 3p.
 * ``NTRU_RESIDUE``, ``NTRU_CENTER`` and ``NTRU_APPROX`` need a word count of
-  at least 1.
+  at least 1. The W planes of ``NTRU_APPROX`` must lie inside the memory.
 * A plane of degree below 4 takes one row. ``NTRU_NORM`` needs ``a`` on a
   multiple of its plane of degree n and ``y`` on a multiple of the plane of
   degree n/2. ``NTRU_LIFT`` needs ``a`` on a multiple of the plane of degree
@@ -967,11 +967,11 @@ Approximation stream
 ~~~~~~~~~~~~~~~~~~~~
 
 ``rf_ntru_approx`` reads one row a cycle on memory port 0 and handles the four
-coefficients of a row together. A group reads the top plane W - 1 for the
-signs and then the planes W - T to W - 1 from the lowest, R = T + 1 reads,
-or the single plane when T = 1 (R = 1). Groups start every P = max(R, 4)
-cycles, so the stream carries one value a cycle for T up to 3 and four values
-every T + 1 cycles above that.
+coefficients of a row together. With T = min(10, W), a group reads the top
+plane W - 1 for the signs and then the planes W - T to W - 1 from the lowest,
+R = T + 1 reads, or the single plane when T = 1 (R = 1). Groups start every
+P = max(R, 4) cycles, so the stream carries one value a cycle for T up to 3
+and four values every T + 1 cycles above that.
 
 Each word becomes a word of the magnitude as it arrives. A negative value is
 complemented and 1 is added, the carry moving up while the words below are
@@ -990,7 +990,9 @@ row buffer and the rounding pipeline. Rows already requested wait in a FIFO of
 four rows, and a read is issued only while the FIFO has room for it and the
 reads in flight, so nothing is lost and the stream resumes where it stopped.
 A stall lengthens the operation by at least its own cycles, and the latency of
-the table below holds only while ``f64_ready`` stays high.
+the table below holds only while ``f64_ready`` stays high. ``f64_ready``
+reaches the enables of the whole pipeline in its cycle, so the consumer
+should drive it from a register.
 
 Latency of rf_ntru
 ~~~~~~~~~~~~~~~~~~
@@ -1030,7 +1032,7 @@ G = max(1, n/16):
      - (max(1, n/4) - 1) P + R + min(4, n) + 7, with R and P as in
        Approximation stream, while ``f64_ready`` stays high
    * - ``NTRU_CLEAR``
-     - 2^(MAX_LOGN+1) / 4 + 1, 513 at ``MAX_LOGN`` 10 and 257 at 9
+     - 2^(MAX_LOGN+1) / 4 + 2, 514 at ``MAX_LOGN`` 10 and 258 at 9
 
 .. list-table::
    :header-rows: 1
@@ -1209,10 +1211,12 @@ at logn 2 to 8 in ``make test-ntru`` and at logn 9 and 10 in
 pairings and the approximations at logn 1 and the inverse and the pointwise
 products at logn 0. An approximation is counted only when run with
 ``f64_ready`` held high, and each is run again with random stalls, where only
-the values are checked. ``make formal-ntru`` proves the latency of
-``NTRU_NORM`` and ``NTRU_LIFT`` with the other NTT operations, and that of
-``NTRU_APPROX`` for every word count with ``f64_ready`` held high, at logn 1
-and 2, all unbounded. The RESIDUE column gives 8 G, to which the fixed 18
+the values are checked. ``make formal-ntru`` proves, unbounded at logn 1 and
+2, the latency of ``NTRU_NORM`` and ``NTRU_LIFT`` with the other NTT
+operations, and for ``NTRU_APPROX`` at every word count the n beats with
+``last`` on the last, a timing that no memory data changes under any pattern
+of ``f64_ready``, and the latency of the table while ``f64_ready`` stays
+high. The RESIDUE column gives 8 G, to which the fixed 18
 cycles are added once. At logn 10 a transform uses 94 % of the two lanes. At
 small n the drain of each pass dominates (80 butterflies in 116 cycles at
 logn 5), and a conversion round still takes 8 cycles below n = 16.
@@ -1614,7 +1618,10 @@ clears its windows, row buffer, rounding stages and output register in every
 idle cycle, and empties and zeroes its row FIFO. A clear cut off by a flush
 leaves the later rows as they were, so the wipe must then start
 ``NTRU_CLEAR`` again. The clear writes rows 4k to 4k + 3 in the cycle k + 1
-after its command.
+after its command. Its last cycle reads rows 0 to 3, which are zero by then,
+because the read register of each bank still holds the last row read before
+the clear, and from the cycle after ``done_valid`` every bank register holds
+zero.
 
 A ``kill`` of ``rf_ntru_gcd`` leaves the unit idle in the next cycle, with no
 memory request, no RAM write and no ``done`` (asserted, and proved by
