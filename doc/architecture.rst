@@ -659,11 +659,12 @@ be below p (asserted). All results below are modulo p.
 Ports and commands of rf_ntru
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``rf_ntru`` holds the memory, the lanes and two sequencers. ``rf_ntru_ntt``
-runs the transforms and pointwise products, and ``rf_ntru_conv`` runs the
-twiddle build and the conversions between words and residues. A command goes
-to the sequencer of its operation, and the lanes and memory ports follow the
-busy sequencer. One operation runs at a time.
+``rf_ntru`` holds the memory, the lanes and three sequencers. ``rf_ntru_ntt``
+runs the transforms and pointwise products, ``rf_ntru_conv`` runs the
+twiddle build and the conversions between words and residues, and
+``rf_ntru_msub`` runs the multiply-subtract operations on word multipliers
+of its own. A command goes to the sequencer of its operation, and the lanes
+and memory ports follow the busy sequencer. One operation runs at a time.
 
 .. list-table::
    :header-rows: 1
@@ -678,7 +679,7 @@ busy sequencer. One operation runs at a time.
    * - ``cmd_valid``, ``cmd_ready``, ``cmd``
      - in, out, in
      - One command (``rf_ntru_cmd_t``), taken when valid and ready are both
-       high. ``cmd_ready`` is high only while both sequencers are idle.
+       high. ``cmd_ready`` is high only while every sequencer is idle.
    * - ``done_valid``, ``done``
      - out
      - One-cycle pulse at the end of an operation with its op and the size
@@ -708,9 +709,14 @@ busy sequencer. One operation runs at a time.
        vector
    * - ``words``
      - Word count W of ``NTRU_RESIDUE``, step index j of ``NTRU_CRT``, prime
-       count K of ``NTRU_CENTER`` (9 bits)
+       count K of ``NTRU_CENTER``, word count W of y of ``NTRU_MSUB`` and
+       ``NTRU_SUBSH`` (9 bits)
+   * - ``words2``
+     - Word count W2 of f of ``NTRU_MSUB`` and of b of ``NTRU_SUBSH`` (9 bits)
    * - ``bits``
-     - Bound B of ``NTRU_CENTER`` (14 bits)
+     - Bound B of ``NTRU_CENTER``, ``NTRU_MSUB`` and ``NTRU_SUBSH`` (14 bits)
+   * - ``shift``
+     - Shift s of ``NTRU_MSUB`` and ``NTRU_SUBSH`` (14 bits)
    * - ``scale``
      - The constant of the operation, in Montgomery form
    * - ``radix``
@@ -720,8 +726,8 @@ busy sequencer. One operation runs at a time.
 
 Prime words are those of the prime table in doc/falcon_math.rst, and R is
 2^32. Fields that an operation does not use are ignored. ``done.size`` is set
-by ``NTRU_CENTER`` when a coefficient does not fit its bound, and is 0 for
-every other operation.
+by ``NTRU_CENTER``, ``NTRU_MSUB`` and ``NTRU_SUBSH`` when a coefficient does
+not fit its bound, and is 0 for the other operations.
 
 Data layout
 ~~~~~~~~~~~
@@ -753,6 +759,9 @@ Operand rules, all asserted at the command:
   prime of the list meets, because the digit reduction subtracts p once and
   TW[0] = R mod p is formed as 2^32 - 2p or 2^32 - 3p.
 * ``NTRU_RESIDUE`` and ``NTRU_CENTER`` need a word count of at least 1.
+* ``NTRU_MSUB`` and ``NTRU_SUBSH`` take any base rows and logn 0 to
+  ``MAX_LOGN``, and need W >= 1, W2 >= 1 and s <= B < 31 W. A plane of
+  degree below 4 takes one row, whose words from n up are left as they were.
 
 Operations
 ~~~~~~~~~~
@@ -790,6 +799,17 @@ Operations
      - The centered value of the K word planes at ``a`` with P = P_K at
        ``b``, written as W = floor(B/31) + 1 planes at ``y``. ``done.size`` is
        set when a coefficient does not fit B bits. ``prime`` is not used.
+   * - ``NTRU_MSUB``
+     - y = y - (k f) 2^s in place, for the W word planes at ``y``, with k the
+       two word planes at ``b`` (\|k\| < 2^31) and f the W2 word planes at
+       ``a``. k f is the exact negacyclic product modulo x^n + 1. The low
+       31 W bits of the result are written in the layout of
+       ``NTRU_CENTER``, and ``done.size`` is set when a coefficient of the
+       exact result does not fit B bits, also when it reaches past the W
+       words.
+   * - ``NTRU_SUBSH``
+     - y = y - b 2^s coefficientwise, with b the W2 word planes at ``b`` and
+       the write and size flag of ``NTRU_MSUB``
 
 The transforms follow the NTT of doc/falcon_math.rst with p for q. The
 forward transform is Cooley-Tukey with its output in bit-reversed order, and
@@ -846,12 +866,226 @@ Below n = 16 a group holds n coefficients and the other items idle.
   Words i with 31 i <= B are written, and every bit of the value at or above
   bit B must equal the sign, or ``done.size`` is set.
 
+Multiply-subtract schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rf_ntru_msub`` processes y one row at a time, that is four coefficients
+(n of them below degree 4), with one exact multiplier (``rf_ntru_msub_mul``)
+per coefficient. A multiplier forms a 31 x 31 bit product in four stages
+(16 x 16 partial products, then 32-bit sums), so each stage fits the
+333 MHz clock at the slow corner. At the command the shift is split into
+q = floor(s / 31) whole words, formed as (s 16913) >> 19, which is exact for
+every 14-bit shift, and a bit offset r = s - 31 q. Words of y below q are
+neither read nor written.
+
+A row is processed in S word slots, slot w for word q + w of y:
+
+.. code-block:: text
+
+   S = max(W - q, W2 + 3)      NTRU_MSUB
+   S = max(W - q, W2 + 1)      NTRU_SUBSH
+
+The slots w < W2 of ``NTRU_MSUB`` are product columns. In column w the
+multiplier of coefficient c forms the n terms \|k_i\| \|f_(c-i)\|, each
+taken on word w of f, one a cycle, with the sign of k_i, the sign of the top
+word of f and a sign change where c - i wraps below 0. Each product is split
+into signed low and high halves of 31 bits, summed in two 44-bit
+accumulators. Every other slot issues a single term, which is 1 times word w
+of b in ``NTRU_SUBSH`` and zero elsewhere. At the end of a slot the low sum,
+the high sum of the slot below and the carry give word w of k f (or b). That
+word is shifted by r together with the word below it and subtracted from
+word q + w of y with the borrow of the slot below. The shifted product
+needs W2 + 3 words (W2 + 1 for b), so S covers both it and the words of y
+above q. Slots at or above W are counted but not read or written, which
+keeps the size check exact when the product reaches past the words of y.
+
+The sequencer works in periods of four cycles and issues at most one memory
+request a cycle, so no bank ever takes two. Operand rows are read in phases
+0 and 2, a row of y in phase 1 and the result row is written in phase 3. The
+row of y is read 10 cycles after the last cycle of its slot, the difference
+is formed 13 cycles after it and the row is written 16 cycles after it, at
+the same offsets for every kind of slot. A column takes G + 1 periods from
+degree 16 up, where the first period fetches the row of f that the first
+period of terms needs, and max(1, n/4) periods below. Every other slot takes
+one period. Before the first row ``NTRU_MSUB`` reads the second plane of k
+once and keeps one sign bit per coefficient (2^MAX_LOGN bits), and at
+degree 8 and below it also keeps the first plane in registers. From degree
+16 up the first plane is read again for every period of a column.
+
+The size check collects, for every slot, whether the bits of the result at
+and above bit B are all zero or all one. Above the last slot y and the
+product are sign extensions, so the result there equals
+sign(product) - sign(y) - borrow. A coefficient fits exactly when this value
+is 0 with all collected bits zero, or -1 with all of them one.
+
+The reduction of doc/falcon_math.rst ("Babai reduction") runs two
+``NTRU_MSUB`` of degree m = n / 2^d per step. A column of degree m issues m
+terms per coefficient, so a step takes 2 m^2 W_fg word products. With
+two multipliers the products alone would take 5.9 million cycles at
+logn 10, which with the other phases of the solve exceeds its budget of
+7,000,000 cycles, so the unit has four. The counts below are derived from
+the schedule and from ``op_cycles``.
+
+.. list-table:: Multiply-subtract of the reduction at logn 9
+   :header-rows: 1
+   :widths: 12 14 14 12 24 24
+
+   * - Depth
+     - Degree
+     - f, g words
+     - Steps
+     - Word products
+     - Cycles
+   * - 0
+     - 512
+     - 1
+     - 3
+     - 1,572,864
+     - 407,166
+   * - 1
+     - 256
+     - 1
+     - 4
+     - 524,288
+     - 140,456
+   * - 2
+     - 128
+     - 2
+     - 5
+     - 327,680
+     - 89,170
+   * - 3
+     - 64
+     - 2
+     - 7
+     - 114,688
+     - 33,894
+   * - 4
+     - 32
+     - 4
+     - 11
+     - 90,112
+     - 28,270
+   * - 5
+     - 16
+     - 7
+     - 20
+     - 71,680
+     - 25,480
+   * - 6
+     - 8
+     - 14
+     - 37
+     - 66,304
+     - 20,498
+   * - 7
+     - 4
+     - 27
+     - 71
+     - 61,344
+     - 20,590
+   * - 8
+     - 2
+     - 53
+     - 139
+     - 58,936
+     - 69,222
+   * - All
+     -
+     -
+     - 297
+     - 2,887,896
+     - 834,746
+
+.. list-table:: Multiply-subtract of the reduction at logn 10
+   :header-rows: 1
+   :widths: 12 14 14 12 24 24
+
+   * - Depth
+     - Degree
+     - f, g words
+     - Steps
+     - Word products
+     - Cycles
+   * - 0
+     - 1,024
+     - 1
+     - 3
+     - 6,291,456
+     - 1,600,638
+   * - 1
+     - 512
+     - 1
+     - 4
+     - 2,097,152
+     - 542,888
+   * - 2
+     - 256
+     - 2
+     - 5
+     - 1,310,720
+     - 341,970
+   * - 3
+     - 128
+     - 2
+     - 7
+     - 458,752
+     - 124,838
+   * - 4
+     - 64
+     - 4
+     - 11
+     - 360,448
+     - 101,134
+   * - 5
+     - 32
+     - 7
+     - 20
+     - 286,720
+     - 85,960
+   * - 6
+     - 16
+     - 14
+     - 37
+     - 265,216
+     - 88,578
+   * - 7
+     - 8
+     - 27
+     - 70
+     - 241,920
+     - 67,900
+   * - 8
+     - 4
+     - 53
+     - 137
+     - 232,352
+     - 68,226
+   * - 9
+     - 2
+     - 105
+     - 270
+     - 226,800
+     - 246,780
+   * - All
+     -
+     -
+     - 564
+     - 11,771,536
+     - 3,268,912
+
+The four multipliers are busy in 86 % of the cycles at logn 9 and 90 % at logn 10. Below degree 4
+a column uses m^2 of its 16 multiplier slots and the slots above the product
+take a period each, so the deepest depth takes 4.4 times the cycles that
+its products need on four multipliers.
+
 Latency of rf_ntru
 ~~~~~~~~~~~~~~~~~~
 
 Every operation takes a fixed number of cycles from the command handshake to
-``done_valid``, which depends on the operation, logn and the word count only
-(``rf_ntru_pkg::op_cycles``). Both sequencers assert it. With
+``done_valid``, which depends on the operation, logn and the word count only,
+and for ``NTRU_MSUB`` and ``NTRU_SUBSH`` on both word counts and the shift
+(``rf_ntru_pkg::op_cycles``). Every sequencer asserts it. With
 G = max(1, n/16):
 
 .. list-table::
@@ -876,6 +1110,11 @@ G = max(1, n/16):
      - 16 G K + 18
    * - K CRT steps and the centering
      - 8 G K (K + 3) + 18 (K + 1)
+   * - ``NTRU_MSUB``
+     - 21 + 4 L + 4 R (W2 (R + P) + S - W2), with R = max(1, n/4), P = 1
+       and L = R/2 from degree 16 up, P = 0 and L = R below
+   * - ``NTRU_SUBSH``
+     - 21 + 4 R S
 
 .. list-table::
    :header-rows: 1
@@ -1106,12 +1345,14 @@ sequencer is idle and ``cmd_ready`` is high in the cycle after the flush, no
 ``done_valid`` is raised, the groups in flight are dropped and no memory
 request is issued after the flush cycle. A write requested in the flush
 cycle itself completes. Each sequencer clears its registers that can hold a
-residue or a word (read, hold, result and write buffers, and in
+residue or a word (read, hold, result and write buffers, in
 ``rf_ntru_conv`` the mixed-radix digits, the G values, TW[0], the product row
-and the carries and signs of the word units) in every idle cycle, so in the
-cycle after the flush. The lane pipelines and the delay stages of the word
-units run on and hold operand values for at most 8 more cycles, then only
-zeros. No lane register therefore holds a residue 9 cycles after the flush.
+and the carries and signs of the word units, and in ``rf_ntru_msub`` the
+signs and words of k, the rows of f, b and y, the multiplier operands, the
+sums, digits, carries, borrows and the result row) in every idle cycle, so in
+the cycle after the flush. The lane pipelines, the delay stages of the word
+units and the four stages of the ``rf_ntru_msub`` multipliers run on and
+hold operand values for at most 8 more cycles, then only zeros. No lane register therefore holds a residue 9 cycles after the flush.
 The memory contents are left for the F wipe.
 
 A ``kill`` of ``rf_ntru_gcd`` leaves the unit idle in the next cycle, with no
@@ -1135,7 +1376,6 @@ The following parts of the key generation exist only in this section and in
 the model:
 
 * ``rf_kgen`` and the whole flow of the job before and after the solve.
-* The multiply-subtract of a scaled small polynomial in ``rf_ntru``.
 * The binary64 approximations of the Babai reduction and their passes in
   ``rf_fft``.
 * The solver controller that runs the schedule of doc/falcon_math.rst over
@@ -1169,7 +1409,9 @@ are added without overlap. A failed gcd, one in five, costs the descent and
 the GCD, which adds a quarter of their cycles to the solve of a key. The
 schedule counts 1,484,292 lane operations at logn 9 and 4,900,189 at logn
 10 besides the GCD, or 0.74 and 2.45 million cycles at two lanes in full
-use. The GCD row is the measured latency of ``rf_ntru_gcd``.
+use. The GCD row is the measured latency of ``rf_ntru_gcd``, and the row of
+the reduction products is the latency of the two ``NTRU_MSUB`` commands of
+every step (Multiply-subtract schedule).
 
 The derivation assumes that the conversions keep both lanes full, which holds
 from degree 16. At small degrees a conversion round uses only 2 of its 16
@@ -1205,9 +1447,9 @@ built.
      - 952,000
      - lifted primes per depth
    * - Reduction products k f and k g
-     - 351,000
-     - 1,067,000
-     - 297 and 564 steps
+     - 835,000
+     - 3,269,000
+     - ``NTRU_MSUB`` latency, 297 and 564 steps
    * - Approximations
      - 25,000
      - 54,000
@@ -1221,8 +1463,8 @@ built.
      - 136,000
      - one in five
    * - NTRU solve (budget)
-     - 1,175,000 (2,800,000)
-     - 3,452,000 (7,000,000)
+     - 1,659,000 (2,800,000)
+     - 5,654,000 (7,000,000)
      -
 
 The other phases of a ``KEYGEN`` are budgeted as below, with the derived
@@ -1250,8 +1492,8 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 410,000 (700,000)
      - 26 and 42 candidates
    * - NTRU solve
-     - 1,175,000 (2,800,000)
-     - 3,452,000 (7,000,000)
+     - 1,659,000 (2,800,000)
+     - 5,654,000 (7,000,000)
      - table above
    * - Expansion as ``LOAD_KEY``
      - not derived (230,000)
@@ -1262,8 +1504,8 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 3,300 (4,000)
      - inverse NTT mod q, 2n and 8n bytes written
    * - ``KEYGEN`` (target)
-     - 1,574,000 with the expansion budget (4,000,000)
-     - 4,313,000 (10,000,000)
+     - 2,058,000 with the expansion budget (4,000,000)
+     - 6,515,000 (10,000,000)
      - mean over 20 fixed TRNG seeds
 
 Build parameters

@@ -156,7 +156,7 @@ Key generation
        and at degree 2 it uses 2 of its 16 lane slots. One CRT of a
        polynomial of degree 2 over 314 primes at logn 10 therefore takes
        801,974 cycles (derived from the latency formula, Architecture,
-       section Latency of rf_ntru), against a derived solve of 3,452,000
+       section Latency of rf_ntru), against a derived solve of 5,654,000
        cycles. The budget needs a command that runs several primes or
        polynomials in one round, which is not built.
    * - The conversions of ``rf_ntru`` have only a bounded proof

@@ -375,8 +375,18 @@ Unit tests
        mid-operation at logn 8 and 2, and in the middle of a residue command
        at logn 8 with the cleared registers checked two cycles later and the
        command run again. The cycle count of every command against
-       ``op_cycles``. 316 operations. Expected values come from Python
-       integers in the generator, which forms the prime list again.
+       ``op_cycles``. ``NTRU_MSUB`` and ``NTRU_SUBSH`` (``cases_msub.py``) at
+       logn 0 to 8 with the word counts, shifts and bounds of the first,
+       middle and last reduction step of each depth of that degree at logn 9
+       and 10: results inside the bound with the edges -2^B and 2^B - 1, one
+       coefficient just outside it, and y, k and f at full width (k up to
+       2^31 - 1 in magnitude, both signs), where the product may leave the
+       words of y. Degree 1 and 2 with 209 words, the shift 9,700 on 314
+       words, operands on random rows, noise in the unused words of planes
+       below degree 4 that must survive, k read back unchanged, and a flush
+       in the middle of an ``NTRU_MSUB`` at logn 4 with its cleared registers
+       checked. 493 operations. Expected values come from Python integers in the
+       generator, which forms the prime list and the reduction steps again.
      - passes
    * - ``rf_ntru``
      - ``test-ntru-slow``
@@ -384,7 +394,9 @@ Unit tests
        of 1 and 3 words, CRT of 2 and 3 primes with the centering), K = 40 at
        logn 2, K = 24 at logn 5, and the widest values of the schedule at
        logn 2: residues of 209 words and a CRT of 314 primes centered at
-       B = 9706 (W = 314) over its own residues. 444 operations.
+       B = 9706 (W = 314) over its own residues. ``NTRU_MSUB`` at the first
+       and last reduction step of degree 512 (logn 9 and 10) and 1024, within
+       the bound and at full width, and ``NTRU_SUBSH``. 458 operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd``
@@ -2445,6 +2457,15 @@ in Known issues.
        ``MAX_LOGN`` 2 and 10) unbounded (k-induction at 3). ``latency2`` and
        ``latency3`` bounded (abc bmc3, 560 and 740 cycles)
      - passes
+   * - F9
+     - ``rf_ntru_msub``
+     - Two copies that share the kind, logn 2, both word counts (1 to 3),
+       the shift and the timing of their commands, with free addresses,
+       bounds and memory data, keep ``done``, ready, busy and their read and
+       write requests equal, issue at most one memory request a cycle, and
+       ``done`` comes exactly ``op_cycles`` after the command.
+     - ``formal-ntru-msub``, bounded to 60 cycles (``bmc``)
+     - passes
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -2531,6 +2552,10 @@ task reached them.
      - Each of the four conversions completes at logn 2
      - ``ntru`` ``cover_conv``, cycles 28 (residues), 36 (a CRT step and
        the centering) and 124 (twiddle build)
+   * - F9
+     - ``NTRU_MSUB`` and ``NTRU_SUBSH`` complete at logn 2
+     - ``ntru_msub`` ``cover``, cycles 43 (``NTRU_MSUB``) and 31
+       (``NTRU_SUBSH``)
 
 Induction was tried on every property at logn 2 and 3. These did not close:
 
@@ -2600,6 +2625,13 @@ Depths of the bounded proofs:
   that follows reset. That argument is not machine-checked.
 * F8 latency at 560 and 740 cycles, beyond the done pulse of the one job at
   523 and 701 cycles. Lockstep and the kill are unbounded.
+* F9 at 60 cycles, beyond the longest operation of the harness
+  (``NTRU_MSUB`` of six word slots, 49 cycles), so every command started
+  from reset ends inside the bound. abc pdr did not decide the harness
+  within the 900 s limit (doc/known_issues.rst), so it has no prove task.
+  Every control register of ``rf_ntru_msub`` is set again at the command or
+  in its first period, so each command starts from the state that follows
+  reset. That argument is not machine-checked.
 * F3 at logn 5 at 64 cycles. A pass first waits with seven passes open at
   cycle 59, so the depth holds the open limit of rf_fft against the take and
   answer rules of the harness. A whole walk is longer, so the walk bound is

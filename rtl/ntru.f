@@ -8,5 +8,6 @@ rtl/ntru/rf_ntru_word.sv
 rtl/ntru/rf_ntru_conv_round.sv
 rtl/ntru/rf_ntru_conv.sv
 rtl/ntru/rf_ntru_msub_mul.sv
+rtl/ntru/rf_ntru_msub_digits.sv
 rtl/ntru/rf_ntru_msub.sv
 rtl/ntru/rf_ntru_core.sv

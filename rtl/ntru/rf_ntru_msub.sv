@@ -35,12 +35,8 @@ module rf_ntru_msub #(
   localparam int unsigned INDEX_W = WORDS_W + 3;
   localparam int unsigned QUOTIENT_W = WORDS_W + 1;
   localparam int unsigned REMAINDER_W = $clog2(DIGIT_W);
-  localparam int unsigned ACC_W = 44;
-  localparam int unsigned CARRY_W = ACC_W + 1 - DIGIT_W;
-  localparam int unsigned PRODUCT_W = 2 * DIGIT_W;
   localparam int unsigned SIGNS = 1 << CFG.max_logn;
   localparam int unsigned SIGN_ROW_W = CFG.max_logn - 2;
-  localparam int unsigned MUL_LATENCY = 4;
   localparam int unsigned EVENT_DEPTH = MSUB_WRITE_AT;
   localparam int unsigned COUNT_W = 24;
 
@@ -49,9 +45,6 @@ module rf_ntru_msub #(
   typedef logic [TERM_W-1:0] term_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [DIGIT_W-1:0] digit_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic signed [CARRY_W-1:0] carry_t;
-  typedef logic [ROW_WORDS-1:0][DIGIT_W-1:0] digits_t;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -89,12 +82,6 @@ module rf_ntru_msub #(
     logic group_first;
   } period_t;
 
-  typedef struct packed {
-    logic valid;
-    logic first;
-    logic last;
-    logic group_first;
-  } term_flags_t;
 
   // command and derived sizes
 
@@ -378,7 +365,7 @@ module rf_ntru_msub #(
 
   // terms: factor i of k against the word of f that lands on each coefficient of the row
 
-  term_flags_t term;
+  msub_term_t term;
   term_t index;
   logic [1:0] lag;
 
@@ -404,203 +391,30 @@ module rf_ntru_msub #(
     term.group_first = issue.group_first;
   end
 
-  digit_t [MULS-1:0] mul_a;
-  digit_t [MULS-1:0] mul_b;
-  logic [MULS-1:0] mul_negate;
-  term_flags_t issued;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned u = 0; u < MULS; u++) begin
-      logic [1:0] offset;
-      digit_t factor_digit;
-      logic factor_negative;
-      digit_t factor_magnitude;
-      digit_t digit;
-      logic negative;
-      logic wrap;
-      offset = 2'(u) - index[1:0];
-      factor_digit = digit_t'(factor_issue[index[1:0]]);
-      factor_negative = sign_issue[index[1:0]];
-      factor_magnitude = factor_negative ? digit_t'(-factor_digit) : factor_digit;
-      if (!issue.multiply) digit = digit_t'(current[u]);
-      else if (op_q.logn < 4'd2) digit = digit_t'(current[offset&2'((1<<op_q.logn)-1)]);
-      else if (2'(u) >= index[1:0]) digit = digit_t'(current[offset]);
-      else digit = digit_t'(next[offset]);
-      negative = issue.top && digit[DIGIT_W-1];
-      wrap = 32'(index) > ((op_q.logn >= 4'd2) ? 32'({issue.group, 2'(u)}) : 32'(u));
-      mul_a[u] <= '0;
-      mul_b[u] <= '0;
-      mul_negate[u] <= 1'b0;
-      if (term.valid && 3'(u) < coefs && issue.multiply) begin
-        mul_a[u] <= factor_magnitude;
-        mul_b[u] <= negative ? digit_t'(-digit) : digit;
-        mul_negate[u] <= factor_negative ^ wrap ^ negative;
-      end else if (term.valid && 3'(u) < coefs && issue.operand) begin
-        mul_a[u] <= digit_t'(1);
-        mul_b[u] <= negative ? digit_t'(-digit) : digit;
-        mul_negate[u] <= negative;
-      end
-    end
-    if (state == SEQ_IDLE) begin
-      mul_a <= '0;
-      mul_b <= '0;
-      mul_negate <= '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) issued <= '0;
-    else if (flush || state == SEQ_IDLE) issued <= '0;
-    else issued <= term;
-  end
-
-  // exact word products
-
-  logic [MULS-1:0] product_valid;
-  logic [MULS-1:0][PRODUCT_W-1:0] product;
-
-  for (genvar u = 0; u < MULS; u++) begin : g_mul
-    rf_ntru_msub_mul u_mul (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(issued.valid),
-        .a(mul_a[u]),
-        .b(mul_b[u]),
-        .out_valid(product_valid[u]),
-        .product(product[u])
-    );
-  end
-
-  term_flags_t [MUL_LATENCY-1:0] flag_pipe;
-  logic [MUL_LATENCY-1:0][MULS-1:0] negate_pipe;
-  term_flags_t landed;
-  logic [MULS-1:0] landed_negate;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flag_pipe   <= '0;
-      negate_pipe <= '0;
-    end else if (flush || state == SEQ_IDLE) begin
-      flag_pipe   <= '0;
-      negate_pipe <= '0;
-    end else begin
-      flag_pipe[0]   <= issued;
-      negate_pipe[0] <= mul_negate;
-      for (int unsigned s = 1; s < MUL_LATENCY; s++) begin
-        flag_pipe[s]   <= flag_pipe[s-1];
-        negate_pipe[s] <= negate_pipe[s-1];
-      end
-    end
-  end
-
-  assign landed = flag_pipe[MUL_LATENCY-1];
-  assign landed_negate = negate_pipe[MUL_LATENCY-1];
-
-  // column sums of the low and high halves of the products
-
-  acc_t [MULS-1:0] sum_low;
-  acc_t [MULS-1:0] sum_high;
-  logic closed_valid;
-  logic closed_first;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned u = 0; u < MULS; u++) begin
-      acc_t low;
-      acc_t high;
-      low  = acc_t'(product[u][DIGIT_W-1:0]);
-      high = acc_t'(product[u][PRODUCT_W-1:DIGIT_W]);
-      if (landed.valid) begin
-        sum_low[u] <= (landed.first ? acc_t'(0) : sum_low[u]) +
-            (low ^ {ACC_W{landed_negate[u]}}) + acc_t'(landed_negate[u]);
-        sum_high[u] <= (landed.first ? acc_t'(0) : sum_high[u]) +
-            (high ^ {ACC_W{landed_negate[u]}}) + acc_t'(landed_negate[u]);
-      end
-    end
-    if (state == SEQ_IDLE) begin
-      sum_low  <= '0;
-      sum_high <= '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      closed_valid <= 1'b0;
-      closed_first <= 1'b0;
-    end else if (flush || state == SEQ_IDLE) begin
-      closed_valid <= 1'b0;
-      closed_first <= 1'b0;
-    end else begin
-      closed_valid <= landed.valid && landed.last;
-      closed_first <= landed.group_first;
-    end
-  end
-
-  // digits of k f (or b): column sum plus the high half of the column below, plus the carry,
-  // then the bit offset of the shift
-
-  acc_t [MULS-1:0] column;
-  acc_t [MULS-1:0] high_below;
-  carry_t [MULS-1:0] carry;
-  digit_t [MULS-1:0] digit;
-  digit_t [MULS-1:0] digit_below;
-  digit_t [MULS-1:0] shifted;
-  logic columned_valid;
-  logic columned_first;
-  logic digited_valid;
-  logic digited_first;
   logic shifted_valid;
+  digit_t [MULS-1:0] shifted;
 
-  always_ff @(posedge clk) begin
-    for (int unsigned u = 0; u < MULS; u++) begin
-      if (closed_valid) begin
-        column[u] <= sum_low[u] + (closed_first ? acc_t'(0) : high_below[u]);
-        high_below[u] <= sum_high[u];
-      end
-      if (columned_valid) begin
-        logic signed [ACC_W:0] total;
-        total = $signed({column[u][ACC_W-1], column[u]}) +
-            (columned_first ? '0 : (ACC_W + 1)'(carry[u]));
-        digit[u] <= total[DIGIT_W-1:0];
-        carry[u] <= carry_t'(total >>> DIGIT_W);
-      end
-      if (digited_valid) begin
-        logic [PRODUCT_W-1:0] pair;
-        pair = {digit[u], digited_first ? digit_t'(0) : digit_below[u]};
-        shifted[u] <= digit_t'(pair >> (REMAINDER_W'(DIGIT_W) - remainder));
-        digit_below[u] <= digit[u];
-      end
-    end
-    if (state == SEQ_IDLE) begin
-      column <= '0;
-      high_below <= '0;
-      carry <= '0;
-      digit <= '0;
-      digit_below <= '0;
-      shifted <= '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      columned_valid <= 1'b0;
-      columned_first <= 1'b0;
-      digited_valid  <= 1'b0;
-      digited_first  <= 1'b0;
-      shifted_valid  <= 1'b0;
-    end else if (flush || state == SEQ_IDLE) begin
-      columned_valid <= 1'b0;
-      columned_first <= 1'b0;
-      digited_valid  <= 1'b0;
-      digited_first  <= 1'b0;
-      shifted_valid  <= 1'b0;
-    end else begin
-      columned_valid <= closed_valid;
-      columned_first <= closed_first;
-      digited_valid  <= columned_valid;
-      digited_first  <= columned_first;
-      shifted_valid  <= digited_valid;
-    end
-  end
+  rf_ntru_msub_digits u_digits (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .idle(state == SEQ_IDLE),
+      .term(term),
+      .index(index),
+      .multiply(issue.multiply),
+      .operand(issue.operand),
+      .top(issue.top),
+      .group(issue.group),
+      .logn(op_q.logn),
+      .coefs(coefs),
+      .factor_issue(factor_issue),
+      .sign_issue(sign_issue),
+      .current(current),
+      .next(next),
+      .remainder(remainder),
+      .shifted_valid(shifted_valid),
+      .shifted(shifted)
+  );
 
   // update of y at fixed offsets from the end of each slot: read, subtract, write
 
@@ -823,9 +637,6 @@ module rf_ntru_msub #(
     wr_valid != '0 |-> phase == phase_t'(MSUB_PERIOD - 1));
   a_digits_ready :
   assert property (@(posedge clk) disable iff (!rst_n || flush) subtract_event |-> shifted_valid);
-  a_product_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    landed.valid |-> product_valid == '1);
   a_result_arrival :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     subtract_event && !read_q.outside |-> $past(
@@ -839,8 +650,7 @@ module rf_ntru_msub #(
   assert property (@(posedge clk) disable iff (!rst_n) state == SEQ_IDLE && $past(
       state == SEQ_IDLE
   ) |-> factor_sign == '0 && current == '0 && next == '0 && factor_issue == '0 &&
-      result_data == '0 && sum_low == '0 && sum_high == '0 && carry == '0 && shifted == '0 &&
-      write_data == '0 && mul_a == '0 && mul_b == '0);
+      result_data == '0 && write_data == '0);
 `endif
 
 endmodule

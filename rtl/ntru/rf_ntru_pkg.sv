@@ -210,6 +210,14 @@ package rf_ntru_pkg;
   localparam int unsigned MSUB_WRITE_AT = MSUB_READ_AT + 6;
   localparam int unsigned MSUB_TAIL = MSUB_PERIOD + 1 + MSUB_WRITE_AT;
 
+  // a term on the multipliers, and where it stands in its column and row
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic group_first;
+  } msub_term_t;
+
   // word slots of one row of y: a slot per word of f (or b) and the words above it up to the
   // larger of the words of y over the shift and the words of the shifted product
   function automatic int unsigned msub_slots(rf_ntru_op_e op, int unsigned words,

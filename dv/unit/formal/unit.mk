@@ -11,6 +11,7 @@ FORMAL_JOBS ?= 1
 rf_sby = cd $(ROOT) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/$(1) formal/$(1).sby $(2)
 
 .PHONY: formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz formal-ntru
+.PHONY: formal-ntru-msub
 
 formal-fifo:
 	mkdir -p $(FORMAL_OUT)
@@ -53,3 +54,7 @@ formal-ntru:
 	$(call rf_sby,ntru,bmc)
 	$(call rf_sby,ntru,bmc_conv)
 	$(call rf_sby,ntru,cover_conv)
+
+formal-ntru-msub:
+	mkdir -p $(FORMAL_OUT)
+	$(call rf_sby,ntru_msub,bmc cover)

@@ -236,8 +236,9 @@ module tb_rf_ntru_core;
         fail("memory write after a flush");
       end
       if (c > 1 && (dut.u_msub.current != '0 || dut.u_msub.next != '0 || dut.u_msub.factor_issue != '0 ||
-                    dut.u_msub.factor_sign != '0 || dut.u_msub.sum_low != '0 || dut.u_msub.shifted != '0 ||
-                    dut.u_msub.write_data != '0 || dut.u_msub.mul_a != '0 || dut.u_msub.mul_b != '0)) begin
+                    dut.u_msub.factor_sign != '0 || dut.u_msub.u_digits.sum_low != '0 || dut.u_msub.shifted != '0 ||
+                    dut.u_msub.write_data != '0 || dut.u_msub.u_digits.mul_a != '0 ||
+                    dut.u_msub.u_digits.mul_b != '0)) begin
         fail("multiply-subtract values held after a flush");
       end
       if (c > 0 && (dut.u_ntt.hold_data != '0 || dut.u_ntt.hold_second != '0 || dut.u_ntt.data_q != '0 ||
