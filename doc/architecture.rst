@@ -896,15 +896,16 @@ the high sum of the slot below and the carry give word w of k f (or b). That
 word is shifted by r together with the word below it and subtracted from
 word q + w of y with the borrow of the slot below. The shifted product
 needs W2 + 3 words (W2 + 1 for b), so S covers both it and the words of y
-above q. Slots at or above W are counted but not read or written, which
-keeps the size check exact when the product reaches past the words of y.
+above q. Slots of words at or above W are counted but not read or written,
+which keeps the size check exact when the product reaches past the words of
+y.
 
 The sequencer works in periods of four cycles and issues at most one memory
 request a cycle, so no bank ever takes two. Operand rows are read in phases
 0 and 2, a row of y in phase 1 and the result row is written in phase 3. The
 row of y is read 10 cycles after the last cycle of its slot, the difference
 is formed 13 cycles after it and the row is written 16 cycles after it, at
-the same offsets for every kind of slot. A column takes G + 1 periods from
+the same offsets for every kind of slot. A column takes n/4 + 1 periods from
 degree 16 up, where the first period fetches the row of f that the first
 period of terms needs, and max(1, n/4) periods below. Every other slot takes
 one period. Before the first row ``NTRU_MSUB`` reads the second plane of k
@@ -1076,8 +1077,8 @@ the schedule and from ``op_cycles``.
 
 The four multipliers are busy in 86 % of the cycles at logn 9 and 90 % at logn 10. Below degree 4
 a column uses m^2 of its 16 multiplier slots and the slots above the product
-take a period each, so the deepest depth takes 4.4 times the cycles that
-its products need on four multipliers.
+take a period each, so the deepest depth takes 4.7 (logn 9) and 4.4
+(logn 10) times the cycles that its products need on four multipliers.
 
 Latency of rf_ntru
 ~~~~~~~~~~~~~~~~~~

@@ -169,6 +169,16 @@ Key generation
        machine. That every command starts from the state that follows reset
        is argued from the RTL and not machine-checked. The transforms of
        ``rf_ntru_ntt`` have the unbounded proof.
+   * - The multiply-subtract of ``rf_ntru`` has only a bounded proof
+     - ``make formal-ntru-msub`` proves the lockstep, the single memory
+       request a cycle and the latency of ``rf_ntru_msub`` only to 60 cycles
+       at logn 2 (task ``bmc``), which reaches the end of every operation
+       started from reset with up to three words. abc pdr ran to the 900 s
+       limit on the same harness without a decision. That every command
+       starts from the state that follows reset is argued from the RTL and
+       not machine-checked. The cycle count of every simulated command is
+       checked against ``op_cycles`` by ``make test-ntru`` and
+       ``make test-ntru-slow``.
    * - ``rf_ntru`` and ``rf_ntru_gcd`` are timed by a plain OpenSTA run
      - ``make synth`` runs the whole engine only, and ``make synth-report``
        stops on a netlist without a reset synchronizer, so neither target
@@ -180,7 +190,10 @@ Key generation
        (eight fakeram_256x128) and a worst setup slack of +561.3 ps.
        ``rf_ntru_gcd`` has 88,734 cells (four fakeram_256x64) and +1,099 ps.
        TNS is 0 for both. Neither unit is laid out, and ``make pnr`` does
-       not list them.
+       not list them. These figures predate ``rf_ntru_msub``, which has not
+       been synthesized or timed. Its stages were sized by hand against a
+       32-bit add of 1.1 ns and a 16 x 16 multiply of 1.5 ns at the slow
+       corner.
    * - The model's gcd failure rate is far below the budget's
      - The solve budget counts one failed gcd in five candidates that reach
        the solve (Architecture, section Solve budget). In the model, 4 of

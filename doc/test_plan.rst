@@ -2669,6 +2669,9 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
+   * - ``formal-ntru-msub``
+     - 4 min 44 s with two other proofs running (``bmc`` about 240 s,
+       ``cover`` about 40 s)
 
 Mutants
 -------

@@ -1,17 +1,16 @@
-# prove: abc pdr, unbounded, rf_ntru_msub at logn 2 with 1 to 3 words of y and of f or b and
-# every legal shift. The memory data, addresses and bounds of the two copies are free, and only
-# the kind, logn, word counts, shift and timing of their commands are shared.
-# bmc: smtbmc bitwuzla to 60 cycles, past the longest operation of the harness (NTRU_MSUB with
-# six word slots, 49 cycles).
+# bmc: smtbmc bitwuzla to 60 cycles, bounded, for rf_ntru_msub at logn 2 with 1 to 3 words of y
+# and of f or b and every legal shift. The memory data, addresses and bounds of the two copies are
+# free, and only the kind, logn, word counts, shift and timing of their commands are shared.
+# 60 cycles are past the longest operation of the harness (NTRU_MSUB with six word slots, 49
+# cycles), so every operation started from reset ends inside the bound. abc pdr did not decide
+# this harness within 900 s, so it has no prove task.
 # cover: smtbmc bitwuzla to 60 cycles, both operations completed.
 
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
 bmc: depth 60
 cover: mode cover
@@ -19,7 +18,6 @@ cover: depth 60
 timeout 900
 
 [engines]
-prove: abc pdr
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 

@@ -1,4 +1,5 @@
 FORMAL_TARGETS += formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz formal-ntru
+FORMAL_TARGETS += formal-ntru-msub
 
 # each proof runs from the repository root, where the sby files name their sources,
 # and sby fails a cover task on any cover statement it does not reach
