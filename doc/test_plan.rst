@@ -396,8 +396,18 @@ Unit tests
        a flush (the top rows still hold their pattern) and then run whole,
        with every row read back as zero. The cycle count of every command
        against ``op_cycles``, for an approximation only when run with ready
-       held high. 568 operations. Expected values come from Python integers
-       in the generator, which forms the prime list again.
+       held high. ``NTRU_MSUB`` and ``NTRU_SUBSH`` (``cases_msub.py``) at
+       logn 0 to 8 with the word counts, shifts and bounds of the first,
+       middle and last reduction step of each depth of that degree at logn 9
+       and 10: results inside the bound with the edges -2^B and 2^B - 1, one
+       coefficient just outside it, and y, k and f at full width (k up to
+       2^31 - 1 in magnitude, both signs), where the product may leave the
+       words of y. Degree 1 and 2 with 209 words, the shift 9,700 on 314
+       words, operands on random rows, noise in the unused words of planes
+       below degree 4 that must survive, k read back unchanged, and a flush
+       in the middle of an ``NTRU_MSUB`` at logn 4 with its cleared registers
+       checked. NOPS1 operations. Expected values come from Python integers in
+       the generator, which forms the prime list and the reduction steps again.
      - passes
    * - ``rf_ntru``
      - ``test-ntru-slow``
@@ -407,7 +417,9 @@ Unit tests
        logn 2: residues of 209 words and a CRT of 314 primes centered at
        B = 9706 (W = 314) over its own residues. The pairings and the
        approximations at logn 9 and 10 for the word counts of the schedule
-       that fit the memory, and the memory clear. 488 operations.
+       that fit the memory, and the memory clear. ``NTRU_MSUB`` at the first
+       and last reduction step of degree 512 (logn 9 and 10) and 1024, within
+       the bound and at full width, and ``NTRU_SUBSH``. NOPS2 operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd``
@@ -2661,6 +2673,15 @@ in Known issues.
        ``MAX_LOGN`` 2 and 10) unbounded (k-induction at 3). ``latency2`` and
        ``latency3`` bounded (abc bmc3, 560 and 740 cycles)
      - passes
+   * - F9
+     - ``rf_ntru_msub``
+     - Two copies that share the kind, logn 2, both word counts (1 to 3),
+       the shift and the timing of their commands, with free addresses,
+       bounds and memory data, keep ``done``, ready, busy and their read and
+       write requests equal, issue at most one memory request a cycle, and
+       ``done`` comes exactly ``op_cycles`` after the command.
+     - ``formal-ntru-msub``, bounded to 60 cycles (``bmc``)
+     - passes
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -2747,6 +2768,10 @@ task reached them.
      - Each of the four conversions completes at logn 2
      - ``ntru`` ``cover_conv``, cycles 28 (residues), 36 (a CRT step and
        the centering) and 124 (twiddle build)
+   * - F9
+     - ``NTRU_MSUB`` and ``NTRU_SUBSH`` complete at logn 2
+     - ``ntru_msub`` ``cover``, cycles 43 (``NTRU_MSUB``) and 31
+       (``NTRU_SUBSH``)
 
 Induction was tried on every property at logn 2 and 3. These did not close:
 
@@ -2816,6 +2841,13 @@ Depths of the bounded proofs:
   that follows reset. That argument is not machine-checked.
 * F8 latency at 560 and 740 cycles, beyond the done pulse of the one job at
   523 and 701 cycles. Lockstep and the kill are unbounded.
+* F9 at 60 cycles, beyond the longest operation of the harness
+  (``NTRU_MSUB`` of six word slots, 49 cycles), so every command started
+  from reset ends inside the bound. abc pdr did not decide the harness
+  within the 900 s limit (doc/known_issues.rst), so it has no prove task.
+  Every control register of ``rf_ntru_msub`` is set again at the command or
+  in its first period, so each command starts from the state that follows
+  reset. That argument is not machine-checked.
 * F3 at logn 5 at 64 cycles. A pass first waits with seven passes open at
   cycle 59, so the depth holds the open limit of rf_fft against the take and
   answer rules of the harness. A whole walk is longer, so the walk bound is
@@ -2853,6 +2885,9 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
+   * - ``formal-ntru-msub``
+     - 4 min 44 s with two other proofs running (``bmc`` about 240 s,
+       ``cover`` about 40 s)
 
 Mutants
 -------

@@ -12,5 +12,6 @@ rtl/ntru/rf_ntru_conv.sv
 rtl/ntru/rf_ntru_approx.sv
 rtl/ntru/rf_ntru_clear.sv
 rtl/ntru/rf_ntru_msub_mul.sv
+rtl/ntru/rf_ntru_msub_digits.sv
 rtl/ntru/rf_ntru_msub.sv
 rtl/ntru/rf_ntru_core.sv

@@ -1,4 +1,5 @@
 FORMAL_TARGETS += formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz formal-ntru
+FORMAL_TARGETS += formal-ntru-msub
 
 # each proof runs from the repository root, where the sby files name their sources,
 # and sby fails a cover task on any cover statement it does not reach
@@ -11,6 +12,7 @@ FORMAL_JOBS ?= 1
 rf_sby = cd $(ROOT) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/$(1) formal/$(1).sby $(2)
 
 .PHONY: formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz formal-ntru
+.PHONY: formal-ntru-msub
 
 formal-fifo:
 	mkdir -p $(FORMAL_OUT)
@@ -57,3 +59,7 @@ formal-ntru:
 	$(call rf_sby,ntru,prove1 cover1 prove_approx1)
 	$(call rf_sby,ntru,bmc_small)
 	$(call rf_sby,ntru,cover_small)
+
+formal-ntru-msub:
+	mkdir -p $(FORMAL_OUT)
+	$(call rf_sby,ntru_msub,bmc cover)
