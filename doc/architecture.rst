@@ -702,7 +702,8 @@ busy sequencer. One operation runs at a time.
    * - ``op``
      - One of the eight operations below
    * - ``logn``
-     - 2 to ``MAX_LOGN`` (asserted)
+     - 0 to ``MAX_LOGN`` for ``NTRU_RESIDUE``, ``NTRU_CRT`` and
+       ``NTRU_CENTER``, 2 to ``MAX_LOGN`` for the others (asserted)
    * - ``a``, ``b``, ``y``, ``tw``
      - Base rows of the operands, the result and the twiddle table or product
        vector
@@ -727,9 +728,11 @@ Data layout
 ~~~~~~~~~~~
 
 A residue polynomial is one plane of n words, the layout of the NTT. A
-value of W words is held as W planes, plane i at rows base + i n/4 (one row a
-plane at n = 4), so word i of coefficient c is word c mod 4 of row
-base + i n/4 + c/4. A word holds a 31-bit digit in bits 30 to 0, word 0 least
+value of W words is held as W planes, plane i at rows base + i n/4, so word i
+of coefficient c is word c mod 4 of row base + i n/4 + c/4. From n = 4 down a
+plane takes one row, plane i at row base + i, and below n = 4 coefficient c is
+word c of the row and the other words are unused. The conversions write 0
+into them. A word holds a 31-bit digit in bits 30 to 0, word 0 least
 significant, and the top word is in two's complement. ``NTRU_RESIDUE`` takes
 bit 30 of the top word as the sign and ignores bit 31 of every word.
 ``NTRU_CENTER`` writes the sign of the value into bit 31 of the top word and 0
@@ -748,7 +751,7 @@ Operand rules, all asserted at the command:
 * The transforms and pointwise products need ``a``, ``b`` and ``y`` on a
   multiple of n/4 rows and ``tw`` even.
 * The conversions need ``a``, ``y`` and ``tw`` on a multiple of min(4, n/4)
-  rows. ``b`` may be any row.
+  rows, which is any row up to n = 4. ``b`` may be any row.
 * Every operation except ``NTRU_CENTER`` needs 2^30 < p < 2^31, which every
   prime of the list meets, because the digit reduction subtracts p once and
   TW[0] = R mod p is formed as 2^32 - 2p or 2^32 - 3p.
@@ -825,10 +828,47 @@ pass takes G = max(1, n/16) groups. ``NTRU_FWD`` has logn passes and
 Conversion schedule
 ~~~~~~~~~~~~~~~~~~~
 
-``rf_ntru_conv`` works in rounds of 8 cycles over a group of 16 coefficients,
-two items a cycle. A chain value goes from a lane output straight back into
+``rf_ntru_conv`` works in rounds of 8 cycles of 16 items, two items a cycle,
+item 2 phase + lane. A chain value goes from a lane output straight back into
 the same lane 8 cycles later, so 16 interleaved chains keep both lanes full.
-Below n = 16 a group holds n coefficients and the other items idle.
+From n = 16 a round serves a group of 16 coefficients, item c for coefficient
+c. Below n = 16 there is one group, and the items are filled in two ways.
+
+* A lane chain (the residue chain of ``NTRU_RESIDUE`` and of a CRT step) is
+  split into 2^h interleaved word segments, segment k holding words k,
+  k + 2^h, k + 2^(h+1) and so on, with h at most 4 - logn. Segment k of
+  coefficient c is item k n + c. A segment runs the chain with the stride
+  X = 2^(31 2^h) R mod p in place of 2^31 R, from its top word down. The
+  round count of h is given in the next section, and the command takes the h
+  with the fewest rounds (the smaller on a tie, ``rf_ntru_pkg::digit_split``),
+  so h = 0 for short values.
+* A word loop (the word rounds of a CRT step and of ``NTRU_CENTER``) runs
+  2^v consecutive words of one coefficient on one lane in consecutive phases,
+  with v = 2 up to n = 4, 1 at n = 8 and 0 from n = 16
+  (``rf_ntru_pkg::word_split``). The word unit adds its carry in the cycle
+  after it forms it, so a carry chain can advance one word a cycle. Lane l
+  runs coefficients l, l + 2 and so on. Up to n = 4 a round therefore holds 4
+  words of every coefficient, which fills 4n of the 16 items below n = 4.
+
+A split chain starts with h rounds of squarings on one item, from 2^31 R, and
+keeps every power 2^(31 2^l) R it forms, the last being X. After the segment
+rounds it folds the segments in h rounds. Fold level l takes the top segment
+of every block of 2^(l+1) segments, multiplies it by 2^(31 2^l) R and adds the
+value of the block below, which is held one phase earlier (or on lane 0 of the
+same cycle at n = 1 and level 0). The residue of coefficient c ends in item
+(2^h - 1) n + c. A CRT step then waits one round before its difference round,
+which reads it from the result buffer.
+
+Every round reads the rows of its planes as a run of consecutive rows, one
+aligned block of four rows a cycle, so that a cycle never takes a bank twice
+whatever the base row. The residue rounds read no single row and overlap no
+write, so they read up to five blocks, in phases 5 down to 1 (16 rows from any
+row at n = 1). The other rounds read up to two blocks in phases 5 and 3,
+around the single row of the P_j vector in phase 4. Every read returns by
+phase 7 and moves to the issue stage at the end of the round. Writes follow
+the same rule: the run of the stored round in phases 0 and 1, and a row of
+the running product in phase 6 once the last product word of its round is
+out.
 
 * ``NTRU_TWIDDLE`` takes 9 dependent squarings from psi_p R to form
   G_s = TW[2^s] for s = 8 down to 0, builds TW[0] to TW[15] in registers in
@@ -838,13 +878,17 @@ Below n = 16 a group holds n coefficients and the other items idle.
   yet written. The chain and small table take 104 cycles at every n.
 * ``NTRU_RESIDUE`` forms r = mont(r, 2^31 R) + d_i = r 2^31 + d_i mod p for
   i = W - 1 down to 0 in ``LANE_MAC``, with the signed top digit raised by p
-  when negative and the lower digits lowered by p when at or above p.
-* A CRT step keeps the lanes busy in j + 1 of its 2j + 2 rounds and the word
-  units in the other j + 1.
-* ``NTRU_CENTER`` forms the borrow of 2x - P in K rounds, which gives the sign
-  (x > (P - 1)/2), and then v = x - sign P word by word in K more rounds.
-  Words i with 31 i <= B are written, and every bit of the value at or above
-  bit B must equal the sign, or ``done.size`` is set.
+  when negative and the lower digits lowered by p when at or above p. A split
+  chain forms r = mont(r, X) + d_i over the words of its segment and folds
+  the segments as above.
+* A CRT step reduces x modulo p_j with the residue chain over its j words,
+  forms the digit s in one round of ``LANE_GS`` and adds s P_j to x in word loops over
+  j + 1 words, with P_(j+1) formed on the third word unit in the same phases
+  of the first group.
+* ``NTRU_CENTER`` forms the borrow of 2x - P in word loops over the K words,
+  which gives the sign (x > (P - 1)/2), and then v = x - sign P in K more
+  words. Words i with 31 i <= B are written, and every bit of the value at or
+  above bit B must equal the sign, or ``done.size`` is set.
 
 Latency of rf_ntru
 ~~~~~~~~~~~~~~~~~~
@@ -869,13 +913,22 @@ G = max(1, n/16):
    * - ``NTRU_TWIDDLE``
      - 8 (13 + sum over s = 4 to logn - 1 of (2 + 2^(s-4))) + 18
    * - ``NTRU_RESIDUE``
-     - 8 G W + 18
+     - 8 G D + 18
    * - ``NTRU_CRT``, step j
-     - 16 G (j + 1) + 18
+     - 8 G (D' + 1 + ceil((j + 1) / 2^v)) + 18 + t
    * - ``NTRU_CENTER``
-     - 16 G K + 18
-   * - K CRT steps and the centering
+     - 16 G ceil(K / 2^v) + 18 + t
+   * - K CRT steps and the centering, from n = 16
      - 8 G K (K + 3) + 18 (K + 1)
+
+The residue chain of W words takes D = W rounds unsplit (h = 0) and
+D = 2h + ceil(W / 2^h) rounds in 2^h segments. In a CRT step it runs over the
+j words of x and takes D' = j unsplit and D' = 2h + ceil(j / 2^h) + 1 split.
+Each command takes the h from 0 to max(0, 4 - logn) with the fewest rounds,
+the smaller on a tie, for D and D' apart. v is 2 up to n = 4, 1 at n = 8 and
+0 from n = 16, and t is 1 below n = 16, where the last run of a word loop can
+take two write blocks, and 0 from n = 16. From n = 16 the formulas are
+8 G W + 18, 16 G (j + 1) + 18 and 16 G K + 18.
 
 .. list-table::
    :header-rows: 1
@@ -886,7 +939,7 @@ G = max(1, n/16):
      - INV
      - PMUL, PSCALE
      - TWIDDLE
-     - RESIDUE, per word
+     - RESIDUE, W = 2
      - CRT K = 2 and CENTER
      - K = 3
    * - 2
@@ -894,23 +947,23 @@ G = max(1, n/16):
      - 60
      - 22
      - 122
-     - 8
-     - 134
-     - 216
+     - 34
+     - 113
+     - 164
    * - 3
      - 58
      - 79
      - 22
      - 122
-     - 8
-     - 134
-     - 216
+     - 34
+     - 113
+     - 188
    * - 4
      - 77
      - 98
      - 22
      - 122
-     - 8
+     - 34
      - 134
      - 216
    * - 5
@@ -918,7 +971,7 @@ G = max(1, n/16):
      - 145
      - 30
      - 146
-     - 16
+     - 50
      - 214
      - 360
    * - 6
@@ -926,7 +979,7 @@ G = max(1, n/16):
      - 232
      - 46
      - 178
-     - 32
+     - 82
      - 374
      - 648
    * - 7
@@ -934,7 +987,7 @@ G = max(1, n/16):
      - 407
      - 78
      - 226
-     - 64
+     - 146
      - 694
      - 1,224
    * - 8
@@ -942,7 +995,7 @@ G = max(1, n/16):
      - 774
      - 142
      - 306
-     - 128
+     - 274
      - 1,334
      - 2,376
    * - 9
@@ -950,7 +1003,7 @@ G = max(1, n/16):
      - 1,557
      - 270
      - 450
-     - 256
+     - 530
      - 2,614
      - 4,680
    * - 10
@@ -958,16 +1011,93 @@ G = max(1, n/16):
      - 3,236
      - 526
      - 722
-     - 512
+     - 1,042
      - 5,174
      - 9,288
 
 The testbench checks the cycle count of every command against these figures,
-at logn 2 to 8 in ``make test-ntru`` and at logn 9 and 10 in
-``make test-ntru-slow``. The RESIDUE column gives 8 G, to which the fixed 18
-cycles are added once. At logn 10 a transform uses 94 % of the two lanes. At
+at logn 0 to 8 in ``make test-ntru`` and at logn 0 to 4, 9 and 10 in
+``make test-ntru-slow``. At logn 10 a transform uses 94 % of the two lanes. At
 small n the drain of each pass dominates (80 butterflies in 116 cycles at
-logn 5), and a conversion round still takes 8 cycles below n = 16.
+logn 5).
+
+The widest conversions of the schedule fall at the deep depths, at 1 to 16
+coefficients. The table gives them for one polynomial at the residue word
+count (the larger of the f, g words and the F, G words of the depth) and the
+prime count (the larger of the f, g primes and the lifted primes) of
+doc/falcon_math.rst, from the formulas above. A solve converts two
+polynomials at each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 10 18 10 34
+
+   * - Solve logn
+     - Degree
+     - W
+     - ``NTRU_RESIDUE``
+     - K
+     - K CRT steps and ``NTRU_CENTER``
+   * - 9
+     - 1
+     - 106
+     - 138
+     - 106
+     - 25,209
+   * - 9
+     - 2
+     - 54
+     - 122
+     - 159
+     - 52,576
+   * - 9
+     - 4
+     - 28
+     - 106
+     - 80
+     - 18,803
+   * - 9
+     - 8
+     - 14
+     - 90
+     - 41
+     - 9,238
+   * - 9
+     - 16
+     - 8
+     - 82
+     - 22
+     - 4,814
+   * - 10
+     - 1
+     - 209
+     - 194
+     - 209
+     - 77,134
+   * - 10
+     - 2
+     - 105
+     - 178
+     - 314
+     - 177,121
+   * - 10
+     - 4
+     - 54
+     - 162
+     - 158
+     - 61,949
+   * - 10
+     - 8
+     - 28
+     - 146
+     - 80
+     - 30,563
+   * - 10
+     - 16
+     - 14
+     - 130
+     - 41
+     - 15,188
 
 Extended GCD
 ~~~~~~~~~~~~
@@ -1107,8 +1237,9 @@ sequencer is idle and ``cmd_ready`` is high in the cycle after the flush, no
 request is issued after the flush cycle. A write requested in the flush
 cycle itself completes. Each sequencer clears its registers that can hold a
 residue or a word (read, hold, result and write buffers, and in
-``rf_ntru_conv`` the mixed-radix digits, the G values, TW[0], the product row
-and the carries and signs of the word units) in every idle cycle, so in the
+``rf_ntru_conv`` the mixed-radix digits, the G values, the fold weights,
+TW[0], the product row and the carries and signs of the word units) in every
+idle cycle, so in the
 cycle after the flush. The lane pipelines and the delay stages of the word
 units run on and hold operand values for at most 8 more cycles, then only
 zeros. No lane register therefore holds a residue 9 cycles after the flush.
@@ -1142,8 +1273,6 @@ the model:
   the operations above, fetches primes and schedule rows from ``rf_const``
   and forms the per-prime constants such as the 1/n scale.
 * The connection of ``rf_ntru_gcd`` to the solver memory.
-* A command that runs several primes or polynomials in one pass or round,
-  which the budget below needs at small degrees.
 * The hook of both units into the F wipe. The plan clears one row of every
   bank of the solver memory a cycle, 2^(MAX_LOGN+1) / 4 cycles (512 at
   ``MAX_LOGN`` 10), beside the NTT clears, so the wipe after a job keeps its
@@ -1161,24 +1290,26 @@ Solve budget
 ~~~~~~~~~~~~
 
 The figures below are derived, not measured. They take the lane operation
-counts of the schedule in doc/falcon_math.rst (printed by the model's
-schedule module), the NTT and pointwise timing above for every transform of
-every prime, two lane operations a cycle for the other steps, and rf_fft
-passes of (n/4) log2 n cycles on two pipes plus 40 cycles each. The phases
-are added without overlap. A failed gcd, one in five, costs the descent and
-the GCD, which adds a quarter of their cycles to the solve of a key. The
-schedule counts 1,484,292 lane operations at logn 9 and 4,900,189 at logn
-10 besides the GCD, or 0.74 and 2.45 million cycles at two lanes in full
-use. The GCD row is the measured latency of ``rf_ntru_gcd``.
+counts of the schedule in doc/falcon_math.rst (printed by the model's schedule
+module), the NTT and pointwise timing above for every transform of every
+prime, the latency above for every residue, CRT step and centering command,
+two lane operations a cycle for the other steps, and rf_fft passes of (n/4)
+log2 n cycles on two pipes plus 40 cycles each. The twiddle build of each
+prime is not counted. The phases are added without overlap. A failed gcd, one
+in five, costs the descent and the GCD, which adds a quarter of their cycles
+to the solve of a key. The schedule counts 1,484,292 lane operations at logn 9
+and 4,900,189 at logn 10 besides the GCD, or 0.74 and 2.45 million cycles at
+two lanes in full use. The GCD row is the measured latency of ``rf_ntru_gcd``.
 
-The derivation assumes that the conversions keep both lanes full, which holds
-from degree 16. At small degrees a conversion round uses only 2 of its 16
-lane slots. One CRT of a polynomial of degree 2 over 314 primes, as at depth 9
-of logn 10, then takes 8 K (K + 3) + 18 (K + 1) = 801,974 cycles with
-K = 314 (derived from the latency formula above), and a residue command
-serves one prime at a time. The budget therefore needs a batched command
-that runs several primes or polynomials in one round, which is not yet
-built.
+The descent to depth d takes two residue commands a prime (of f_(d-1) and
+g_(d-1)) and the K steps and the centering of f_d and of g_d. The lift of
+depth d takes four residue commands a lifted prime (of F', G', f_d and g_d)
+and the steps and the centering of F and of G. Below degree 16 these commands
+leave part of the lanes idle, and they make most of the cost of the deep
+depths. The lift of depth 9 at logn 10 converts F and G of degree 2 over 314
+primes in 354,242 cycles and runs 1,256 residue commands of 178 and 194
+cycles, 587,858 cycles in all against 52,752 for its transforms and
+pointwise products.
 
 .. list-table::
    :header-rows: 1
@@ -1189,20 +1320,20 @@ built.
      - logn 10
      - Basis
    * - Descent to the resultants
-     - 95,000
-     - 278,000
+     - 179,000
+     - 486,000
      - f, g primes per depth
    * - Descent repeated before each depth of the ascent
-     - 214,000
-     - 563,000
+     - 270,000
+     - 690,000
      - keeps two depths in memory
    * - Extended GCD of the resultants
      - 71,000
      - 264,000
      - 306 and 603 rounds
    * - Lift of F and G, depth by depth
-     - 311,000
-     - 952,000
+     - 475,000
+     - 1,337,000
      - lifted primes per depth
    * - Reduction products k f and k g
      - 351,000
@@ -1217,12 +1348,12 @@ built.
      - 137,000
      - 909 and 1,712 passes
    * - Failed gcd share
-     - 42,000
-     - 136,000
+     - 62,000
+     - 188,000
      - one in five
    * - NTRU solve (budget)
-     - 1,175,000 (2,800,000)
-     - 3,452,000 (7,000,000)
+     - 1,499,000 (2,800,000)
+     - 4,223,000 (7,000,000)
      -
 
 The other phases of a ``KEYGEN`` are budgeted as below, with the derived
@@ -1250,8 +1381,8 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 410,000 (700,000)
      - 26 and 42 candidates
    * - NTRU solve
-     - 1,175,000 (2,800,000)
-     - 3,452,000 (7,000,000)
+     - 1,499,000 (2,800,000)
+     - 4,223,000 (7,000,000)
      - table above
    * - Expansion as ``LOAD_KEY``
      - not derived (230,000)
@@ -1262,8 +1393,8 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 3,300 (4,000)
      - inverse NTT mod q, 2n and 8n bytes written
    * - ``KEYGEN`` (target)
-     - 1,574,000 with the expansion budget (4,000,000)
-     - 4,313,000 (10,000,000)
+     - 1,898,000 with the expansion budget (4,000,000)
+     - 5,084,000 (10,000,000)
      - mean over 20 fixed TRNG seeds
 
 Build parameters

@@ -140,8 +140,8 @@ Key generation
        unit-tested. Neither unit is instantiated in the engine. ``rf_kgen``,
        the multiply-subtract, the binary64 approximations, the solver
        controller that runs the schedule, the connection of ``rf_ntru_gcd``
-       to the solver memory, the batched conversion command and the hook into
-       the F wipe are not built (Architecture, section Parts not yet built).
+       to the solver memory and the hook into the F wipe are not built
+       (Architecture, section Parts not yet built).
    * - The model rejects about one candidate in eight at logn 10 in the
        reduction
      - In the model, 18 of 150 candidates of logn 10 that passed the
@@ -151,22 +151,16 @@ Key generation
        (doc/falcon_math.rst, Key generation failures). Each such candidate
        costs most of a solve, which the candidate count of the ``KEYGEN``
        budget (Architecture, section Solve budget) does not include.
-   * - The CRT at small degrees is far from the solve budget
-     - A conversion round of ``rf_ntru`` takes 8 cycles whatever the degree,
-       and at degree 2 it uses 2 of its 16 lane slots. One CRT of a
-       polynomial of degree 2 over 314 primes at logn 10 therefore takes
-       801,974 cycles (derived from the latency formula, Architecture,
-       section Latency of rf_ntru), against a derived solve of 3,452,000
-       cycles. The budget needs a command that runs several primes or
-       polynomials in one round, which is not built.
    * - The conversions of ``rf_ntru`` have only a bounded proof
      - ``make formal-ntru`` proves the lockstep and latency of
-       ``rf_ntru_conv`` only to 130 cycles at logn 2 (task ``bmc_conv``),
-       which reaches the end of every conversion started from reset. abc pdr
-       did not decide the two-copy harness reliably. One run proved it in 3
-       min 21 s, a run of the committed form ran past the 900 s limit, and
-       three variants were stopped undecided after 2 to 4 minutes on a loaded
-       machine. That every command starts from the state that follows reset
+       ``rf_ntru_conv`` only to 130 cycles, at logn 2 with up to 3 words
+       (task ``bmc_conv``) and at logn 0 with up to 12 words (task
+       ``bmc_small``), which reaches the end of every conversion started from
+       reset there. Residue chains of 8 and 16 segments and the other logn
+       are checked by simulation only. abc pdr did not decide the two-copy
+       harness reliably. One run proved it in 3 min 21 s, a run of the
+       committed form ran past the 900 s limit, and three variants were
+       stopped undecided after 2 to 4 minutes on a loaded machine. That every command starts from the state that follows reset
        is argued from the RTL and not machine-checked. The transforms of
        ``rf_ntru_ntt`` have the unbounded proof.
    * - ``rf_ntru`` and ``rf_ntru_gcd`` are timed by a plain OpenSTA run
@@ -177,7 +171,10 @@ Key generation
        ``DESIGN_CONFIG=syn/config.mk`` and ``BLOCK`` set), and its
        ``1_2_yosys.v`` was timed by OpenSTA at the slow corner at 3.0 ns,
        without recovery and removal checks. ``rf_ntru`` has 111,316 cells
-       (eight fakeram_256x128) and a worst setup slack of +561.3 ps.
+       (eight fakeram_256x128) and a worst setup slack of +561.3 ps. These
+       figures are of the RTL before ``rf_ntru_conv`` split its residue
+       chains and word loops below 16 coefficients, and the reworked
+       sequencer has not been synthesized.
        ``rf_ntru_gcd`` has 88,734 cells (four fakeram_256x64) and +1,099 ps.
        TNS is 0 for both. Neither unit is laid out, and ``make pnr`` does
        not list them.

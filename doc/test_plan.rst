@@ -374,9 +374,16 @@ Unit tests
        flag set), in place and over its own residues. A flush in
        mid-operation at logn 8 and 2, and in the middle of a residue command
        at logn 8 with the cleared registers checked two cycles later and the
-       command run again. The cycle count of every command against
-       ``op_cycles``. 316 operations. Expected values come from Python
-       integers in the generator, which forms the prime list again.
+       command run again. From ``cases_conv.py``, for each logn 2 to 8 and
+       each degree of its schedule up to 16 coefficients (commands at logn 0
+       to 4): the residues at the largest word count of the depth, and the
+       CRT steps at the largest prime count with the centering at the bound
+       of the depth (all values fit) and at a bound up to 70 bits lower with
+       values over it (size flag set), on bases that are not multiples of
+       four rows, in place and over their own residues. The cycle count of
+       every command against ``op_cycles``. 1,322 operations. Expected values
+       come from Python integers in the generator, which forms the prime list
+       again.
      - passes
    * - ``rf_ntru``
      - ``test-ntru-slow``
@@ -384,7 +391,10 @@ Unit tests
        of 1 and 3 words, CRT of 2 and 3 primes with the centering), K = 40 at
        logn 2, K = 24 at logn 5, and the widest values of the schedule at
        logn 2: residues of 209 words and a CRT of 314 primes centered at
-       B = 9706 (W = 314) over its own residues. 444 operations.
+       B = 9706 (W = 314) over its own residues. The cases of
+       ``cases_conv.py`` at the schedules of logn 9 and 10, up to residues of
+       209 words at degree 1 and a CRT of 314 primes at degree 2. 2,894
+       operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd``
@@ -2424,12 +2434,14 @@ in Known issues.
        and (for ``rf_ntru_conv``) lane results and bounds, keep ``done``,
        ready and busy equal, and ``done`` comes exactly ``op_cycles`` after
        the command. The copies of ``rf_ntru_conv`` also share the word count
-       (1 to 3, or 0 to 3 for the twiddle build and a CRT step). Two
+       (1 to 3, or 0 to 3 for the twiddle build and a CRT step), and a second
+       harness runs them at logn 0 with 1 to 12 words (0 to 12 for a CRT
+       step), without the twiddle build. Two
        multipliers give their result exactly ``MONT_LATENCY`` cycles after
        issue.
      - ``formal-ntru``. ``rf_ntru_ntt`` and ``rf_ntru_mont`` unbounded
        (``prove``, abc pdr) and bounded to 80 cycles (``bmc``).
-       ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``)
+       ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``, ``bmc_small``)
      - passes
    * - F8
      - ``rf_ntru_gcd``
@@ -2592,8 +2604,9 @@ Depths of the bounded proofs:
 * F7 for ``rf_ntru_ntt`` at 80 cycles, beyond the longest operation at logn 2
   (the inverse NTT, 60 cycles). The prove task covers it without a bound.
 * F7 for ``rf_ntru_conv`` at 130 cycles, beyond the longest conversion at
-  logn 2 (the twiddle build, 122 cycles), so every conversion started from
-  reset ends inside the bound. abc pdr did not decide the two-copy harness
+  logn 2 (the twiddle build, 122 cycles) and at logn 0 with up to 12 words (a
+  CRT step of 12 words, 123 cycles), so every conversion started from reset
+  ends inside the bound. abc pdr did not decide the two-copy harness
   of ``rf_ntru_conv`` reliably within the 900 s limit (doc/known_issues.rst),
   so it has no prove task. Every control register of ``rf_ntru_conv`` is set
   again when a command is accepted, so each command starts from the state
@@ -2668,10 +2681,12 @@ that only the top-level testbench reaches. A new top row runs
 first, and stops at the first failure. Once the row is killed, its test is the
 top-level test that failed.
 
-The table holds 82 rows. The 70 unit rows are five per unit, except rf_keyx,
+The table holds 80 rows. The 68 unit rows are five per unit, except rf_keyx,
 which has four since M28 left the table when the registered tree-stack push of
 rf_keyx rewrote its line, rf_dma, which has four since M59 left it (below),
-and rf_ntru, which has twelve. The 12 top rows are on the paths below. M10 and
+and rf_ntru, which has ten since M82 and M84 left it when the row reads and
+writes of ``rf_ntru_conv`` were rewritten for the conversions below 16
+coefficients. The 12 top rows are on the paths below. M10 and
 M20 left the table before this layout,
 M10 when the per-pipe twiddle copies it mutated were replaced by one shared
 table, and M32 was drawn in its place. Rows whose lines moved into new files
@@ -2899,10 +2914,11 @@ the first four error lines of a failing test, and those held no
 ``TEST FAILED`` line. The script now also counts the testbench's own
 ``ERROR [cycle]`` lines, and judges the saved logs of these rows killed.
 
-The twelve rows of ``rf_ntru`` were drawn in two unit draws of six rows
-each, three in control logic and three in the datapath. M75 to M80 lie in
+The rows of ``rf_ntru`` were drawn in two unit draws of six rows each, three
+in control logic and three in the datapath. M75 to M80 lie in
 ``rf_ntru_ntt``, ``rf_ntru_mont`` and ``rf_ntru_lane``, and M81 to M86 (seed
-2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``. Each row is
+2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``, of which M82
+and M84 have left the table. Each row is
 caught by ``test-ntru``. They were run against ``test-ntru`` on the trees
 on which the unit was built, first M75 to M80 and then all twelve after the
 conversions were added, and every row was killed. They are not part of the

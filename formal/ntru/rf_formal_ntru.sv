@@ -164,6 +164,8 @@ module rf_formal_ntru
       assume (cmd[0].op == cmd[1].op && 32'(cmd[0].logn) == LOGN && cmd[1].logn == cmd[0].logn);
       assume (cmd[0].words == cmd[1].words && 32'(cmd[0].words) <= WORDS_LIMIT);
       assume (conv_op(cmd[0].op) == CONV);
+      // the transform copies take the operations that rf_ntru_ntt runs
+      if (!CONV) assume (cmd[0].op inside {NTRU_FWD, NTRU_INV, NTRU_PMUL, NTRU_PSCALE});
       // a residue and a centering take at least one word
       if (cmd[0].op == NTRU_RESIDUE || cmd[0].op == NTRU_CENTER) assume (cmd[0].words != '0);
       // the twiddle build starts at four coefficients
