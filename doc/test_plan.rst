@@ -407,8 +407,16 @@ Unit tests
        words, operands on random rows, noise in the unused words of planes
        below degree 4 that must survive, k read back unchanged, and a flush
        in the middle of an ``NTRU_MSUB`` at logn 4 with its cleared registers
-       checked. NOPS1 operations. Expected values come from Python integers in
-       the generator, which forms the prime list and the reduction steps again.
+       checked. From ``cases_conv.py``, for each logn 2 to 8 and each degree
+       of its schedule up to 16 coefficients (commands at logn 0 to 4): the
+       residues at the largest word count of the depth, and the
+       CRT steps at the largest prime count with the centering at the bound
+       of the depth (all values fit) and at a bound up to 70 bits lower with
+       values over it (size flag set), on bases that are not multiples of
+       four rows, in place and over their own residues. The cycle count of
+       every command against ``op_cycles``. NOPS1 operations. Expected
+       values come from Python integers in the generator, which forms the
+       prime list and the reduction steps again.
      - passes
    * - ``rf_ntru``
      - ``test-ntru-slow``
@@ -420,7 +428,10 @@ Unit tests
        approximations at logn 9 and 10 for the word counts of the schedule
        that fit the memory, and the memory clear. ``NTRU_MSUB`` at the first
        and last reduction step of degree 512 (logn 9 and 10) and 1024, within
-       the bound and at full width, and ``NTRU_SUBSH``. NOPS2 operations.
+       the bound and at full width, and ``NTRU_SUBSH``. The cases of
+       ``cases_conv.py`` at the schedules of logn 9 and 10, up to residues of
+       209 words at degree 1 and a CRT of 314 primes at degree 2. NOPS2
+       operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd``
@@ -2649,7 +2660,9 @@ in Known issues.
        ready and busy equal, and ``done`` comes exactly ``op_cycles`` after
        the command. The NTT operations include the pairings. The copies of
        ``rf_ntru_conv`` also share the word count (1 to 3, or 0 to 3 for the
-       twiddle build and a CRT step). The copies of ``rf_ntru_approx`` share
+       twiddle build and a CRT step), and a second harness runs them at logn
+       0 with 1 to 12 words (0 to 12 for a CRT step), without the twiddle
+       build. The copies of ``rf_ntru_approx`` share
        any word count of at least 1 and a free stream ready, keep their
        stream valid and ``last`` equal, give n beats with ``last`` on the
        n-th, and take ``op_cycles`` when ready stayed high. The NTT and
@@ -2658,7 +2671,7 @@ in Known issues.
      - ``formal-ntru``. ``rf_ntru_ntt`` and ``rf_ntru_mont`` unbounded
        (``prove``, ``prove1``, abc pdr) and bounded to 80 cycles (``bmc``).
        ``rf_ntru_approx`` unbounded (``prove_approx``, ``prove_approx1``).
-       ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``)
+       ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``, ``bmc_small``)
      - passes
    * - F8
      - ``rf_ntru_gcd``
@@ -2834,8 +2847,9 @@ Depths of the bounded proofs:
 * F7 for ``rf_ntru_ntt`` at 80 cycles, beyond the longest operation at logn 2
   (the inverse NTT, 60 cycles). The prove task covers it without a bound.
 * F7 for ``rf_ntru_conv`` at 130 cycles, beyond the longest conversion at
-  logn 2 (the twiddle build, 122 cycles), so every conversion started from
-  reset ends inside the bound. abc pdr did not decide the two-copy harness
+  logn 2 (the twiddle build, 122 cycles) and at logn 0 with up to 12 words (a
+  CRT step of 12 words, 123 cycles), so every conversion started from reset
+  ends inside the bound. abc pdr did not decide the two-copy harness
   of ``rf_ntru_conv`` reliably within the 900 s limit (doc/known_issues.rst),
   so it has no prove task. Every control register of ``rf_ntru_conv`` is set
   again when a command is accepted, so each command starts from the state
@@ -2920,10 +2934,12 @@ that only the top-level testbench reaches. A new top row runs
 first, and stops at the first failure. Once the row is killed, its test is the
 top-level test that failed.
 
-The table holds 82 rows. The 70 unit rows are five per unit, except rf_keyx,
+The table holds 80 rows. The 68 unit rows are five per unit, except rf_keyx,
 which has four since M28 left the table when the registered tree-stack push of
 rf_keyx rewrote its line, rf_dma, which has four since M59 left it (below),
-and rf_ntru, which has twelve. The 12 top rows are on the paths below. M10 and
+and rf_ntru, which has ten since M82 and M84 left it when the row reads and
+writes of ``rf_ntru_conv`` were rewritten for the conversions below 16
+coefficients. The 12 top rows are on the paths below. M10 and
 M20 left the table before this layout,
 M10 when the per-pipe twiddle copies it mutated were replaced by one shared
 table, and M32 was drawn in its place. Rows whose lines moved into new files
@@ -3151,10 +3167,11 @@ the first four error lines of a failing test, and those held no
 ``TEST FAILED`` line. The script now also counts the testbench's own
 ``ERROR [cycle]`` lines, and judges the saved logs of these rows killed.
 
-The twelve rows of ``rf_ntru`` were drawn in two unit draws of six rows
-each, three in control logic and three in the datapath. M75 to M80 lie in
+The rows of ``rf_ntru`` were drawn in two unit draws of six rows each, three
+in control logic and three in the datapath. M75 to M80 lie in
 ``rf_ntru_ntt``, ``rf_ntru_mont`` and ``rf_ntru_lane``, and M81 to M86 (seed
-2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``. Each row is
+2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``, of which M82
+and M84 have left the table. Each row is
 caught by ``test-ntru``. They were run against ``test-ntru`` on the trees
 on which the unit was built, first M75 to M80 and then all twelve after the
 conversions were added, and every row was killed. They are not part of the
