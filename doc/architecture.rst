@@ -2395,7 +2395,7 @@ between solves at logn 3, 4 and 5 (known issue).
 A wipe runs ``NTRU_CLEAR`` and the wipe of ``rf_ntru_gcd`` side by side and
 pulses ``wipe_done`` max(``op_cycles(NTRU_CLEAR)``,
 ``gcd_wipe_latency``) + 2 cycles after the cycle in which ``wipe`` is
-sampled high, 515 cycles at ``MAX_LOGN`` 10 and 259 at 9
+sampled high, 516 cycles at ``MAX_LOGN`` 10 and 260 at 9
 (``wipe_cycles``, asserted). The controller clears its schedule rows, map
 rows, prime, scale and CRT registers in every idle cycle and in the wipe,
 and the row-port engine clears its buffers whenever no job runs. Only the

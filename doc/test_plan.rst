@@ -414,7 +414,7 @@ Unit tests
        of the depth (all values fit) and at a bound up to 70 bits lower with
        values over it (size flag set), on bases that are not multiples of
        four rows, in place and over their own residues. The cycle count of
-       every command against ``op_cycles``. NOPS1 operations. Expected
+       every command against ``op_cycles``. 1,751 operations. Expected
        values come from Python integers in the generator, which forms the
        prime list and the reduction steps again.
      - passes

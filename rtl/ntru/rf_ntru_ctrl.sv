@@ -690,7 +690,7 @@ module rf_ntru_ctrl #(
     end
   end
 
-  // schedule rows, map and the F, G rows of depth 0; cleared while idle
+  // schedule rows and map of the step, cleared while idle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dsched_q <= '0;
