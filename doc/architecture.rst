@@ -2315,8 +2315,8 @@ logn - 1, and "final" from the done of the last reduction to
      - 2,003
      - 5,617
      - 7
-     - 2,888
-     - 8,505
+     - 2,887 to 2,888
+     - 8,504 to 8,505
    * - 3
      - 3,000
      - 816
@@ -2347,24 +2347,24 @@ logn - 1, and "final" from the done of the last reduction to
      - 21,129
      - 94,329
      - 37
-     - 42,910
-     - 137,239
+     - 42,910 to 42,911
+     - 137,239 to 137,240
    * - 7
      - 42,860
      - 6,664
      - 46,049
      - 202,795
      - 69
-     - 105,122
-     - 307,917
+     - 105,122 to 105,123
+     - 307,917 to 307,918
    * - 8
      - 93,967
      - 20,714
      - 105,537
      - 456,796
      - 133
-     - 301,039
-     - 757,835
+     - 301,039 to 301,040
+     - 757,835 to 757,836
    * - 9
      - 219,062
      - 72,212
@@ -2386,11 +2386,12 @@ The lift of a depth d below logn - 1 takes 4 + ``move_cycles`` +
 ``descent_cycles(logn, d)`` + ``lift_cycles``, counted from the done of the
 reduction of depth d + 1. At logn 2 to 8 these are the figures of
 ``rf_ntru_solve_pkg``, which ``make test-ntru-solve`` measured for every
-phase of every solve, and the solve column is its measured total. Logn 9
-and 10 are the figures of the package, not yet measured. A solve that ends at
+phase of every solve, and the solve column gives its measured totals over
+two runs. At logn 9 and 10 the controller's figures are those of the
+package, not yet measured. A solve that ends at
 the gcd takes ``gcd_end_cycles``, 1,952 cycles at logn 2, 290,135 at logn 9
-and 829,440 at logn 10. The reductions of one logn differ by one cycle
-between solves at logn 3, 4 and 5 (known issue).
+and 829,440 at logn 10. A reduction of one depth can take one cycle more in
+one solve than in another (known issue).
 
 A wipe runs ``NTRU_CLEAR`` and the wipe of ``rf_ntru_gcd`` side by side and
 pulses ``wipe_done`` max(``op_cycles(NTRU_CLEAR)``,

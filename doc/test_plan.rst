@@ -430,7 +430,7 @@ Unit tests
        and last reduction step of degree 512 (logn 9 and 10) and 1024, within
        the bound and at full width, and ``NTRU_SUBSH``. The cases of
        ``cases_conv.py`` at the schedules of logn 9 and 10, up to residues of
-       209 words at degree 1 and a CRT of 314 primes at degree 2. NOPS2
+       209 words at degree 1 and a CRT of 314 primes at degree 2. 2,952
        operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
