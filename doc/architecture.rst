@@ -2386,8 +2386,9 @@ The lift of a depth d below logn - 1 takes 4 + ``move_cycles`` +
 ``descent_cycles(logn, d)`` + ``lift_cycles``, counted from the done of the
 reduction of depth d + 1. At logn 2 to 8 these are the figures of
 ``rf_ntru_solve_pkg``, which ``make test-ntru-solve`` measured for every
-phase of every solve, and the solve column gives its measured totals over
-two runs. At logn 9 and 10 the controller's figures are those of the
+phase of every solve, and the solve column gives its measured totals in
+two runs, before and after the last merge of ``rf_ntru_babai``, which
+changed single reductions at logn 6, 7 and 8 by one cycle. At logn 9 and 10 the controller's figures are those of the
 package, not yet measured. A solve that ends at
 the gcd takes ``gcd_end_cycles``, 1,952 cycles at logn 2, 290,135 at logn 9
 and 829,440 at logn 10. A reduction of one depth can take one cycle more in

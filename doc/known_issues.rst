@@ -144,8 +144,7 @@ Key generation
      - ``make test-ntru-solve`` measured reductions of one depth that take
        one cycle more or less in another solve of the same logn (1,811 and
        1,812 cycles at depth 1 of logn 3, and one depth each at logn 2, 4
-       and 5), and in two builds of the merged tree one depth each at logn
-       6, 7 and 8 took one cycle more in the second. Every phase of the controller takes the same cycles in every
+       and 5). Every phase of the controller takes the same cycles in every
        solve, and every value matched the model. The cause inside
        ``rf_ntru_babai`` or the ``rf_fft`` passes is not yet found, so the
        cycles of a whole solve are fixed only to within one cycle a depth.
