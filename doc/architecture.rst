@@ -2289,7 +2289,9 @@ adds them up from ``op_cycles`` and the schedule.
 ``solve_cycles(logn)`` counts a solve from the cycle after the last beat of
 g to ``solve_done``, without the cycles from the start of each reduction to
 its done, and ``gcd_end_cycles(logn)`` counts a solve that ends at the gcd.
-``rf_ntru_ctrl`` asserts both for every solve. The phases below are the
+``rf_ntru_ctrl`` asserts both for every solve, and the cycles of every
+descent step, of the gcd with F and G of depth logn, of each schedule fetch
+and copy of the ascent, of each lift and of the final check. The phases below are the
 controller's, from the trace pulses that end them. "Descent" runs from the
 last beat of g to the trace of f and g of depth logn, "gcd" to the trace of
 F and G of depth logn, "first lift" to the trace of the lift of depth

@@ -312,7 +312,7 @@ module rf_ntru_ctrl #(
   rf_ntru_ctrl_op #(
       .CFG(CFG),
       .prime_t(prime_t),
-      .cmd_t  (cmd_t)
+      .cmd_t(cmd_t)
   ) u_op (
       .clk(clk),
       .rst_n(rst_n),
@@ -825,6 +825,42 @@ module rf_ntru_ctrl #(
       if (counting && !reducing) solve_count <= solve_count + 1;
     end
   end
+
+  // cycles of each phase, ended by the step that closes it
+  int unsigned phase_count;
+  logic phase_end;
+  int unsigned phase_expect;
+
+  assign phase_end = advance && step_q inside {ST_INTAKE, ST_D_END, ST_T_END, ST_A_SCHED, ST_A_MOVE,
+                                               ST_L_END, ST_R_WAIT, ST_DONE};
+
+  always_comb begin
+    phase_expect = 0;
+    unique case (step_q)
+      ST_D_END: phase_expect = descent_step_cycles(32'(logn_q), 32'(depth_q));
+      ST_T_END: phase_expect = gcd_phase_cycles(32'(logn_q)) + top_cycles(32'(logn_q));
+      ST_A_SCHED: phase_expect = SCHED_COST;
+      ST_A_MOVE: phase_expect = move_cycles(32'(logn_q), 32'(depth_q));
+      ST_L_END: phase_expect = lift_cycles(32'(logn_q), 32'(depth_q));
+      ST_DONE:
+      phase_expect = (result_q == rf_pkg::RF_SOLVE_OK || result_q == rf_pkg::RF_SOLVE_RANGE) ? final_cycles(
+          32'(logn_q)) + 1 : 0;
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_count <= 0;
+    else if (flush || step_q == ST_IDLE || phase_end) phase_count <= 0;
+    else if (!reducing) phase_count <= phase_count + 1;
+  end
+
+  a_phase_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_end && phase_expect != 0 |-> phase_count + 1 == phase_expect)
+  else
+    $error(
+        "phase ending in step %0d took %0d cycles, not %0d", step_q, phase_count + 1, phase_expect
+    );
 
   a_solve_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_DONE && result_q inside {rf_pkg::RF_SOLVE_OK, rf_pkg::RF_SOLVE_RANGE} |-> solve_count + 1 == solve_cycles(
