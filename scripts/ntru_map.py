@@ -202,17 +202,22 @@ def emit(path):
                          % (name, name))
         lines.append("    %s_map_t m;" % name)
         lines.append("    m = '0;")
-        lines.append("    unique case ({logn, %s})" % ("4'd0" if index is None else "depth"))
+        # one small table per logn, so that no ROM of the synthesis spans every logn
+        lines.append("    unique case (logn)")
         for logn, (descent, gcd, ascent, _) in plans.items():
             if index is None:
-                table = {0: gcd}
-            elif index == 1:
-                table = descent
-            else:
-                table = ascent
+                values = ", ".join("%d'd%d" % (ROW_ADDR_W, gcd[f].base) for f in fields)
+                lines.append("      4'd%d: m = '{%s};" % (logn, values))
+                continue
+            table = descent if index == 1 else ascent
+            lines.append("      4'd%d: begin" % logn)
+            lines.append("        unique case (depth)")
             for depth, regions in sorted(table.items()):
                 values = ", ".join("%d'd%d" % (ROW_ADDR_W, regions[f].base) for f in fields)
-                lines.append("      {4'd%d, 4'd%d}: m = '{%s};" % (logn, depth, values))
+                lines.append("          4'd%d: m = '{%s};" % (depth, values))
+            lines.append("          default: m = '0;")
+            lines.append("        endcase")
+            lines.append("      end")
         lines.append("      default: m = '0;")
         lines.append("    endcase")
         lines.append("    return m;")
