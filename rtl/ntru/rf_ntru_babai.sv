@@ -75,6 +75,7 @@ module rf_ntru_babai #(
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_PARAM,
+    ST_ALIGN,
     ST_FIRST,
     ST_FIRST_WAIT,
     ST_SECOND,
@@ -181,6 +182,7 @@ module rf_ntru_babai #(
   endfunction
 
   state_e state;
+  logic cycle_odd;
   logic prologue;
   // lo and lift_bits are read from the start command only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -247,6 +249,11 @@ module rf_ntru_babai #(
   assign passes_idle = passes_open == '0;
   assign core_idle = !core_open;
   assign start_ready = state == ST_IDLE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle_odd <= 1'b0;
+    else cycle_odd <= !cycle_odd;
+  end
 
   // pass issue
 
@@ -383,10 +390,7 @@ module rf_ntru_babai #(
             bound <= start.lift_bits;
             shift <= start.lift_bits - start.lo;
             prologue <= 1'b1;
-            pass_index <= PASS_FIRST;
-            pass_sent <= 1'b0;
-            core_sent <= 1'b0;
-            state <= ST_FIRST;
+            state <= ST_ALIGN;
           end
         end
 
@@ -394,6 +398,14 @@ module rf_ntru_babai #(
           param_count <= param_count + 1'b1;
           if (32'(param_count) == PARAM_CYCLES - 1) begin
             param_count <= '0;
+            state <= ST_ALIGN;
+          end
+        end
+
+        // rf_fft issues transform items on the parity of a cycle counter that runs from reset,
+        // so every round starts on an even cycle to keep its pass timing the same
+        ST_ALIGN: begin
+          if (!cycle_odd) begin
             pass_index <= PASS_FIRST;
             pass_sent <= 1'b0;
             core_sent <= 1'b0;
@@ -630,8 +642,8 @@ module rf_ntru_babai #(
   // cycles of a step and of the prologue: a core operation open, else a pass or a factor row
   // open, else the sequencer's own
   localparam int unsigned CYCLE_W = 32;
-  localparam int unsigned STEP_OWN_CYCLES = 12;
-  localparam int unsigned PROLOGUE_OWN_CYCLES = 4;
+  localparam int unsigned STEP_OWN_CYCLES = 13;
+  localparam int unsigned PROLOGUE_OWN_CYCLES = 5;
   logic [CYCLE_W-1:0] op_elapsed;
   logic [CYCLE_W-1:0] own_cycles;
   logic round_start;
@@ -653,7 +665,8 @@ module rf_ntru_babai #(
       if (round_start) begin
         own_cycles <= CYCLE_W'(1);
         held <= 1'b0;
-      end else if (!core_open && passes_idle && rows_pending == '0) begin
+      end else if (!core_open && passes_idle && rows_pending == '0 &&
+                   !(state == ST_ALIGN && cycle_odd)) begin
         if (refused) held <= 1'b1;
         else own_cycles <= own_cycles + 1'b1;
       end

@@ -260,8 +260,7 @@ def build(out, seed, logns):
     for logn in logns:
         key_seed = bytes(rng.randrange(256) for _ in range(48))
         f0, g0 = solved(logn, key_seed)
-        depths = sorted({0, logn // 2, logn - 1})
-        for depth in depths:
+        for depth in range(logn):
             f, g, F, G, trace = depth_inputs(f0, g0, logn, depth)
             red = reducer(f, g, F, G, logn, depth)
             check_against_solve(red, trace)

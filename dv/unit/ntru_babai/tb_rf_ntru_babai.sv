@@ -11,7 +11,7 @@ module tb_rf_ntru_babai;
   localparam int unsigned STORE_TAIL = 4;
   localparam int unsigned PIPE_PASS = 20;
   localparam int unsigned PASS_QUEUE = 3;
-  localparam int unsigned STEP_OWN = 12;
+  localparam int unsigned STEP_OWN = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
