@@ -1261,90 +1261,90 @@ parameters, the counters and the factor rows in the next cycle.
 Cycles of a depth
 ^^^^^^^^^^^^^^^^^
 
-A cycle of a step is counted against the core while a core operation is open,
-against ``rf_fft`` while only passes or factor rows are open, and against the
-unit otherwise. While every port takes each request in the cycle it is offered,
-the unit's own share is exactly 12 cycles a step and 4 in the prologue
-(asserted, and not asserted for a step in which a port held a request back). A
-step therefore takes
+``rf_fft`` issues the butterflies of a transform on the parity of a cycle
+counter that runs from reset, so a transform started one cycle later can end a
+cycle later than otherwise. The unit keeps the same counter and starts every
+round (the prologue and each step) on an even cycle, which costs 0 or 1 cycle.
+A round of given logm and word count then always takes the same count, and
+only the alignment before the prologue depends on the cycle in which the
+controller starts the depth.
+
+A cycle of a round is counted against the core while a core operation is
+open, against ``rf_fft`` while only passes or factor rows are open or the
+round waits for its even cycle, and against the unit otherwise. While every
+port takes each request in the cycle it is offered, the unit's own share is
+exactly 13 cycles a step and 5 in the prologue (asserted, and not asserted for
+a round in which a port held a request back). With A the cycle count of an
+``NTRU_APPROX`` that streams into ``RF_PASS_LOAD_F64``:
 
 .. code-block:: text
 
+   prologue = 2 A(logm, fg_words) + P'(logm) + 5
    step(t)  = 2 A(logm, W_t) + 2 op_cycles(NTRU_MSUB, logm, W_t, fg_words, s_t)
-              + P(logm) + 12
+              + P(logm) + 13
    depth    = prologue + sum of step(t) + 7
-   prologue = 2 A(logm, fg_words) + P'(logm) + 4
 
-where A is the cycle count of ``NTRU_APPROX`` into ``RF_PASS_LOAD_F64`` and
-P'(logm) the share of the prologue's passes. The
-``NTRU_MSUB`` latency is asserted against ``op_cycles``. ``rf_fft`` documents no
-fixed latency for a pass, and a load holds its stream while the phase of the
-first half of the polynomial drains, so A exceeds op_cycles(``NTRU_APPROX``).
-The excess measured was 21 cycles at logm 1, 2 and 5 to 8, and 18 to 21 at logm
-3 and 14 to 21 at logm 4, where it depends on the word count. It depends on
-nothing else, so a step of given logm and W_t always takes the same count.
-P(logm) is the share of the passes and the factor rows. It does not depend on W_t or on the data, and it is
-the same in every step of a depth after the first, whose measured window
-starts at the completion of the prologue and is up to three cycles longer.
-``make test-ntru-babai-units`` measured the figures below. Its prologue window
-runs from the start handshake to the completion of ``RF_PASS_RDIV``.
+The ``NTRU_MSUB`` latency is asserted against ``op_cycles``. ``rf_fft``
+documents no fixed latency for a pass, and a load holds its stream while the
+phase of the first half of the polynomial drains, so A exceeds
+op_cycles(``NTRU_APPROX``). The excess measured was 21 cycles at logm 1, 2, 9 and
+10, and 14 to 21 at logm 3 to 8, where it depends on the word count and on
+nothing else. P(logm) and P'(logm)
+are the shares of the passes and the factor rows. P does not depend on W_t or
+on the data. P' includes the first alignment and at logm 1 the end of the
+approximation of the second load, which depends on fg_words. The prologue is
+timed from the start handshake and the last step ends 7 cycles before the
+completion. ``make test-ntru-babai-units`` measured the figures below on every
+depth of logn 2 to 8, and ``make test-ntru-babai-slow`` those of logm 9 and 10
+on every depth of logn 9 and 10. The first step of a depth is timed from the
+completion of the prologue's last pass, so its P reads up to 3 cycles more.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 16 56
+   :widths: 20 20 20
 
    * - logm
      - P(logm)
-     - Prologue
-     - Steps of the depth measured (logn, depth)
+     - P'(logm)
    * - 1
      - 159
-     - 188 to 208
-     - 4 to 73 (logn 2 to 8, depth logn - 1)
+     - 120 to 123
    * - 2
-     - 224
-     - 250 to 254
-     - 3 to 5 (logn 2 depth 0, 3 depth 1, 4 depth 2)
+     - 223
+     - 181
    * - 3
-     - 294
-     - 363 to 367
-     - 3 to 7 (logn 3 depth 0, 5 depth 2, 6 depth 3)
+     - 295
+     - 286
    * - 4
-     - 382
-     - 553 to 566
-     - 3 to 12 (logn 4 depth 0, 7 depth 3, 8 depth 4)
+     - 383
+     - 460
    * - 5
-     - 500
-     - 888
-     - 3 (logn 5 depth 0)
+     - 501
+     - 763
    * - 6
-     - 700
-     - 1,531
-     - 3 (logn 6 depth 0)
+     - 701
+     - 1,340 to 1,341
    * - 7
-     - 1,044
-     - 2,762
-     - 3 (logn 7 depth 0)
+     - 1,045
+     - 2,443 to 2,444
    * - 8
-     - 1,856
-     - 5,292
-     - 3 (logn 8 depth 0)
+     - 1,855
+     - 4,717 to 4,718
    * - 9
-     - 3,624
-     - 10,452
-     - 3 (logn 9 depth 0)
+     - 3,623
+     - 9,366 to 9,367
    * - 10
-     - 7,358
-     - 20,898
-     - 3 (logn 10 depth 0)
+     - 7,357
+     - 18,788
 
-Logm 9 and 10 were measured by ``make test-ntru-babai-slow``. Logm 5 and 1
-gave the same P there as in ``make test-ntru-babai-units``. The whole depth took
-39,856 cycles at logn 8 depth 7 (73 steps), 117,965 at logn 8 depth 0,
-104,606 at logn 9 depth 8, 431,788 at logn 9 depth 0, 315,307 at logn 10
-depth 9 (270 steps) and 1,649,981 at logn 10 depth 0. The multiply-subtract
-takes most of the deep and the wide depths, for example 2 x 266,773 cycles of
-each 543,000-cycle step at logn 10 depth 0.
+The reductions of all depths of one key took 301,256 cycles at logn 8,
+986,644 at logn 9 and 3,569,993 at logn 10 (sums of the measured depths, from
+1,649,982 at logn 10 depth 0 down to 96,433 at depth 7). The multiply-subtract
+takes most of it, for example 2 x 266,773 cycles of each 543,026-cycle step of
+logn 10 depth 0. The Solve budget derives 442,000 cycles at logn 9 and
+1,258,000 at logn 10 for the reduction products, the approximations and the
+Babai passes together, so the measured reduction is about 2.2 and 2.8 times
+those rows.
 
 Stopping and wiping
 ~~~~~~~~~~~~~~~~~~~

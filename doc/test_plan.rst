@@ -405,9 +405,8 @@ Unit tests
      - passes (``make test-slow``)
    * - ``rf_ntru_babai``
      - ``test-ntru-babai``
-     - One depth of the reduction at logn 2 to 8, at depths 0, logn/2 and
-       logn - 1 of a key the model generates, with f_d, g_d and the lifted F
-       and G of the model's solve. Stand-ins of the op engine and of
+     - The reduction of every depth of logn 2 to 8 of a key the model
+       generates, with f_d, g_d and the lifted F and G of the model's solve. Stand-ins of the op engine and of
        ``rf_fft`` check every field of every core command and pass, stream
        the model's approximations and factors, and write the model's F and G
        after each MSUB. Every trace is checked, with the k planes and the
@@ -420,11 +419,11 @@ Unit tests
        factor beats at random. Four runs are cut off by a flush (in the
        prologue and inside the steps of logn 8 depths 7 and 0 and logn 6
        depth 0), after which the unit must issue nothing and complete nothing
-       for 200 cycles, and each is followed by the whole case. 47 runs.
+       for 200 cycles, and each is followed by the whole case. 62 runs.
      - passes
    * - ``rf_ntru_babai``
      - ``test-ntru-babai-units``
-     - The same 47 runs, without holding back, on ``rf_ntru_core``
+     - The same 62 runs, without holding back, on ``rf_ntru_core``
        (``NTRU_APPROX``, ``NTRU_MSUB``), ``rf_fft`` and ``rf_fpu`` with the
        twiddle table of the model. Every approximation beat, every factor,
        every pass flag, the k planes and F and G after every step are checked
@@ -433,10 +432,10 @@ Unit tests
      - passes
    * - ``rf_ntru_babai``
      - ``test-ntru-babai-slow``
-     - The checks of ``test-ntru-babai-units`` at logn 9 and 10, depths 0,
-       logn/2 and logn - 1, with the size, NaN and range rejects. At logn 10
-       the perturbed F of depth 9 gives factors out of range at step 10
-       instead of a size reject. 12 runs.
+     - The checks of ``test-ntru-babai-units`` at every depth of logn 9 and
+       10, with the size, NaN and range rejects. At logn 10 the perturbed F of
+       depth 9 gives factors out of range at step 10 instead of a size
+       reject. 25 runs.
      - passes (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,

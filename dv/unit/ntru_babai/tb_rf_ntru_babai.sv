@@ -12,6 +12,7 @@ module tb_rf_ntru_babai;
   localparam int unsigned PIPE_PASS = 20;
   localparam int unsigned PASS_QUEUE = 3;
   localparam int unsigned STEP_OWN = 13;
+  localparam int unsigned PROLOGUE_OWN = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -626,6 +627,7 @@ module tb_rf_ntru_babai;
   int unsigned step_cycles[$];
   int unsigned step_passes[$];
   int unsigned core_open_cycles = 0;
+  int unsigned prologue_core = 0;
   bit core_open = 1'b0;
   bit case_done = 1'b0;
 
@@ -652,8 +654,11 @@ module tb_rf_ntru_babai;
     if (core_cmd_valid && core_cmd_ready) core_open <= 1'b1;
     else if (core_done_valid) core_open <= 1'b0;
     if (core_open) core_open_cycles <= core_open_cycles + 1;
-    if (trace_valid && trace.kind == TRACE_STEP) core_open_cycles <= 0;
+    if ((trace_valid && trace.kind == TRACE_STEP) || (start_valid && start_ready)) begin
+      core_open_cycles <= 0;
+    end
     if (pass_done_valid && pass_inflight.size() != 0 && pass_inflight[0].op == RF_PASS_RDIV) begin
+      prologue_core = core_open_cycles;
       core_open_cycles <= 0;
     end
   end
@@ -900,8 +905,9 @@ module tb_rf_ntru_babai;
     pass_expect = {};
     trace_expect = {};
     load_values = {};
-    $write("case %s: result %0d, %0d cycles, prologue %0d, steps", name, done_result,
-           now - started, prologue_end - started);
+    $write("case %s: result %0d, %0d cycles, prologue %0d (passes %0d), steps", name,
+           done_result, now - started, prologue_end - started,
+           prologue_end - started - prologue_core - PROLOGUE_OWN);
     foreach (step_cycles[i]) $write(" %0d", step_cycles[i]);
     $write(", passes");
     foreach (step_passes[i]) $write(" %0d", step_passes[i]);
