@@ -427,7 +427,9 @@ Unit tests
        (``NTRU_APPROX``, ``NTRU_MSUB``), ``rf_fft`` and ``rf_fpu`` with the
        twiddle table of the model. Every approximation beat, every factor,
        every pass flag, the k planes and F and G after every step are checked
-       against the model. The cycles of each step and the excess of each
+       against the model. A case run again after a flush must take the same
+       count from its first pass to the completion as before, whatever the
+       parity of its start. The cycles of each step and the excess of each
        approximation over ``op_cycles`` are printed.
      - passes
    * - ``rf_ntru_babai``
