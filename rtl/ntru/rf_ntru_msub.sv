@@ -38,7 +38,7 @@ module rf_ntru_msub #(
   localparam int unsigned SIGNS = 1 << CFG.max_logn;
   localparam int unsigned SIGN_ROW_W = CFG.max_logn - 2;
   localparam int unsigned EVENT_DEPTH = MSUB_WRITE_AT;
-  localparam int unsigned COUNT_W = 24;
+  localparam int unsigned COUNT_W = 32;
 
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic [SLOT_W-1:0] slot_t;
