@@ -169,16 +169,12 @@ Key generation
        machine. That every command starts from the state that follows reset
        is argued from the RTL and not machine-checked. The transforms of
        ``rf_ntru_ntt`` have the unbounded proof.
-   * - The multiply-subtract of ``rf_ntru`` has only a bounded proof
-     - ``make formal-ntru-msub`` proves the lockstep, the single memory
-       request a cycle and the latency of ``rf_ntru_msub`` only to 60 cycles
-       at logn 2 (task ``bmc``), which reaches the end of every operation
-       started from reset with up to three words. abc pdr ran to the 900 s
-       limit on the same harness without a decision. That every command
-       starts from the state that follows reset is argued from the RTL and
-       not machine-checked. The cycle count of every simulated command is
-       checked against ``op_cycles`` by ``make test-ntru`` and
-       ``make test-ntru-slow``.
+   * - The latency of the multiply-subtract is proved at logn 2 only
+     - ``make formal-ntru-msub`` proves the lockstep and the latency of
+       ``rf_ntru_msub`` without a bound, but only at logn 2, where a row of y
+       is the whole polynomial and every slot takes one period. At other
+       degrees the cycle count of every simulated command is checked against
+       ``op_cycles`` by ``make test-ntru`` and ``make test-ntru-slow``.
    * - ``rf_ntru`` and ``rf_ntru_gcd`` are timed by a plain OpenSTA run
      - ``make synth`` runs the whole engine only, and ``make synth-report``
        stops on a netlist without a reset synchronizer, so neither target

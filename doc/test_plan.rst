@@ -2459,12 +2459,15 @@ in Known issues.
      - passes
    * - F9
      - ``rf_ntru_msub``
-     - Two copies that share the kind, logn 2, both word counts (1 to 3),
+     - Two copies that share the kind, logn 2, both word counts (1 to 511),
        the shift and the timing of their commands, with free addresses,
        bounds and memory data, keep ``done``, ready, busy and their read and
        write requests equal, issue at most one memory request a cycle, and
-       ``done`` comes exactly ``op_cycles`` after the command.
-     - ``formal-ntru-msub``, bounded to 60 cycles (``bmc``)
+       ``done`` comes exactly ``op_cycles`` after the command. The harness
+       states the counters, the slot events and the result stage of each
+       copy as functions of the cycles since the command, and proves them
+       too.
+     - ``formal-ntru-msub``, unbounded (k-induction at 3)
      - passes
 
 The covers of each target are listed below with the cycle in which the cover
@@ -2625,13 +2628,6 @@ Depths of the bounded proofs:
   that follows reset. That argument is not machine-checked.
 * F8 latency at 560 and 740 cycles, beyond the done pulse of the one job at
   523 and 701 cycles. Lockstep and the kill are unbounded.
-* F9 at 60 cycles, beyond the longest operation of the harness
-  (``NTRU_MSUB`` of six word slots, 49 cycles), so every command started
-  from reset ends inside the bound. abc pdr did not decide the harness
-  within the 900 s limit (doc/known_issues.rst), so it has no prove task.
-  Every control register of ``rf_ntru_msub`` is set again at the command or
-  in its first period, so each command starts from the state that follows
-  reset. That argument is not machine-checked.
 * F3 at logn 5 at 64 cycles. A pass first waits with seven passes open at
   cycle 59, so the depth holds the open limit of rf_fft against the take and
   answer rules of the harness. A whole walk is longer, so the walk bound is
@@ -2670,8 +2666,7 @@ make targets, which also call ``sby -j 1``.
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
    * - ``formal-ntru-msub``
-     - 4 min 44 s with two other proofs running (``bmc`` about 240 s,
-       ``cover`` about 40 s)
+     - 1 min 44 s (``prove`` about 65 s, ``cover`` about 40 s)
 
 Mutants
 -------

@@ -1,25 +1,23 @@
-# bmc: smtbmc bitwuzla to 60 cycles, bounded, for rf_ntru_msub at logn 2 with 1 to 3 words of y
-# and of f or b and every legal shift. The memory data, addresses and bounds of the two copies are
-# free, and only the kind, logn, word counts, shift and timing of their commands are shared.
-# 60 cycles are past the longest operation of the harness (NTRU_MSUB with six word slots, 49
-# cycles), so every operation started from reset ends inside the bound. abc pdr did not decide
-# this harness within 900 s, so it has no prove task.
+# prove: smtbmc bitwuzla, k-induction at depth 3, unbounded, for rf_ntru_msub at logn 2 with every
+# word count of y and of f or b (1 to 511) and every shift that the operand rules allow. The
+# memory data, addresses and bounds of the two copies are free, and only the kind, logn, word
+# counts, shift and timing of their commands are shared. The harness states the control state of
+# each copy as a function of the cycles since its command, which makes the properties inductive.
 # cover: smtbmc bitwuzla to 60 cycles, both operations completed.
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 60
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 60
 timeout 900
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub

@@ -58,4 +58,4 @@ formal-ntru:
 
 formal-ntru-msub:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,ntru_msub,bmc cover)
+	$(call rf_sby,ntru_msub,prove cover)
