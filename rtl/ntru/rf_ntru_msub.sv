@@ -82,7 +82,6 @@ module rf_ntru_msub #(
     logic group_first;
   } period_t;
 
-
   // command and derived sizes
 
   seq_e state;
@@ -271,19 +270,22 @@ module rf_ntru_msub #(
   // returned rows
 
   read_tag_t [MSUB_READ_LATENCY-1:0] tag_pipe;
+  read_tag_t request_tag;
   read_tag_t arrive;
   logic result_read;
   row_addr_t result_row;
+
+  always_comb begin
+    request_tag = '{tag: TAG_NONE, row: '0};
+    if (fetch_valid) request_tag = fetch_tag;
+    else if (result_read) request_tag = '{tag: TAG_RESULT, row: '0};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tag_pipe <= '0;
     else if (flush) tag_pipe <= '0;
     else begin
-      tag_pipe[0] <= fetch_valid ? fetch_tag : (result_read ?
-      '{tag: TAG_RESULT, row: '0}
-      :
-      '{tag: TAG_NONE, row: '0}
-      );
+      tag_pipe[0] <= request_tag;
       for (int unsigned s = 1; s < MSUB_READ_LATENCY; s++) tag_pipe[s] <= tag_pipe[s-1];
     end
   end
