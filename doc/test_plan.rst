@@ -383,9 +383,11 @@ Unit tests
        2^31 - 1 in magnitude, both signs), where the product may leave the
        words of y. Degree 1 and 2 with 209 words, the shift 9,700 on 314
        words, operands on random rows, noise in the unused words of planes
-       below degree 4 that must survive, k read back unchanged, and a flush
-       in the middle of an ``NTRU_MSUB`` at logn 4 with its cleared registers
-       checked. 493 operations. Expected values come from Python integers in the
+       below degree 4 that must survive, and k read back unchanged. Flushes
+       of an ``NTRU_MSUB`` in its setup (logn 0), its load of k (logn 5),
+       its slots (logn 4) and its drain (logn 2), each with the cleared
+       registers checked and followed by the operation run whole and an
+       ``NTRU_SUBSH`` right after it. 503 operations. Expected values come from Python integers in the
        generator, which forms the prime list and the reduction steps again.
      - passes
    * - ``rf_ntru``

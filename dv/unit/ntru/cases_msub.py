@@ -234,28 +234,39 @@ def add_cases(script, rng, logns):
         msub_case(script, rng, 2, 12, 3, 370, 365, "miss", "msub logn 2 shift 365 miss", f_bits=40)
         subsh_case(script, rng, 0, 5, 3, 150, 148, "wide", "subsh logn 0 shift 148 wide")
         subsh_case(script, rng, 3, 4, 2, 100, 0, "fit", "subsh logn 3 shift 0 fit")
-        # a flush in the middle, then the same operation run whole
-        msub_flush(script, rng, 4, 53)
+        # flushes in the setup, the factor load, the slots and the drain, each followed by the
+        # operation run whole and an NTRU_SUBSH right after it
+        for logn, after in ((0, 2), (5, 6), (4, 53), (2, 40)):
+            msub_flush(script, rng, logn, after)
     if not any(sizes) or all(sizes):
         raise SystemExit("msub cases need both fitting and failing results")
 
 
 def msub_flush(script, rng, logn, after):
+    """a flush after the given cycles, the operation run whole, then an NTRU_SUBSH on the same y
+    right after its done, with no row access between them"""
     n = 1 << logn
     regions = Regions(rng)
     y_at = regions.take(3 * plane_rows(n))
     f_at = regions.take(2 * plane_rows(n))
     k_at = regions.take(2 * plane_rows(n))
-    y = signed_random(rng, 92, n)
-    f = signed_random(rng, 61, n)
+    b_at = regions.take(2 * plane_rows(n))
+    y = signed_random(rng, 90, n)
+    f = signed_random(rng, 20, n)
     k = signed_random(rng, 30, n)
+    b = signed_random(rng, 40, n)
     noise = noise_of(rng, 3)
     script.load(y_at, layout(y, 3, n, noise))
     script.load(f_at, layout(f, 2, n, noise_of(rng, 2)))
     script.load(k_at, layout(k, 2, n, noise_of(rng, 2)))
+    script.load(b_at, layout(b, 2, n, noise_of(rng, 2)))
     script.lines.append(line("msub", logn, f_at, k_at, y_at, 3, 2, 92, 40, 0, after))
     script.load(y_at, layout(y, 3, n, noise))
-    result = [yc - (pc << 40) for yc, pc in zip(y, negacyclic(k, f))]
-    size = int(any(not -(1 << 92) <= v < (1 << 92) for v in result))
+    first = [yc - (pc << 40) for yc, pc in zip(y, negacyclic(k, f))]
+    size = int(any(not -(1 << 92) <= v < (1 << 92) for v in first))
     script.lines.append(line("msub", logn, f_at, k_at, y_at, 3, 2, 92, 40, size))
-    script.check(y_at, layout([wrapped(v, 3) for v in result], 3, n, noise), f"msub after flush logn {logn}")
+    second = [wrapped(v, 3) - (bc << 50) for v, bc in zip(first, b)]
+    size = int(any(not -(1 << 92) <= v < (1 << 92) for v in second))
+    script.lines.append(line("subsh", logn, 0, b_at, y_at, 3, 2, 92, 50, size))
+    script.check(y_at, layout([wrapped(v, 3) for v in second], 3, n, noise),
+                 f"msub after flush at cycle {after} and subsh logn {logn}")
