@@ -38,7 +38,7 @@ module rf_ntru_msub #(
   localparam int unsigned SIGNS = 1 << CFG.max_logn;
   localparam int unsigned SIGN_ROW_W = CFG.max_logn - 2;
   localparam int unsigned EVENT_DEPTH = MSUB_WRITE_AT;
-  localparam int unsigned COUNT_W = 24;
+  localparam int unsigned COUNT_W = 32;
 
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -81,7 +81,6 @@ module rf_ntru_msub #(
     logic top;
     logic group_first;
   } period_t;
-
 
   // command and derived sizes
 
@@ -271,19 +270,22 @@ module rf_ntru_msub #(
   // returned rows
 
   read_tag_t [MSUB_READ_LATENCY-1:0] tag_pipe;
+  read_tag_t request_tag;
   read_tag_t arrive;
   logic result_read;
   row_addr_t result_row;
+
+  always_comb begin
+    request_tag = '{tag: TAG_NONE, row: '0};
+    if (fetch_valid) request_tag = fetch_tag;
+    else if (result_read) request_tag = '{tag: TAG_RESULT, row: '0};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tag_pipe <= '0;
     else if (flush) tag_pipe <= '0;
     else begin
-      tag_pipe[0] <= fetch_valid ? fetch_tag : (result_read ?
-      '{tag: TAG_RESULT, row: '0}
-      :
-      '{tag: TAG_NONE, row: '0}
-      );
+      tag_pipe[0] <= request_tag;
       for (int unsigned s = 1; s < MSUB_READ_LATENCY; s++) tag_pipe[s] <= tag_pipe[s-1];
     end
   end
