@@ -845,8 +845,9 @@ c. Below n = 16 there is one group, and the items are filled in two ways.
 * A word loop (the word rounds of a CRT step and of ``NTRU_CENTER``) runs
   2^v consecutive words of one coefficient on one lane in consecutive phases,
   with v = 2 up to n = 4, 1 at n = 8 and 0 from n = 16
-  (``rf_ntru_pkg::word_split``). The word unit adds its carry in the cycle
-  after it forms it, so a carry chain can advance one word a cycle. Lane l
+  (``rf_ntru_pkg::word_split``). A word unit takes the carry of a slot in
+  the cycle after it forms it, so a carry chain can advance one word a
+  cycle. Lane l
   runs coefficients l, l + 2 and so on. Up to n = 4 a round therefore holds 4
   words of every coefficient, which fills 4n of the 16 items below n = 4.
 
@@ -854,8 +855,8 @@ A split chain starts with h rounds of squarings on one item, from 2^31 R, and
 keeps every power 2^(31 2^l) R it forms, the last being X. After the segment
 rounds it folds the segments in h rounds. Fold level l takes the top segment
 of every block of 2^(l+1) segments, multiplies it by 2^(31 2^l) R and adds the
-value of the block below, which is held one phase earlier (or on lane 0 of the
-same cycle at n = 1 and level 0). The residue of coefficient c ends in item
+value of the block below, which arrived in an earlier phase (or arrives on
+lane 0 in the same cycle at n = 1 and level 0). The residue of coefficient c ends in item
 (2^h - 1) n + c. A CRT step then waits one round before its difference round,
 which reads it from the result buffer.
 
@@ -882,9 +883,9 @@ out.
   chain forms r = mont(r, X) + d_i over the words of its segment and folds
   the segments as above.
 * A CRT step reduces x modulo p_j with the residue chain over its j words,
-  forms the digit s in one round of ``LANE_GS`` and adds s P_j to x in word loops over
-  j + 1 words, with P_(j+1) formed on the third word unit in the same phases
-  of the first group.
+  forms the digit s in one round of ``LANE_GS`` and adds s P_j to x in word
+  loops over j + 1 words, with P_(j+1) formed on the third word unit in the
+  same phases of the first group.
 * ``NTRU_CENTER`` forms the borrow of 2x - P in word loops over the K words,
   which gives the sign (x > (P - 1)/2), and then v = x - sign P in K more
   words. Words i with 31 i <= B are written, and every bit of the value at or

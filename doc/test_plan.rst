@@ -2918,9 +2918,10 @@ The rows of ``rf_ntru`` were drawn in two unit draws of six rows each, three
 in control logic and three in the datapath. M75 to M80 lie in
 ``rf_ntru_ntt``, ``rf_ntru_mont`` and ``rf_ntru_lane``, and M81 to M86 (seed
 2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``, of which M82
-and M84 have left the table. Each row is
-caught by ``test-ntru``. They were run against ``test-ntru`` on the trees
-on which the unit was built, first M75 to M80 and then all twelve after the
-conversions were added, and every row was killed. They are not part of the
+and M84 have left the table. Each row is caught by ``test-ntru``. They were
+run against ``test-ntru`` on the trees on which the unit was built, first M75
+to M80, then all twelve after the conversions were added, and the ten that
+remain after the conversions below 16 coefficients were reworked, and every
+row was killed each time. They are not part of the
 ``.ci/run`` whose counts the table gives. ``make mutants`` runs them with the
 other unit rows in ``make ci``. ``rf_ntru_gcd`` has no mutant rows.

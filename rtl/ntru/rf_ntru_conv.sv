@@ -44,7 +44,6 @@ module rf_ntru_conv #(
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [DIGIT_W-1:0] digit_t;
-  typedef logic [ITEM_W-1:0] item_t;
   typedef logic signed [BITS_W+1:0] offset_t;
 
   typedef enum logic [1:0] {
@@ -72,7 +71,7 @@ module rf_ntru_conv #(
   logic signed_top;
   rf_ntru_round_t fetch;
 
-  // coefficients of a group, as a power of two, and rows of a plane inside a run
+  // coefficients of a group, as a power of two
   assign group_log  = group_log_of(op_q.logn);
   assign signed_top = op_q.op == NTRU_RESIDUE;
 
