@@ -577,7 +577,12 @@ are not compared. After the completion the
 testbench checks the result code and the tag, reads F and G twice with random
 gaps on ``small_out_ready`` and compares them with the model, and then starts
 a wipe. Every row of the solver memory must read zero after ``wipe_done``,
-and every wipe must take the same number of cycles.
+and every wipe must take the same number of cycles. Before the first case of
+each logn the testbench runs that case once and flushes the solver and
+``rf_fft`` 1 to 400 cycles after the last beat of g. The solver must be idle
+with ``solve_ready`` high in the cycle after the flush and must raise no
+completion, request, stream beat or trace pulse in the 40 cycles after it.
+A wipe follows, and the case then runs in full.
 
 The testbench times the phases of each solve from the last beat of g, using
 the trace pulses as marks: ``descent`` up to the first ``TRACE_FG`` of depth

@@ -646,6 +646,7 @@ module tb_rf_ntru_solve;
   int seen_order_logn[$];
   string seen_order_name[$];
   int unsigned solves[RF_LOGN_LIMIT+1];
+  bit flushed[RF_LOGN_LIMIT+1];
 
   task automatic read_cycles(string path);
     int cycles_fd;
@@ -696,6 +697,44 @@ module tb_rf_ntru_solve;
                      documented[key]));
     end
   endfunction
+
+  // a flush abandons the solve: the solver is idle in the next cycle and raises no done,
+  // request, stream beat or trace pulse after the flush cycle
+  task automatic run_flushed(int unsigned delay);
+    int unsigned pulses_before;
+    expect_c kept[$];
+    kept = events;
+    pulses_before = done_pulses;
+    solve_logn = case_logn;
+    solving = 1'b1;
+    send_solve(case_logn, case_tag);
+    send_small();
+    repeat (delay) @(negedge clk);
+    checks++;
+    if (done_pulses != pulses_before) begin
+      fail($sformatf("case %0d: solve done within %0d cycles, before the flush", traces_case, delay));
+    end
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    if (busy || !solve_ready) fail($sformatf("case %0d: not idle in the cycle after a flush", traces_case));
+    for (int c = 0; c < 40; c++) begin
+      if (solve_done_valid || prime_req_valid || sched_req_valid || pass_valid || f64_valid ||
+          trace_valid || small_out_valid || wipe_done) begin
+        fail($sformatf("case %0d: output %0d cycles after a flush", traces_case, c + 1));
+        break;
+      end
+      @(negedge clk);
+    end
+    repeat (2 * TRACE_DELAY) @(negedge clk);
+    trace_queue.delete();
+    trace_due.delete();
+    events = kept;
+    solving = 1'b0;
+    $display("case %0d logn %0d: flushed %0d cycles after the last beat of g", traces_case, case_logn,
+             delay);
+    run_wipe();
+  endtask
 
   task automatic run_case(longint unsigned timeout);
     longint unsigned limit;
@@ -791,6 +830,10 @@ module tb_rf_ntru_solve;
     run_wipe();
     while (read_case()) begin
       if (only_logn != 0 && case_logn != only_logn) continue;
+      if (!flushed[case_logn]) begin
+        run_flushed($urandom_range(400, 1));
+        flushed[case_logn] = 1'b1;
+      end
       run_case(timeout);
       cases++;
     end
