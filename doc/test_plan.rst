@@ -529,8 +529,9 @@ stream, the base key table and the candidate checks of ``rfmodel.keygen``,
 from fixed seeds. Each candidate that passes the checks is solved by
 ``rfmodel.keygen.solve`` with a kept trace. For a key the generator takes the
 accepted candidate of a ``KEYGEN`` stream and every candidate of that stream
-rejected inside the solve, and it checks that the key equals the one of
-``rfmodel.keygen.generate``. The rejections inside the solve were found by the
+rejected inside the solve. It checks that the key equals the one of
+``rfmodel.keygen.generate`` and that f G - g F = q, with a schoolbook
+negacyclic product of its own. The rejections inside the solve were found by the
 generator's ``--search`` option, and their seed and candidate index are kept
 in the generator, which fails when the model gives another reason for them.
 

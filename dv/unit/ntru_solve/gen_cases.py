@@ -81,6 +81,29 @@ def solve(f, g, logn):
     return reason, key, trace.values
 
 
+def negacyclic(a, b):
+    # schoolbook product mod x^n + 1, apart from the model's own product
+    n = len(a)
+    out = [0] * n
+    for i, x in enumerate(a):
+        if x == 0:
+            continue
+        for j, y in enumerate(b):
+            if i + j < n:
+                out[i + j] += x * y
+            else:
+                out[i + j - n] -= x * y
+    return out
+
+
+def check_key(f, g, F, G, label):
+    # the key must satisfy f G - g F = q
+    left = negacyclic(f, G)
+    right = negacyclic(g, F)
+    if [x - y for x, y in zip(left, right)] != [consts.Q] + [0] * (len(f) - 1):
+        raise SystemExit("%s: the model's F and G do not solve the NTRU equation" % label)
+
+
 def passes_checks(f, g, logn):
     try:
         keygen.candidate_checks(f, g, logn)
@@ -283,6 +306,8 @@ def main():
                 if reason == "ok" and tuple(key) != tuple(result.key[2:]):
                     raise SystemExit("logn %d seed %d: key differs from KEYGEN" % (logn, stream))
                 label = "seed%d_candidate%d_%s" % (stream, index, reason.replace(" ", "_"))
+                if key is not None:
+                    check_key(f, g, key[0], key[1], label)
                 write_case(out, number, logn, label, f, g, reason, key, trace, rng)
                 summary.append((logn, reason))
                 number += 1
