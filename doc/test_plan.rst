@@ -574,10 +574,12 @@ order of the model: ``TRACE_FG_TOP``, then for each depth of the ascent
 ``trace.words`` must equal the word count of the table. A ``size`` rejection
 may end the trace with the value that failed or without it, and a
 ``reduction`` rejection may trace the factors of the step that failed, which
-are not compared. After the completion the
-testbench checks the result code and the tag, reads F and G twice with random
-gaps on ``small_out_ready`` and compares them with the model, and then starts
-a wipe. Every row of the solver memory must read zero after ``wipe_done``,
+are not compared. The testbench reads the flop model of the banks, so it does
+not build with ``RF_ASAP7_MACROS``.
+
+After the completion the testbench checks the result code and the tag, reads
+F and G twice with random gaps on ``small_out_ready`` and compares them with
+the model, and then starts a wipe. Every row of the solver memory must read zero after ``wipe_done``,
 and every wipe must take the same number of cycles. Before the first case of
 each logn the testbench runs that case once and flushes the solver and
 ``rf_fft`` 1 to 400 cycles after the last beat of g. The solver must be idle
@@ -618,8 +620,8 @@ No drawn candidate was rejected for ``size`` anywhere in the solve, in
 20,000 candidates that passed the checks at each of logn 2, 3 and 4 and 400
 at each of logn 5 to 10, so the size checks after the lift and after a
 reduction step and the bound of F and G at depth logn are not reached. The
-crafted case reaches only the bound of the descent. A ``reduction`` rejection
-was found at logn 8, 9 and 10 and at no smaller logn. A ``gcd`` rejection was
+crafted case reaches only the bound of the descent. In the same candidates a
+``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd`` rejection was
 found at every logn, and the one of logn 2 is used.
 
 Top-level tests
