@@ -195,7 +195,14 @@ Unit tests
      - Every pass command against ``rfmodel.fpmath`` at one and two pipes.
        FFT, inverse FFT, split and merge at logn 2 to 10, pointwise passes,
        LDL and leaf normalization at logn 1 to 9, coefficient streams, and
-       key-region and constant operands. Dependent passes back to back,
+       key-region and constant operands. The key generation passes at logn 1
+       to 10, each with its ``done.flag``: the binary64 stream with signed
+       zeros, infinities and NaN payloads, divisions by zero, the rounding of
+       factors on both sides of and exactly at 2^31 - 1, with infinities and
+       NaN, Gram-Schmidt sums of candidates on either side of ``GS_BOUND``
+       compared at, just above and just below the sum, and one reduction step
+       issued back to back. The flag of one pass is not carried to the next,
+       and a flush during a sum is followed by the sum again. Dependent passes back to back,
        leaf-port traffic during a logn 10 FFT, also leaf reads back to back
        of which some must wait long enough to be granted ahead of the pass
        reads, a flush in mid-pass, a flush while key-region reads are
@@ -374,9 +381,23 @@ Unit tests
        flag set), in place and over its own residues. A flush in
        mid-operation at logn 8 and 2, and in the middle of a residue command
        at logn 8 with the cleared registers checked two cycles later and the
-       command run again. The cycle count of every command against
-       ``op_cycles``. 316 operations. Expected values come from Python
-       integers in the generator, which forms the prime list again.
+       command run again. The transforms and pointwise products at logn 1,
+       and the inverse and pointwise products at logn 0. The field norm and
+       lift pairings at logn 1 to 8, apart and in place, with the pairings
+       checked in the generator against the norm and lift of polynomials
+       evaluated directly up to logn 6. The approximation stream at logn 1 to
+       8 for the word counts and bounds of the schedule at each degree and
+       for W = 1, 2, 9, 10, 11 and 314 where they fit, with exact ties and
+       near-ties of the rounding, a sticky bit below the three-word window,
+       negative values with zero low words, the extremes and bit 31 set at
+       random, each run with ready held high and again with ready dropped at
+       random, every beat checked against ``rfmodel.keygen.approximate``, and
+       a stream cut off by a flush and run again. The memory clear cut off by
+       a flush (the top rows still hold their pattern) and then run whole,
+       with every row read back as zero. The cycle count of every command
+       against ``op_cycles``, for an approximation only when run with ready
+       held high. 568 operations. Expected values come from Python integers
+       in the generator, which forms the prime list again.
      - passes
    * - ``rf_ntru``
      - ``test-ntru-slow``
@@ -384,7 +405,9 @@ Unit tests
        of 1 and 3 words, CRT of 2 and 3 primes with the centering), K = 40 at
        logn 2, K = 24 at logn 5, and the widest values of the schedule at
        logn 2: residues of 209 words and a CRT of 314 primes centered at
-       B = 9706 (W = 314) over its own residues. 444 operations.
+       B = 9706 (W = 314) over its own residues. The pairings and the
+       approximations at logn 9 and 10 for the word counts of the schedule
+       that fit the memory, and the memory clear. 488 operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd``
@@ -402,6 +425,35 @@ Unit tests
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd-slow``
      - Logn 9 and 10, 16 fixed and 10 random cases each.
+     - passes (``make test-slow``)
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl``
+     - Two keys a logn at logn 2 to 7 from ``rfmodel.keygen``, f and g fed
+       with random gaps for one key of each logn, on stand-ins of the core,
+       ``rf_ntru_gcd`` and ``rf_ntru_babai`` that keep ``op_cycles``,
+       ``gcd_latency`` and a fixed reduction time and log every command, row
+       write, row job, start and trace pulse. ``ctrl_check.py`` replays the
+       log on a model of the solver memory with the operations as
+       documented (transforms by direct evaluation, pairings, residues, CRT
+       steps, centering, multiply-subtract), the gcd by
+       ``rfmodel.keygen.bezout`` and each reduction by
+       ``rfmodel.keygen.reduce``. It checks the twiddle table under every
+       transform, the prime, constant and product vector of every CRT step,
+       the scale of every inverse transform and the schedule fields of every
+       reduction start, and compares every traced value, the result and the
+       final F and G with ``rfmodel.keygen.solve``. The controller asserts
+       its cycle counts against the stand-ins. Two reads of F and G with a
+       random ready and a wipe follow each solve. A third key of each logn
+       is cut off by a flush at a random cycle of its first 4,000 after the
+       intake, after which the controller and the stand-ins must stay idle
+       for 20 cycles and a wipe must complete. The stand-in core reads
+       rows back as zero, so the copies of F and G are replayed from the
+       logged job and the range check always passes in this test.
+     - passes
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl-slow``
+     - One key each at logn 8, 9 and 10, with the checks of
+       ``test-ntru-ctrl`` and no flush.
      - passes (``make test-slow``)
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve``
