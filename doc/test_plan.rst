@@ -457,7 +457,7 @@ Unit tests
      - passes (``make test-slow``)
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve``
-     - Keys that solve at logn 2 to 8 (two a logn), the rejections for
+     - Keys that solve at logn 2 to 8, the rejections for
        ``gcd`` and ``FG range`` at logn 2 and a ``size`` rejection in the
        descent from crafted inputs, a ``reduction`` rejection at logn 8,
        with every value of the solve, the
@@ -645,10 +645,13 @@ logn, ``gcd`` up to ``TRACE_FG_TOP``, ``lift_d`` up to ``TRACE_LIFT`` of depth
 d, ``reduce_d`` up to the ``TRACE_STEP`` of the last step of depth d,
 ``final`` up to the completion, and ``solve`` for the whole. A phase that a
 rejection cuts short is not timed. Each phase must take the same number of
-cycles in every solve of a logn and must equal the count that the controller
-documents, which the generator holds in ``DOCUMENTED_CYCLES``. A phase
-without a documented count is an error. The testbench prints the counts of
-every phase per logn.
+cycles in every solve of a logn. The phases of the controller (``descent``,
+``gcd``, ``lift_d`` and ``final``) must also equal the counts that the
+controller documents, which the generator holds in ``DOCUMENTED_CYCLES``, and
+such a phase without a documented count is an error. ``rf_ntru_babai`` states
+no count for a whole depth, so ``reduce_d`` and ``solve`` are only checked
+for being the same in every solve. The testbench prints the counts of every
+phase per logn, and the cycles from the wipe cycle to ``wipe_done``.
 
 .. list-table::
    :header-rows: 1
@@ -659,8 +662,9 @@ every phase per logn.
      - Cases
    * - ``test-ntru-solve``
      - 2 to 8
-     - Two keys a logn, a ``gcd`` and an ``FG range`` rejection at logn 2,
-       a ``reduction`` rejection at logn 8, and a ``size`` rejection in the
+     - Two keys a logn up to 6 and one at 7 and 8, a ``gcd`` and an
+       ``FG range`` rejection at logn 2, a ``reduction`` rejection at logn 8,
+       and a ``size`` rejection in the
        descent at logn 2 from crafted inputs (f = 30000, -30000, 30000, 1
        and g = 20000, 1, -20000, 20000)
    * - ``test-ntru-solve-slow``

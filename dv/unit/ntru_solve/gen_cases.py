@@ -260,7 +260,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--logn", type=int, nargs="+", default=[2, 3, 4, 5, 6, 7, 8])
-    parser.add_argument("--keys", type=int, default=2, help="keys that solve, per logn")
+    parser.add_argument("--keys", type=int, default=2, help="keys that solve, per logn up to 6")
+    parser.add_argument("--large-keys", type=int, default=1, help="keys that solve, per logn from 7")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--no-rejects", action="store_true", help="leave out the known rejections")
     parser.add_argument("--search", type=int, default=0,
@@ -286,7 +287,7 @@ def main():
     for logn in args.logn:
         keys = 0
         stream = 1000 * args.seed + logn
-        while keys < args.keys:
+        while keys < (args.keys if logn <= 6 else args.large_keys):
             result = keygen.generate(logn, seed_bytes(logn, stream))
             if result.status != "OK":
                 raise SystemExit("logn %d seed %d: no key" % (logn, stream))

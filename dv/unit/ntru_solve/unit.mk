@@ -14,5 +14,5 @@ test-ntru-solve:
 	$(call rf_verilate,ntru_solve,$(NTRU_SOLVE_TB),tb_rf_ntru_solve,,+cases=cases $(NTRU_SOLVE_ARGS))
 
 test-ntru-solve-slow:
-	$(PYTHON) $(NTRU_SOLVE_DV)/gen_cases.py --out $(BUILD)/ntru_solve_slow/cases --seed 2 --logn 9 10 --keys 1
+	$(PYTHON) $(NTRU_SOLVE_DV)/gen_cases.py --out $(BUILD)/ntru_solve_slow/cases --seed 2 --logn 9 10 --large-keys 1
 	$(call rf_verilate,ntru_solve_slow,$(NTRU_SOLVE_TB),tb_rf_ntru_solve,,+cases=cases +timeout=40000000 $(NTRU_SOLVE_ARGS))
