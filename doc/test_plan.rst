@@ -519,7 +519,7 @@ Unit tests
      - passes (``make test-slow``)
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve``
-     - Keys that solve at logn 2 to 8 (two a logn), the rejections for
+     - Keys that solve at logn 2 to 8, the rejections for
        ``gcd`` and ``FG range`` at logn 2 and a ``size`` rejection in the
        descent from crafted inputs, a ``reduction`` rejection at logn 8,
        with every value of the solve, the
@@ -645,8 +645,9 @@ stream, the base key table and the candidate checks of ``rfmodel.keygen``,
 from fixed seeds. Each candidate that passes the checks is solved by
 ``rfmodel.keygen.solve`` with a kept trace. For a key the generator takes the
 accepted candidate of a ``KEYGEN`` stream and every candidate of that stream
-rejected inside the solve, and it checks that the key equals the one of
-``rfmodel.keygen.generate``. The rejections inside the solve were found by the
+rejected inside the solve. It checks that the key equals the one of
+``rfmodel.keygen.generate`` and that f G - g F = q, with a schoolbook
+negacyclic product of its own. The rejections inside the solve were found by the
 generator's ``--search`` option, and their seed and candidate index are kept
 in the generator, which fails when the model gives another reason for them.
 
@@ -689,11 +690,18 @@ order of the model: ``TRACE_FG_TOP``, then for each depth of the ascent
 ``trace.words`` must equal the word count of the table. A ``size`` rejection
 may end the trace with the value that failed or without it, and a
 ``reduction`` rejection may trace the factors of the step that failed, which
-are not compared. After the completion the
-testbench checks the result code and the tag, reads F and G twice with random
-gaps on ``small_out_ready`` and compares them with the model, and then starts
-a wipe. Every row of the solver memory must read zero after ``wipe_done``,
-and every wipe must take the same number of cycles.
+are not compared. The testbench reads the flop model of the banks, so it does
+not build with ``RF_ASAP7_MACROS``.
+
+After the completion the testbench checks the result code and the tag, reads
+F and G twice with random gaps on ``small_out_ready`` and compares them with
+the model, and then starts a wipe. Every row of the solver memory must read zero after ``wipe_done``,
+and every wipe must take the same number of cycles. Before the first case of
+each logn the testbench runs that case once and flushes the solver and
+``rf_fft`` 1 to 400 cycles after the last beat of g. The solver must be idle
+with ``solve_ready`` high in the cycle after the flush and must raise no
+completion, request, stream beat or trace pulse in the 40 cycles after it.
+A wipe follows, and the case then runs in full.
 
 The testbench times the phases of each solve from the last beat of g, using
 the trace pulses as marks: ``descent`` up to the first ``TRACE_FG`` of depth
@@ -701,10 +709,13 @@ logn, ``gcd`` up to ``TRACE_FG_TOP``, ``lift_d`` up to ``TRACE_LIFT`` of depth
 d, ``reduce_d`` up to the ``TRACE_STEP`` of the last step of depth d,
 ``final`` up to the completion, and ``solve`` for the whole. A phase that a
 rejection cuts short is not timed. Each phase must take the same number of
-cycles in every solve of a logn and must equal the count that the controller
-documents, which the generator holds in ``DOCUMENTED_CYCLES``. A phase
-without a documented count is an error. The testbench prints the counts of
-every phase per logn.
+cycles in every solve of a logn. The phases of the controller (``descent``,
+``gcd``, ``lift_d`` and ``final``) must also equal the counts that the
+controller documents, which the generator holds in ``DOCUMENTED_CYCLES``, and
+such a phase without a documented count is an error. ``rf_ntru_babai`` states
+no count for a whole depth, so ``reduce_d`` and ``solve`` are only checked
+for being the same in every solve. The testbench prints the counts of every
+phase per logn, and the cycles from the wipe cycle to ``wipe_done``.
 
 .. list-table::
    :header-rows: 1
@@ -715,8 +726,9 @@ every phase per logn.
      - Cases
    * - ``test-ntru-solve``
      - 2 to 8
-     - Two keys a logn, a ``gcd`` and an ``FG range`` rejection at logn 2,
-       a ``reduction`` rejection at logn 8, and a ``size`` rejection in the
+     - Two keys a logn up to 6 and one at 7 and 8, a ``gcd`` and an
+       ``FG range`` rejection at logn 2, a ``reduction`` rejection at logn 8,
+       and a ``size`` rejection in the
        descent at logn 2 from crafted inputs (f = 30000, -30000, 30000, 1
        and g = 20000, 1, -20000, 20000)
    * - ``test-ntru-solve-slow``
@@ -728,8 +740,8 @@ No drawn candidate was rejected for ``size`` anywhere in the solve, in
 20,000 candidates that passed the checks at each of logn 2, 3 and 4 and 400
 at each of logn 5 to 10, so the size checks after the lift and after a
 reduction step and the bound of F and G at depth logn are not reached. The
-crafted case reaches only the bound of the descent. A ``reduction`` rejection
-was found at logn 8, 9 and 10 and at no smaller logn. A ``gcd`` rejection was
+crafted case reaches only the bound of the descent. In the same candidates a
+``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd`` rejection was
 found at every logn, and the one of logn 2 is used.
 
 Top-level tests

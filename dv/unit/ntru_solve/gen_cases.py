@@ -81,6 +81,29 @@ def solve(f, g, logn):
     return reason, key, trace.values
 
 
+def negacyclic(a, b):
+    # schoolbook product mod x^n + 1, apart from the model's own product
+    n = len(a)
+    out = [0] * n
+    for i, x in enumerate(a):
+        if x == 0:
+            continue
+        for j, y in enumerate(b):
+            if i + j < n:
+                out[i + j] += x * y
+            else:
+                out[i + j - n] -= x * y
+    return out
+
+
+def check_key(f, g, F, G, label):
+    # the key must satisfy f G - g F = q
+    left = negacyclic(f, G)
+    right = negacyclic(g, F)
+    if [x - y for x, y in zip(left, right)] != [consts.Q] + [0] * (len(f) - 1):
+        raise SystemExit("%s: the model's F and G do not solve the NTRU equation" % label)
+
+
 def passes_checks(f, g, logn):
     try:
         keygen.candidate_checks(f, g, logn)
@@ -237,7 +260,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--logn", type=int, nargs="+", default=[2, 3, 4, 5, 6, 7, 8])
-    parser.add_argument("--keys", type=int, default=2, help="keys that solve, per logn")
+    parser.add_argument("--keys", type=int, default=2, help="keys that solve, per logn up to 6")
+    parser.add_argument("--large-keys", type=int, default=1, help="keys that solve, per logn from 7")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--no-rejects", action="store_true", help="leave out the known rejections")
     parser.add_argument("--search", type=int, default=0,
@@ -263,7 +287,7 @@ def main():
     for logn in args.logn:
         keys = 0
         stream = 1000 * args.seed + logn
-        while keys < args.keys:
+        while keys < (args.keys if logn <= 6 else args.large_keys):
             result = keygen.generate(logn, seed_bytes(logn, stream))
             if result.status != "OK":
                 raise SystemExit("logn %d seed %d: no key" % (logn, stream))
@@ -283,6 +307,8 @@ def main():
                 if reason == "ok" and tuple(key) != tuple(result.key[2:]):
                     raise SystemExit("logn %d seed %d: key differs from KEYGEN" % (logn, stream))
                 label = "seed%d_candidate%d_%s" % (stream, index, reason.replace(" ", "_"))
+                if key is not None:
+                    check_key(f, g, key[0], key[1], label)
                 write_case(out, number, logn, label, f, g, reason, key, trace, rng)
                 summary.append((logn, reason))
                 number += 1

@@ -201,9 +201,11 @@ module tb_rf_ntru_solve;
 
   always_ff @(posedge clk) now <= now + 1;
 
+  int unsigned error_lines = 40;
+
   function automatic void fail(string what);
     errors++;
-    if (errors <= 40) $display("ERROR %s", what);
+    if (errors <= error_lines) $display("ERROR %s", what);
   endfunction
 
   // rf_const model: every read returns its row two cycles after the request, and
@@ -445,6 +447,7 @@ module tb_rf_ntru_solve;
   // protocol monitors
   int unsigned done_pulses = 0;
   int unsigned wipe_pulses = 0;
+  longint unsigned wipe_done_at;
   rf_solve_done_t done_seen;
   longint unsigned done_at;
   logic out_held = 1'b0;
@@ -457,7 +460,10 @@ module tb_rf_ntru_solve;
       done_at <= now;
       if (!solving) fail("solve done outside a solve");
     end
-    if (rst_n && wipe_done) wipe_pulses++;
+    if (rst_n && wipe_done) begin
+      wipe_pulses++;
+      wipe_done_at = now;
+    end
     if (rst_n && solve_ready && busy) fail("solve ready while busy");
     if (rst_n && out_held && small_out != out_last) fail("small_out changed while held");
     out_held <= rst_n && small_out_valid && !small_out_ready;
@@ -553,7 +559,7 @@ module tb_rf_ntru_solve;
       fail("no wipe_done");
       return;
     end
-    wipe_cycles.push_back(now - start);
+    wipe_cycles.push_back(wipe_done_at - start);
     repeat (TRACE_DELAY) @(posedge clk);
     for (int unsigned r = 0; r < MEM_ROWS; r++) if (mem_row(r) != '0) nonzero++;
     checks++;
@@ -646,6 +652,7 @@ module tb_rf_ntru_solve;
   int seen_order_logn[$];
   string seen_order_name[$];
   int unsigned solves[RF_LOGN_LIMIT+1];
+  bit flushed[RF_LOGN_LIMIT+1];
 
   task automatic read_cycles(string path);
     int cycles_fd;
@@ -690,12 +697,54 @@ module tb_rf_ntru_solve;
                      cycles, seen_first[key], case_logn));
     end
     checks++;
-    if (!documented.exists(key)) fail($sformatf("logn %0d %s: no documented cycle count", case_logn, name));
-    else if (documented[key] != cycles) begin
+    if (!documented.exists(key)) begin
+      // rf_ntru_babai states no count for a whole depth, so only its repeat is checked
+      if (name.substr(0, 5) != "reduce" && name != "solve") begin
+        fail($sformatf("logn %0d %s: no documented cycle count", case_logn, name));
+      end
+    end else if (documented[key] != cycles) begin
       fail($sformatf("case %0d: %s took %0d cycles, documented %0d", traces_case, name, cycles,
                      documented[key]));
     end
   endfunction
+
+  // a flush abandons the solve: the solver is idle in the next cycle and raises no done,
+  // request, stream beat or trace pulse after the flush cycle
+  task automatic run_flushed(int unsigned delay);
+    int unsigned pulses_before;
+    expect_c kept[$];
+    kept = events;
+    pulses_before = done_pulses;
+    solve_logn = case_logn;
+    solving = 1'b1;
+    send_solve(case_logn, case_tag);
+    send_small();
+    repeat (delay) @(negedge clk);
+    checks++;
+    if (done_pulses != pulses_before) begin
+      fail($sformatf("case %0d: solve done within %0d cycles, before the flush", traces_case, delay));
+    end
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    if (busy || !solve_ready) fail($sformatf("case %0d: not idle in the cycle after a flush", traces_case));
+    for (int c = 0; c < 40; c++) begin
+      if (solve_done_valid || prime_req_valid || sched_req_valid || pass_valid || f64_valid ||
+          trace_valid || small_out_valid || wipe_done) begin
+        fail($sformatf("case %0d: output %0d cycles after a flush", traces_case, c + 1));
+        break;
+      end
+      @(negedge clk);
+    end
+    repeat (2 * TRACE_DELAY) @(negedge clk);
+    trace_queue.delete();
+    trace_due.delete();
+    events = kept;
+    solving = 1'b0;
+    $display("case %0d logn %0d: flushed %0d cycles after the last beat of g", traces_case, case_logn,
+             delay);
+    run_wipe();
+  endtask
 
   task automatic run_case(longint unsigned timeout);
     longint unsigned limit;
@@ -772,6 +821,7 @@ module tb_rf_ntru_solve;
     void'($value$plusargs("timeout=%d", timeout));
     void'($value$plusargs("stall=%d", stall_percent));
     verbose = $test$plusargs("verbose");
+    void'($value$plusargs("errors=%d", error_lines));
     // +logn=d runs only the cases of that logn
     if (!$value$plusargs("logn=%d", only_logn)) only_logn = 0;
     $readmemh({dir, "/primes.hex"}, prime_table);
@@ -791,6 +841,10 @@ module tb_rf_ntru_solve;
     run_wipe();
     while (read_case()) begin
       if (only_logn != 0 && case_logn != only_logn) continue;
+      if (!flushed[case_logn]) begin
+        run_flushed($urandom_range(400, 1));
+        flushed[case_logn] = 1'b1;
+      end
       run_case(timeout);
       cases++;
     end
