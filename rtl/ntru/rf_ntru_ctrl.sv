@@ -145,6 +145,7 @@ module rf_ntru_ctrl #(
 
   logic core_wiped_q;
   logic gcd_wiped_q;
+  logic parity_q;
 
   logic op_step;
   logic job_step;
@@ -208,6 +209,7 @@ module rf_ntru_ctrl #(
       ST_D_PRIME, ST_C_PRIME, ST_L_PRIME: advance = wait_q == 2'd2;
       ST_G_RUN: advance = issued_q && gcd_done;
       ST_D_END, ST_T_END, ST_L_END, ST_DONE: advance = 1'b1;
+      ST_ALIGN: advance = !parity_q;
       ST_R_START: advance = reduce_ready;
       ST_R_WAIT: advance = reduce_done_valid;
       ST_WIPE: advance = core_wiped_q && gcd_wiped_q;
@@ -231,7 +233,8 @@ module rf_ntru_ctrl #(
         else if (read_fire) step_d = ST_READ;
         else if (wipe) step_d = ST_WIPE;
       end
-      ST_INTAKE: step_d = ST_D_SCHED;
+      ST_INTAKE: step_d = ST_ALIGN;
+      ST_ALIGN: step_d = ST_D_SCHED;
       ST_D_SCHED: step_d = ST_D_PRIME;
       ST_D_PRIME: step_d = ST_D_TWID;
       ST_D_TWID: step_d = ST_D_RES_F;
@@ -520,6 +523,13 @@ module rf_ntru_ctrl #(
   assign solve_done.result = result_q;
   assign solve_done.tag = tag_q;
   assign wipe_done = step_q == ST_WIPE && advance;
+
+  // rf_fft issues butterflies on the parity of a toggle that runs from reset, so the descent
+  // starts on an even cycle of the same toggle, and every later step keeps its parity
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) parity_q <= 1'b0;
+    else parity_q <= !parity_q;
+  end
 
   // sequencer registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -822,7 +832,7 @@ module rf_ntru_ctrl #(
       counting <= 1'b0;
     end else begin
       if (small_in_valid && small_in_ready && small_in.last) counting <= 1'b1;
-      if (counting && !reducing) solve_count <= solve_count + 1;
+      if (counting && !reducing && step_q != ST_ALIGN) solve_count <= solve_count + 1;
     end
   end
 
@@ -831,7 +841,7 @@ module rf_ntru_ctrl #(
   logic phase_end;
   int unsigned phase_expect;
 
-  assign phase_end = advance && step_q inside {ST_INTAKE, ST_D_END, ST_T_END, ST_A_SCHED, ST_A_MOVE,
+  assign phase_end = advance && step_q inside {ST_INTAKE, ST_ALIGN, ST_D_END, ST_T_END, ST_A_SCHED, ST_A_MOVE,
                                                ST_L_END, ST_R_WAIT, ST_DONE};
 
   always_comb begin
@@ -852,7 +862,7 @@ module rf_ntru_ctrl #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase_count <= 0;
     else if (flush || step_q == ST_IDLE || phase_end) phase_count <= 0;
-    else if (!reducing) phase_count <= phase_count + 1;
+    else if (!reducing && step_q != ST_ALIGN) phase_count <= phase_count + 1;
   end
 
   a_phase_cycles :

@@ -30,6 +30,7 @@ package rf_ntru_solve_pkg;
   typedef enum logic [5:0] {
     ST_IDLE,
     ST_INTAKE,
+    ST_ALIGN,
     ST_D_SCHED,
     ST_D_PRIME,
     ST_D_TWID,
