@@ -2099,6 +2099,9 @@ cycles whatever its values until it ends. The sequence is:
 
 #. Intake. Four beats of f or g form a row, which is written through the row
    port. f and g of depth 0 take one plane each at rows 0 and n/4.
+#. Alignment. The descent starts on an even cycle of a toggle that runs
+   from reset, which is the issue parity of ``rf_fft``, so every reduction
+   of a logn starts on the same parity. This takes 1 or 2 cycles.
 #. Descent steps 1 to logn (below).
 #. The gcd of Rf and Rg on ``rf_ntru_gcd``. A gcd other than 1 ends the
    solve with ``RF_SOLVE_GCD``.
@@ -2289,13 +2292,14 @@ adds them up from ``op_cycles`` and the schedule.
      - 1
 
 ``solve_cycles(logn)`` counts a solve from the cycle after the last beat of
-g to ``solve_done``, without the cycles from the start of each reduction to
-its done, and ``gcd_end_cycles(logn)`` counts a solve that ends at the gcd.
+g to ``solve_done``, without the alignment cycles and the cycles from the
+start of each reduction to its done, and ``gcd_end_cycles(logn)`` counts a solve that ends at the gcd.
 ``rf_ntru_ctrl`` asserts both for every solve, and the cycles of every
 descent step, of the gcd with F and G of depth logn, of each schedule fetch
 and copy of the ascent, of each lift and of the final check. The phases below are the
 controller's, from the trace pulses that end them. "Descent" runs from the
-last beat of g to the trace of f and g of depth logn, "gcd" to the trace of
+last beat of g to the trace of f and g of depth logn without the 1 or 2
+alignment cycles, "gcd" to the trace of
 F and G of depth logn, "first lift" to the trace of the lift of depth
 logn - 1, and "final" from the done of the last reduction to
 ``solve_done``. "Solve" adds the reductions, whose cycles are those of
@@ -2311,7 +2315,7 @@ logn - 1, and "final" from the done of the last reduction to
      - First lift
      - ``solve_cycles``
      - Final
-     - Reductions
+     - Reductions and alignment
      - Solve
    * - 2
      - 1,423
@@ -2319,56 +2323,56 @@ logn - 1, and "final" from the done of the last reduction to
      - 2,003
      - 5,617
      - 7
-     - 2,887 to 2,888
-     - 8,504 to 8,505
+     - 2,899
+     - 8,516
    * - 3
      - 3,000
      - 816
      - 2,805
      - 11,895
      - 9
-     - 5,918 to 5,919
-     - 17,813 to 17,814
+     - 5,935
+     - 17,830
    * - 4
      - 5,861
      - 1,192
      - 5,435
      - 24,414
      - 13
-     - 10,609 to 10,610
-     - 35,023 to 35,024
+     - 10,638 to 10,639
+     - 35,052 to 35,053
    * - 5
      - 9,646
      - 1,756
      - 10,133
      - 46,246
      - 21
-     - 20,172 to 20,173
-     - 66,418 to 66,419
+     - 20,214 to 20,215
+     - 66,460 to 66,461
    * - 6
      - 20,393
      - 3,022
      - 21,129
      - 94,329
      - 37
-     - 42,910 to 42,911
-     - 137,239 to 137,240
+     - 42,979 to 42,980
+     - 137,308 to 137,309
    * - 7
      - 42,860
      - 6,664
      - 46,049
      - 202,795
      - 69
-     - 105,122 to 105,123
-     - 307,917 to 307,918
+     - 105,230
+     - 308,025
    * - 8
      - 93,967
      - 20,714
      - 105,537
      - 456,796
      - 133
-     - 301,039 to 301,040
-     - 757,835 to 757,836
+     - 301,218
+     - 758,014
    * - 9
      - 219,062
      - 72,212
@@ -2388,15 +2392,16 @@ logn - 1, and "final" from the done of the last reduction to
 
 The lift of a depth d below logn - 1 takes 4 + ``move_cycles`` +
 ``descent_cycles(logn, d)`` + ``lift_cycles``, counted from the done of the
-reduction of depth d + 1. At logn 2 to 8 these are the figures of
-``rf_ntru_solve_pkg``, which ``make test-ntru-solve`` measured for every
-phase of every solve, and the solve column gives its measured totals in
-two runs, before and after the last merge of ``rf_ntru_babai``, which
-changed single reductions at logn 6, 7 and 8 by one cycle. At logn 9 and 10 the controller's figures are those of the
-package, not yet measured. A solve that ends at
-the gcd takes ``gcd_end_cycles``, 1,952 cycles at logn 2, 290,135 at logn 9
-and 829,440 at logn 10. A reduction of one depth can take one cycle more in
-one solve than in another (known issue).
+reduction of depth d + 1. The descent column leaves out the 1 or 2
+alignment cycles, and the column of the reductions holds them. At logn 2 to
+8 these are the figures of ``rf_ntru_solve_pkg``, which
+``make test-ntru-solve`` measured for every phase of every solve, and the
+solve column is its measured total, which varies by the alignment cycle
+between solves. Every reduction of one depth took the same cycles in every
+solve of its logn. At logn 9 and 10 the controller's figures are those of
+the package, and the reductions and the totals are not yet measured. A solve that ends at the gcd takes
+``gcd_end_cycles`` and the alignment, 1,952 cycles at logn 2, 290,135 at
+logn 9 and 829,440 at logn 10 without it.
 
 A wipe runs ``NTRU_CLEAR`` and the wipe of ``rf_ntru_gcd`` side by side and
 pulses ``wipe_done`` max(``op_cycles(NTRU_CLEAR)``,

@@ -140,14 +140,6 @@ Key generation
        instantiated in the engine. ``rf_kgen`` and the start of the
        solver's wipe from the F wipe are not built (Architecture, section
        Parts not yet built).
-   * - The reduction of a depth varies by one cycle between solves
-     - ``make test-ntru-solve`` measured reductions of one depth that take
-       one cycle more or less in another solve of the same logn (1,811 and
-       1,812 cycles at depth 1 of logn 3, and one depth each at logn 2, 4
-       and 5). Every phase of the controller takes the same cycles in every
-       solve, and every value matched the model. The cause inside
-       ``rf_ntru_babai`` or the ``rf_fft`` passes is not yet found, so the
-       cycles of a whole solve are fixed only to within one cycle a depth.
    * - The solver is simulated only at ``MAX_LOGN`` 10
      - The memory map serves ``MAX_LOGN`` 9 and 10 alike (it plans logn 9
        and below within 1,024 rows), but no testbench builds ``rf_ntru``
