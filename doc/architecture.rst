@@ -2416,9 +2416,11 @@ solve, until the next solve or a wipe.
 A ``flush`` idles the controller, the core, ``rf_ntru_gcd`` (its kill) and
 ``rf_ntru_babai`` at the next edge. No command, row request, gcd start or
 ``solve_done`` follows the flush cycle, and the row-port engine drops its
-job and the responses still in flight. The lanes of the core hold operand
-values for at most 8 more cycles (Stopping and wiping), so nothing of the
-solve is left in a register 9 cycles after the flush. The memories are left
+job and the responses still in flight. The registers of the controller
+that hold a value of the solve are clear from the cycle after the flush, and
+the lanes of the core hold operand values for at most 8 more cycles
+(Stopping and wiping). The solver memory, the RAMs and last words of
+``rf_ntru_gcd`` and the state of ``rf_ntru_babai`` and ``rf_fft`` are left
 for the wipe.
 
 Parts not yet built
