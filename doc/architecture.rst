@@ -2417,9 +2417,10 @@ A ``flush`` idles the controller, the core, ``rf_ntru_gcd`` (its kill) and
 ``rf_ntru_babai`` at the next edge. No command, row request, gcd start or
 ``solve_done`` follows the flush cycle, and the row-port engine drops its
 job and the responses still in flight. The registers of the controller
-that hold a value of the solve are clear from the cycle after the flush, and
-the lanes of the core hold operand values for at most 8 more cycles
-(Stopping and wiping). The solver memory, the RAMs and last words of
+that hold a value of the solve are clear from the cycle after the flush,
+apart from the six stages of its Montgomery unit, which hold prime
+constants for at most 6 more cycles, and the lanes of the core hold operand
+values for at most 8 more cycles (Stopping and wiping). The solver memory, the RAMs and last words of
 ``rf_ntru_gcd`` and the state of ``rf_ntru_babai`` and ``rf_fft`` are left
 for the wipe.
 
