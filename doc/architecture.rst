@@ -2095,7 +2095,8 @@ Solver controller
 issues one core command and waits for its ``done_valid``, fetches a prime or
 two schedule rows, or runs a job on the row port. The steps, their order and
 their fields depend only on logn and the depth, so a solve takes the same
-cycles whatever its values until it ends. The sequence is:
+cycles whatever its values until it ends, apart from one alignment cycle.
+The sequence is:
 
 #. Intake. Four beats of f or g form a row, which is written through the row
    port. f and g of depth 0 take one plane each at rows 0 and n/4.
