@@ -610,9 +610,10 @@ Interfaces
 ~~~~~~~~~~
 
 The types below are in ``rf_pkg`` and are passed as type parameters. The
-``rf_kgen`` and ``rf_ntru`` ends of these connections are not built yet. The
-built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
-``rf_ntru_gcd_pkg``, which the subsections that follow describe.
+``rf_ntru`` ends of these connections are built (Solver top), and the
+``rf_kgen`` ends are not. Inside ``rf_ntru`` the units take their own types
+from ``rf_ntru_pkg`` and ``rf_ntru_gcd_pkg``, which the subsections that
+follow describe.
 
 .. list-table::
    :header-rows: 1
@@ -626,7 +627,8 @@ built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
      - Solve command with logn and a tag. The completion returns the tag and
        ``RF_SOLVE_OK``, or the reason of a rejection (``RF_SOLVE_GCD``,
        ``RF_SOLVE_SIZE`` for a value that leaves its bound, ``RF_SOLVE_RANGE``
-       for a final F or G coefficient outside [-127, 127]).
+       for a final F or G coefficient outside [-127, 127],
+       ``RF_SOLVE_REDUCTION`` for a factor of the reduction out of range).
    * - ``rf_small_beat_t``
      - ``rf_kgen``, ``rf_ntru``
      - One 16-bit two's complement coefficient a beat, f then g into the
