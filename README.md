@@ -13,8 +13,9 @@ This is version 1.0. Its `ID` register reads `0x52460100`: `NAME` 0x5246
 
 Key generation inside the engine is being built for version 1.1. Its
 algorithm (Arithmetic and operation order, section Key generation), its model,
-the constant page, the shared types and the first units of the NTRU solver
-(`rtl/ntru/`) are in the tree with their own tests and proofs. In this version
+the constant page, the shared types and the NTRU solver `rf_ntru`
+(`rtl/ntru/`, file list `rtl/ntru.f`) are in the tree with their own tests and
+proofs. In this version
 the `KEYGEN` opcode (0x06) completes `INVALID` as an unknown opcode does
 (Known issues).
 
