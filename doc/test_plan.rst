@@ -2654,8 +2654,10 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-sampz``
      - about 5 min (``prove`` 23 s, ``cover`` 59 s, ``full`` 243 s)
    * - ``formal-ntru``
-     - 11 min 0 s at a load near 20 (``prove`` 183 s, ``cover`` 205 s,
-       ``bmc`` 51 s, ``bmc_conv`` 210 s, ``cover_conv`` 191 s)
+     - 21 min 59 s at a load near 10, by call: ``prove`` and ``cover`` 187 s,
+       ``bmc`` 81 s, ``bmc_conv`` 306 s, ``cover_conv`` 225 s,
+       ``prove_approx`` and ``cover_approx`` 355 s, ``prove1``, ``cover1``
+       and ``prove_approx1`` 158 s
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
