@@ -384,7 +384,7 @@ Unit tests
        near-ties of the rounding, a sticky bit below the three-word window,
        negative values with zero low words, the extremes and bit 31 set at
        random, each run with ready held high and again with ready dropped at
-       random, every beat checked against ``rfmodel.keygen.approximate``, and
+       random and in bursts of up to 24 cycles, every beat checked against ``rfmodel.keygen.approximate``, and
        a stream cut off by a flush and run again. The memory clear cut off by
        a flush (the top rows still hold their pattern) and then run whole,
        with every row read back as zero. The cycle count of every command

@@ -142,8 +142,21 @@ module tb_rf_ntru_core;
   int unsigned stream_checked = 0;
   int unsigned stalled_ops = 0;
 
+  // single cycles low at random, and bursts of up to 24 cycles that fill the row FIFO
+  int unsigned stall_burst = 0;
+
   always @(negedge clk) begin
-    f64_ready <= (stream_mode == STREAM_STALL) ? $urandom_range(2) != 0 : 1'b1;
+    if (stream_mode != STREAM_STALL) begin
+      f64_ready <= 1'b1;
+    end else if (stall_burst != 0) begin
+      f64_ready <= 1'b0;
+      stall_burst--;
+    end else if ($urandom_range(15) == 0) begin
+      f64_ready <= 1'b0;
+      stall_burst = $urandom_range(24, 1);
+    end else begin
+      f64_ready <= $urandom_range(2) != 0;
+    end
   end
 
   always @(posedge clk) begin
