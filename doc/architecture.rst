@@ -680,7 +680,7 @@ time. The module is ``rf_ntru_core`` in ``rtl/ntru``.
    * - ``cmd_valid``, ``cmd_ready``, ``cmd``
      - in, out, in
      - One command (``rf_ntru_cmd_t``), taken when valid and ready are both
-       high. ``cmd_ready`` is high only while both sequencers are idle.
+       high. ``cmd_ready`` is high only while every sequencer is idle.
    * - ``done_valid``, ``done``
      - out
      - One-cycle pulse at the end of an operation with its op and the size
@@ -928,7 +928,7 @@ Latency of rf_ntru
 
 Every operation takes a fixed number of cycles from the command handshake to
 ``done_valid``, which depends on the operation, logn and the word count only
-(``rf_ntru_pkg::op_cycles``). Both sequencers assert it. With
+(``rf_ntru_pkg::op_cycles``). Every sequencer asserts it. With
 G = max(1, n/16):
 
 .. list-table::
