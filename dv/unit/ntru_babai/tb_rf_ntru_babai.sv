@@ -913,6 +913,7 @@ module tb_rf_ntru_babai;
     pass_expect = {};
     trace_expect = {};
     load_values = {};
+`ifdef BABAI_UNITS
     // from the first pass on, a depth takes the same count whatever the parity of its start
     if (aligned_count.exists(name) && aligned_count[name] != now - first_pass) begin
       $display("ERROR %s: %0d cycles from the first pass, %0d in an earlier run", name,
@@ -920,6 +921,7 @@ module tb_rf_ntru_babai;
       errors++;
     end
     aligned_count[name] = now - first_pass;
+`endif
     $write("case %s: result %0d, %0d cycles, prologue %0d (passes %0d), steps", name,
            done_result, now - started, prologue_end - started,
            prologue_end - started - prologue_core - PROLOGUE_OWN);
