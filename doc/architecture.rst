@@ -306,8 +306,8 @@ order one pipe latency later. The engine takes the next command while earlier
 passes are still in flight, so ``cmd_ready`` can be high with up to two
 commands queued behind the running phase. A phase that only moves work-memory
 rows through the pipes starts as soon as the phase before it has issued its
-last item. Phases that use the divider or a coefficient stream, clear phases
-and phases with key-region results start and end on an empty engine. Every
+last item. Phases that use the divider or a stream, clear phases and phases
+with key-region results start and end on an empty engine. Every
 accepted pass returns exactly one ``done_valid``, carrying the tag of its
 command, in the order the commands were accepted. A pass that ends in a chained
 phase completes the cycle after its last item is written back, and any other
@@ -348,8 +348,8 @@ because a phase with region results drains before the next phase starts.
 
 ``flush`` takes effect at the next clock edge. From the following cycle the
 command queue, planner, operand buffer, pending-write table and write-back
-stages are empty, no ``done_valid`` is raised for a dropped pass, and
-``cmd_ready`` is high. Pipe results of items issued before the flush are
+stages are empty, the sum register of the feeder is zero, no ``done_valid``
+is raised for a dropped pass, and ``cmd_ready`` is high. Pipe results of items issued before the flush are
 discarded by count within ``RF_FPU_LATENCY`` (17) cycles. A divider request
 that was waiting at the flush stays up until the divider takes it, because the
 divider requires a request to be held, and its result is discarded with the one
@@ -358,6 +358,75 @@ after the last cycle of ``flush``, once the key region has answered its reads
 that were outstanding. A new pass can be issued at once, because dropped
 results are counted off and never written. The work memory keeps its contents
 until a clear pass.
+
+The key generation adds the passes below. They run at every logn from 1 to
+``MAX_LOGN``, where ``m = 2^logn`` is the number of real coefficients and the
+polynomial has ``m/2`` entries, so a polynomial of logn 1 is a single entry.
+The solver issues no FFT or inverse FFT at that size, because both leave a
+single entry unchanged. The binary64 steps follow doc/falcon_math.rst, each
+rounded once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Pass
+     - Result
+     - Phases and rate
+   * - ``RF_PASS_LOAD_F64``
+     - The ``m`` values of the binary64 stream ``f64_in``, coefficient 0
+       first, are written at ``a`` in the layout of ``RF_PASS_LOAD_INT``. The
+       beat of coefficient ``m - 1`` carries ``last``. Every value is stored
+       bit for bit, signed zeros and NaN payloads included.
+     - A phase for the real parts and one for the imaginary parts, which
+       merges its values into the rows of the first without arithmetic. One
+       value a cycle, except that ``f64_in_ready`` stays low between the
+       halves while the first phase drains, and while the leaf engine holds
+       the pipes and the row buffer is full.
+   * - ``RF_PASS_RDIV``
+     - ``y0[j] = (div(scalar, a[j].re), +0)``. ``y0`` may equal ``a``.
+     - One divider phase, one division every 31 cycles.
+   * - ``RF_PASS_VSCALE``
+     - ``y0[j] = (mul(a[j].re, b[j].re), mul(a[j].im, b[j].re))``.
+     - One pipe phase, at the rate of the other pointwise passes.
+   * - ``RF_PASS_STORE_K``
+     - Each coefficient ``x`` of the polynomial at ``a`` becomes
+       ``mul(x, scalar)``. In coefficient order, ``rint(x)`` then leaves on
+       ``coef_out`` as a 32-bit two's complement value, and the beat of
+       coefficient ``m - 1`` carries ``last``. An ``x`` whose magnitude is
+       ``2^31 - 1`` or more, an infinity or NaN gives a zero beat and sets
+       ``done.flag``. The scaled polynomial is left at ``a``.
+     - A pipe phase that scales in place, then the two conversion phases of
+       ``RF_PASS_STORE_RND``, at most one beat a cycle.
+   * - ``RF_PASS_GS_SUM``
+     - ``acc = +0``, then ``acc = add(acc, div(scalar, a[j].re))`` for
+       ``j = 0 .. m/2 - 1`` in that order, and
+       ``y0[0] = (mul(acc, 2^(1 - logn)), +0)``. No other entry is written.
+     - A divider phase whose quotients go to an adder in the feeder, then a
+       phase of one item that scales the sum on pipe 0. One division every 31
+       cycles.
+   * - ``RF_PASS_CMP_LE``
+     - ``done.flag = (a[0].re <= scalar)``, clear when either is NaN. Nothing
+       is written.
+     - One comparison on the conversion path of the divider, 9 cycles on an
+       idle engine, which ``make test-fft`` checks.
+
+``done.flag`` is clear for every other pass. The Gram-Schmidt check of the
+candidate checks is ``RF_PASS_NORM2`` of ``FFT(f)`` and ``FFT(g)``, then
+``RF_PASS_GS_SUM`` with ``q^2`` as its scalar and ``RF_PASS_CMP_LE`` against
+``GS_BOUND``. ``RF_PASS_NORM2`` with two operands forms
+``add(norm2(a).re, norm2(b).re)`` with ``+0`` as the imaginary part, which is
+also the sum whose reciprocal the Babai reduction takes with
+``RF_PASS_RDIV`` and the scalar 1.0.
+
+The sum of ``RF_PASS_GS_SUM`` never runs on the pipes, so its order does not
+depend on ``FP_PIPES``. The quotients arrive one at a time, and the adder (4
+cycles) finishes before the next quotient, which an assertion checks. The range
+check of ``RF_PASS_STORE_K`` compares the magnitude bits of ``x`` with those of
+``2^31 - 1``, an order that places the infinities and NaN above the limit. An
+out-of-range value is replaced by zero before its conversion. ``RF_PASS_RDIV``
+and ``RF_PASS_GS_SUM`` take at most ``(m/2) x 31 + 64`` cycles, which
+``make test-fft`` checks at logn 10.
 
 ``rf_tree`` walks the tree iteratively with a stack of logn + 1 frames. Above
 logn 2 it issues split, merge and tb0 passes to ``rf_fft``. A node of logn 2 is
@@ -487,13 +556,13 @@ Key generation
 ``rf_kgen`` for the flow of the job and ``rf_ntru`` for the NTRU solve. The
 algorithm, its schedule and its failure reasons are those of
 doc/falcon_math.rst. Neither unit is instantiated in ``rf_falcon`` in this
-version, whose build completes the opcode ``INVALID``. The arithmetic of
-``rf_ntru`` and the extended GCD unit ``rf_ntru_gcd`` are built in
-``rtl/ntru`` and tested as units (``rtl/ntru.f`` and ``rtl/ntru_gcd.f``, which
-``rtl/rf_falcon.f`` does not include). The reduction sequencer
-``rf_ntru_babai`` is built in ``rtl/ntru`` as well and is not yet listed in
-``rtl/ntru.f``, because no solver top instantiates it yet. The subsections from Solver memory to
-Stopping and wiping describe them as built. The rest of this section gives the
+version, whose build completes the opcode ``INVALID``. The solver
+``rf_ntru`` is built in ``rtl/ntru`` and tested as a unit (``rtl/ntru.f``,
+which ``rtl/rf_falcon.f`` does not include). It holds the op engine
+``rf_ntru_core`` (``rtl/ntru_core.f``), the extended GCD unit ``rf_ntru_gcd``
+(``rtl/ntru_gcd.f``), the reduction sequencer ``rf_ntru_babai`` and the
+controller ``rf_ntru_ctrl``. The subsections from Solver memory to Solve
+cycles describe them as built. The rest of this section gives the
 planned structure and budgets of the whole job, and Parts not yet built lists
 what remains.
 
@@ -570,7 +639,7 @@ built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
      - ``rf_ntru``, ``rf_fft``
      - Approximations into the work memory (``RF_PASS_LOAD_F64``). The
        rounded factors k return on the coefficient stream of
-       ``RF_PASS_STORE_RND`` (``rf_coef_beat_t``).
+       ``RF_PASS_STORE_K`` (``rf_coef_beat_t``).
    * - ``rf_prime_req_t``, ``rf_prime_t``
      - ``rf_ntru``, ``rf_const``
      - One prime of the table with its seven constants, two cycles after the
@@ -616,12 +685,12 @@ data returns two cycles after the request. A bank must take at most one
 request a cycle, which is asserted over the four read and four write ports.
 The macros have no write mask, so every write is a whole row.
 
-The schedule needs at most 7,168 words at logn 10 and 3,584 at logn 9 (f and
-g of the current depth and the larger of the lift and one reduction step,
-with f and g of each depth formed again from depth 0 before its ascent). The
-twiddle table of the active prime takes n more words while transforms run.
-It is not settled whether the schedule figure counts it. With it, the peak at
-logn 10 is 8,192 words, which is exactly the capacity.
+The controller places every value of a solve by the memory map of Memory
+map below. A plane of degree 1 or 2 takes a whole row. A solve of logn 10
+holds at most 8,192 words at once (2,048 rows, the whole memory at
+``MAX_LOGN`` 10), and a solve of logn 9 at most 4,096 words (1,024 rows, the
+whole memory at ``MAX_LOGN`` 9). Both peaks fall in the reduction of depth 0,
+which holds f, g, F and G of two words each and the two planes of k.
 
 Lanes
 ~~~~~
@@ -661,11 +730,14 @@ be below p (asserted). All results below are modulo p.
 Ports and commands of rf_ntru
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``rf_ntru`` holds the memory, the lanes and two sequencers. ``rf_ntru_ntt``
-runs the transforms and pointwise products, and ``rf_ntru_conv`` runs the
-twiddle build and the conversions between words and residues. A command goes
-to the sequencer of its operation, and the lanes and memory ports follow the
-busy sequencer. One operation runs at a time.
+``rf_ntru`` holds the memory, the lanes and the sequencers. ``rf_ntru_ntt``
+runs the transforms, pointwise products and pairings, ``rf_ntru_conv`` runs
+the twiddle build and the conversions between words and residues,
+``rf_ntru_approx`` streams the binary64 approximations, ``rf_ntru_msub`` runs
+the multiply-subtract operations on word multipliers of its own, and
+``rf_ntru_clear`` zeroes the memory. A command goes to the sequencer of its
+operation, and the lanes and memory ports follow the busy sequencer. One
+operation runs at a time. The module is ``rf_ntru_core`` in ``rtl/ntru``.
 
 .. list-table::
    :header-rows: 1
@@ -680,7 +752,7 @@ busy sequencer. One operation runs at a time.
    * - ``cmd_valid``, ``cmd_ready``, ``cmd``
      - in, out, in
      - One command (``rf_ntru_cmd_t``), taken when valid and ready are both
-       high. ``cmd_ready`` is high only while both sequencers are idle.
+       high. ``cmd_ready`` is high only while every sequencer is idle.
    * - ``done_valid``, ``done``
      - out
      - One-cycle pulse at the end of an operation with its op and the size
@@ -694,6 +766,11 @@ busy sequencer. One operation runs at a time.
    * - ``row_rvalid``, ``row_rdata``
      - out
      - Read data of the row port, two cycles after the request
+   * - ``f64_valid``, ``f64_ready``, ``f64``
+     - out, in, out
+     - Approximation stream (``rf_f64_beat_t``, a type parameter), one
+       binary64 value a beat, coefficient 0 first, ``last`` on coefficient
+       n - 1
 
 .. list-table::
    :header-rows: 1
@@ -702,17 +779,26 @@ busy sequencer. One operation runs at a time.
    * - Field
      - Content
    * - ``op``
-     - One of the eight operations below
+     - One of the operations below
    * - ``logn``
-     - 2 to ``MAX_LOGN`` (asserted)
+     - 0 to ``MAX_LOGN`` for ``NTRU_INV``, ``NTRU_PMUL``, ``NTRU_PSCALE``,
+       ``NTRU_RESIDUE``, ``NTRU_CRT``, ``NTRU_CENTER``, ``NTRU_MSUB`` and
+       ``NTRU_SUBSH``, 1 to ``MAX_LOGN`` for ``NTRU_FWD``, ``NTRU_NORM``,
+       ``NTRU_LIFT`` and ``NTRU_APPROX``, and 2 to ``MAX_LOGN`` for
+       ``NTRU_TWIDDLE`` (asserted). Ignored by ``NTRU_CLEAR``.
    * - ``a``, ``b``, ``y``, ``tw``
      - Base rows of the operands, the result and the twiddle table or product
        vector
    * - ``words``
-     - Word count W of ``NTRU_RESIDUE``, step index j of ``NTRU_CRT``, prime
-       count K of ``NTRU_CENTER`` (9 bits)
+     - Word count W of ``NTRU_RESIDUE`` and ``NTRU_APPROX``, step index j of
+       ``NTRU_CRT``, prime count K of ``NTRU_CENTER``, word count W of y of
+       ``NTRU_MSUB`` and ``NTRU_SUBSH`` (9 bits)
+   * - ``words2``
+     - Word count W2 of f of ``NTRU_MSUB`` and of b of ``NTRU_SUBSH`` (9 bits)
    * - ``bits``
-     - Bound B of ``NTRU_CENTER`` (14 bits)
+     - Bound B of ``NTRU_CENTER``, ``NTRU_MSUB`` and ``NTRU_SUBSH`` (14 bits)
+   * - ``shift``
+     - Shift s of ``NTRU_MSUB`` and ``NTRU_SUBSH`` (14 bits)
    * - ``scale``
      - The constant of the operation, in Montgomery form
    * - ``radix``
@@ -722,16 +808,18 @@ busy sequencer. One operation runs at a time.
 
 Prime words are those of the prime table in doc/falcon_math.rst, and R is
 2^32. Fields that an operation does not use are ignored. ``done.size`` is set
-by ``NTRU_CENTER`` when a coefficient does not fit its bound, and is 0 for
-every other operation.
+by ``NTRU_CENTER``, ``NTRU_MSUB`` and ``NTRU_SUBSH`` when a coefficient does
+not fit its bound, and is 0 for the other operations.
 
 Data layout
 ~~~~~~~~~~~
 
 A residue polynomial is one plane of n words, the layout of the NTT. A
-value of W words is held as W planes, plane i at rows base + i n/4 (one row a
-plane at n = 4), so word i of coefficient c is word c mod 4 of row
-base + i n/4 + c/4. A word holds a 31-bit digit in bits 30 to 0, word 0 least
+value of W words is held as W planes, plane i at rows base + i n/4, so word i
+of coefficient c is word c mod 4 of row base + i n/4 + c/4. From n = 4 down a
+plane takes one row, plane i at row base + i, and below n = 4 coefficient c is
+word c of the row and the other words are unused. The conversions write 0
+into them. A word holds a 31-bit digit in bits 30 to 0, word 0 least
 significant, and the top word is in two's complement. ``NTRU_RESIDUE`` takes
 bit 30 of the top word as the sign and ignores bit 31 of every word.
 ``NTRU_CENTER`` writes the sign of the value into bit 31 of the top word and 0
@@ -743,18 +831,27 @@ Residues are plain values (x mod p), not in Montgomery form. The NTT is
 linear and keeps the form, so a forward transform of ``NTRU_RESIDUE`` output
 gives plain NTT values. ``NTRU_PMUL`` of two plain operands gives a b R^-1,
 which ``NTRU_PSCALE`` by R^2 mod p (prime word 2) corrects where a plain
-product is needed.
+product is needed. The pairings ``NTRU_NORM`` and ``NTRU_LIFT`` scale their
+products by R^-1 in the same way.
 
 Operand rules, all asserted at the command:
 
 * The transforms and pointwise products need ``a``, ``b`` and ``y`` on a
   multiple of n/4 rows and ``tw`` even.
 * The conversions need ``a``, ``y`` and ``tw`` on a multiple of min(4, n/4)
-  rows. ``b`` may be any row.
+  rows, which is any row up to n = 4. ``b`` may be any row.
 * Every operation except ``NTRU_CENTER`` needs 2^30 < p < 2^31, which every
   prime of the list meets, because the digit reduction subtracts p once and
   TW[0] = R mod p is formed as 2^32 - 2p or 2^32 - 3p.
-* ``NTRU_RESIDUE`` and ``NTRU_CENTER`` need a word count of at least 1.
+* ``NTRU_RESIDUE``, ``NTRU_CENTER`` and ``NTRU_APPROX`` need a word count of
+  at least 1. The W planes of ``NTRU_APPROX`` must lie inside the memory.
+* A plane of degree below 4 takes one row. ``NTRU_NORM`` needs ``a`` on a
+  multiple of its plane of degree n and ``y`` on a multiple of the plane of
+  degree n/2. ``NTRU_LIFT`` needs ``a`` on a multiple of the plane of degree
+  n/2 and ``b`` and ``y`` on a multiple of the plane of degree n.
+* ``NTRU_MSUB`` and ``NTRU_SUBSH`` take any base rows and logn 0 to
+  ``MAX_LOGN``, and need W >= 1, W2 >= 1 and s <= B < 31 W. A plane of
+  degree below 4 takes one row, whose words from n up are left as they were.
 
 Operations
 ~~~~~~~~~~
@@ -792,6 +889,33 @@ Operations
      - The centered value of the K word planes at ``a`` with P = P_K at
        ``b``, written as W = floor(B/31) + 1 planes at ``y``. ``done.size`` is
        set when a coefficient does not fit B bits. ``prime`` is not used.
+   * - ``NTRU_NORM``
+     - y[i] = mont(a[2i], a[2i + 1]) for i < n/2, the field norm of an NTT
+       plane of degree n as an NTT plane of degree n/2 (doc/falcon_math.rst,
+       "Solver arithmetic"). ``y`` may equal ``a``.
+   * - ``NTRU_LIFT``
+     - y[j] = mont(a[j >> 1], b[j ^ 1]) for j < n, with ``a`` an NTT plane of
+       degree n/2, the lift a(x^2) b(-x) in NTT form. ``y`` may equal ``b`` or
+       be disjoint from ``a`` and ``b``.
+   * - ``NTRU_APPROX``
+     - For every coefficient of the W word planes at ``a``, from coefficient
+       0, the binary64 nearest to floor(x / 2^(31 (W - T))), ties to even,
+       with T = min(10, W), on the stream (doc/falcon_math.rst, "Babai
+       reduction"). Bit 30 of the top word is the sign, bit 31 of every word
+       is ignored, and a zero value gives +0.
+   * - ``NTRU_CLEAR``
+     - Zero in every row of the solver memory
+   * - ``NTRU_MSUB``
+     - y = y - (k f) 2^s in place, for the W word planes at ``y``, with k the
+       two word planes at ``b`` (\|k\| < 2^31) and f the W2 word planes at
+       ``a``. k f is the exact negacyclic product modulo x^n + 1. The low
+       31 W bits of the result are written in the layout of
+       ``NTRU_CENTER``, and ``done.size`` is set when a coefficient of the
+       exact result does not fit B bits, also when it reaches past the W
+       words.
+   * - ``NTRU_SUBSH``
+     - y = y - b 2^s coefficientwise, with b the W2 word planes at ``b`` and
+       the write and size flag of ``NTRU_MSUB``
 
 The transforms follow the NTT of doc/falcon_math.rst with p for q. The
 forward transform is Cooley-Tukey with its output in bit-reversed order, and
@@ -824,13 +948,64 @@ for a pointwise pass), so the next pass reads only rows already written. A
 pass takes G = max(1, n/16) groups. ``NTRU_FWD`` has logn passes and
 ``NTRU_INV`` has logn butterfly passes and one scale pass.
 
+A plane below four words takes one row, whose group is row 0 alone. A
+butterfly of degree 2 takes words 0 and 1 of the row, and words 2 and 3 are
+written as zero. The inverse of degree 1 is its scale pass alone.
+
+``NTRU_NORM`` and ``NTRU_LIFT`` are pointwise passes with other addressing,
+one group for each four rows of the result. A group k of ``NTRU_NORM`` reads
+rows 8k to 8k + 3 of ``a`` in phase 0 and rows 8k + 4 to 8k + 7 in phase 1,
+and writes rows 4k to 4k + 3 of ``y``. A group of ``NTRU_LIFT`` reads rows
+2k and 2k + 1 of ``a`` in phase 0 and rows 4k to 4k + 3 of ``b`` in phase 1.
+Each read phase takes consecutive rows from a multiple of their count, so no
+bank sees two requests. Products beyond the degree of the result are not
+issued, and their words of the last row are written as zero.
+
 Conversion schedule
 ~~~~~~~~~~~~~~~~~~~
 
-``rf_ntru_conv`` works in rounds of 8 cycles over a group of 16 coefficients,
-two items a cycle. A chain value goes from a lane output straight back into
+``rf_ntru_conv`` works in rounds of 8 cycles of 16 items, two items a cycle,
+item 2 phase + lane. A chain value goes from a lane output straight back into
 the same lane 8 cycles later, so 16 interleaved chains keep both lanes full.
-Below n = 16 a group holds n coefficients and the other items idle.
+From n = 16 a round serves a group of 16 coefficients, item c for coefficient
+c. Below n = 16 there is one group, and the items are filled in two ways.
+
+* A lane chain (the residue chain of ``NTRU_RESIDUE`` and of a CRT step) is
+  split into 2^h interleaved word segments, segment k holding words k,
+  k + 2^h, k + 2^(h+1) and so on, with h at most 4 - logn. Segment k of
+  coefficient c is item k n + c. A segment runs the chain with the stride
+  X = 2^(31 2^h) R mod p in place of 2^31 R, from its top word down. The
+  round count of h is given in the next section, and the command takes the h
+  with the fewest rounds (the smaller on a tie, ``rf_ntru_pkg::digit_split``),
+  so h = 0 for short values.
+* A word loop (the word rounds of a CRT step and of ``NTRU_CENTER``) runs
+  2^v consecutive words of one coefficient on one lane in consecutive phases,
+  with v = 2 up to n = 4, 1 at n = 8 and 0 from n = 16
+  (``rf_ntru_pkg::word_split``). A word unit takes the carry of a slot in
+  the cycle after it forms it, so a carry chain can advance one word a
+  cycle. Lane l
+  runs coefficients l, l + 2 and so on. Up to n = 4 a round therefore holds 4
+  words of every coefficient, which fills 4n of the 16 items below n = 4.
+
+A split chain starts with h rounds of squarings on one item, from 2^31 R, and
+keeps every power 2^(31 2^l) R it forms, the last being X. After the segment
+rounds it folds the segments in h rounds. Fold level l takes the top segment
+of every block of 2^(l+1) segments, multiplies it by 2^(31 2^l) R and adds the
+value of the block below, which arrived in an earlier phase (or arrives on
+lane 0 in the same cycle at n = 1 and level 0). The residue of coefficient c ends in item
+(2^h - 1) n + c. A CRT step then waits one round before its difference round,
+which reads it from the result buffer.
+
+Every round reads the rows of its planes as a run of consecutive rows, one
+aligned block of four rows a cycle, so that a cycle never takes a bank twice
+whatever the base row. The residue rounds read no single row and overlap no
+write, so they read up to five blocks, in phases 5 down to 1 (16 rows from any
+row at n = 1). The other rounds read up to two blocks in phases 5 and 3,
+around the single row of the P_j vector in phase 4. Every read returns by
+phase 7 and moves to the issue stage at the end of the round. Writes follow
+the same rule: the run of the stored round in phases 0 and 1, and a row of
+the running product in phase 6 once the last product word of its round is
+out.
 
 * ``NTRU_TWIDDLE`` takes 9 dependent squarings from psi_p R to form
   G_s = TW[2^s] for s = 8 down to 0, builds TW[0] to TW[15] in registers in
@@ -840,21 +1015,272 @@ Below n = 16 a group holds n coefficients and the other items idle.
   yet written. The chain and small table take 104 cycles at every n.
 * ``NTRU_RESIDUE`` forms r = mont(r, 2^31 R) + d_i = r 2^31 + d_i mod p for
   i = W - 1 down to 0 in ``LANE_MAC``, with the signed top digit raised by p
-  when negative and the lower digits lowered by p when at or above p.
-* A CRT step keeps the lanes busy in j + 1 of its 2j + 2 rounds and the word
-  units in the other j + 1.
-* ``NTRU_CENTER`` forms the borrow of 2x - P in K rounds, which gives the sign
-  (x > (P - 1)/2), and then v = x - sign P word by word in K more rounds.
-  Words i with 31 i <= B are written, and every bit of the value at or above
-  bit B must equal the sign, or ``done.size`` is set.
+  when negative and the lower digits lowered by p when at or above p. A split
+  chain forms r = mont(r, X) + d_i over the words of its segment and folds
+  the segments as above.
+* A CRT step reduces x modulo p_j with the residue chain over its j words,
+  forms the digit s in one round of ``LANE_GS`` and adds s P_j to x in word
+  loops over j + 1 words, with P_(j+1) formed on the third word unit in the
+  same phases of the first group.
+* ``NTRU_CENTER`` forms the borrow of 2x - P in word loops over the K words,
+  which gives the sign (x > (P - 1)/2), and then v = x - sign P in K more
+  words. Words i with 31 i <= B are written, and every bit of the value at or
+  above bit B must equal the sign, or ``done.size`` is set.
+
+Approximation stream
+~~~~~~~~~~~~~~~~~~~~
+
+``rf_ntru_approx`` reads one row a cycle on memory port 0 and handles the four
+coefficients of a row together. With T = min(10, W), a group reads the top
+plane W - 1 for the signs and then the planes W - T to W - 1 from the lowest,
+R = T + 1 reads, or the single plane when T = 1 (R = 1). Groups start every
+P = max(R, 4) cycles, so the stream carries one value a cycle for T up to 3
+and four values every T + 1 cycles above that.
+
+Each word becomes a word of the magnitude as it arrives. A negative value is
+complemented and 1 is added, the carry moving up while the words below are
+zero. For every coefficient the unit keeps the three words that start at the
+highest nonzero word of the magnitude and a sticky bit of the nonzero words
+below them. Three words of 31 bits always hold the 53 bits of the mantissa and
+the rounding bit. At the last read of a group the four windows move to a row
+buffer, which feeds the rounding pipeline one coefficient a cycle: the leading
+zero count of the top word, the shift of the 93-bit window, the round to
+nearest even with the carry into the exponent, and the output register. The
+31-bit increment of the negation and the 53-bit increment of the rounding sit
+in different stages.
+
+A cycle with ``f64_valid`` high and ``f64_ready`` low holds the windows, the
+row buffer and the rounding pipeline. Rows already requested wait in a FIFO of
+four rows, and a read is issued only while the FIFO has room for it and the
+reads in flight, so nothing is lost and the stream resumes where it stopped.
+A stall lengthens the operation by at least its own cycles, and the latency of
+the table below holds only while ``f64_ready`` stays high. ``f64_ready``
+reaches the enables of the whole pipeline in its cycle, so the consumer
+should drive it from a register.
+
+Multiply-subtract schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rf_ntru_msub`` processes y one row at a time, that is four coefficients
+(n of them below degree 4), with one exact multiplier (``rf_ntru_msub_mul``)
+per coefficient. A multiplier forms a 31 x 31 bit product in four stages
+(16 x 16 partial products, then 32-bit sums), so each stage fits the
+333 MHz clock at the slow corner. At the command the shift is split into
+q = floor(s / 31) whole words, formed as (s 16913) >> 19, which is exact for
+every 14-bit shift, and a bit offset r = s - 31 q. Words of y below q are
+neither read nor written.
+
+A row is processed in S word slots, slot w for word q + w of y:
+
+.. code-block:: text
+
+   S = max(W - q, W2 + 3)      NTRU_MSUB
+   S = max(W - q, W2 + 1)      NTRU_SUBSH
+
+The slots w < W2 of ``NTRU_MSUB`` are product columns. In column w the
+multiplier of coefficient c forms the n terms \|k_i\| \|f_(c-i)\|, each
+taken on word w of f, one a cycle, with the sign of k_i, the sign of the top
+word of f and a sign change where c - i wraps below 0. Each product is split
+into signed low and high halves of 31 bits, summed in two 44-bit
+accumulators. Every other slot issues a single term, which is 1 times word w
+of b in ``NTRU_SUBSH`` and zero elsewhere. At the end of a slot the low sum,
+the high sum of the slot below and the carry give word w of k f (or b). That
+word is shifted by r together with the word below it and subtracted from
+word q + w of y with the borrow of the slot below. The shifted product
+needs W2 + 3 words (W2 + 1 for b), so S covers both it and the words of y
+above q. Slots of words at or above W are counted but not read or written,
+which keeps the size check exact when the product reaches past the words of
+y.
+
+The sequencer works in periods of four cycles and issues at most one memory
+request a cycle, so no bank ever takes two. Operand rows are read in phases
+0 and 2, a row of y in phase 1 and the result row is written in phase 3. The
+row of y is read 10 cycles after the last cycle of its slot, the difference
+is formed 13 cycles after it and the row is written 16 cycles after it, at
+the same offsets for every kind of slot. A column takes n/4 + 1 periods from
+degree 16 up, where the first period fetches the row of f that the first
+period of terms needs, and max(1, n/4) periods below. Every other slot takes
+one period. Before the first row ``NTRU_MSUB`` reads the second plane of k
+once and keeps one sign bit per coefficient (2^MAX_LOGN bits), and at
+degree 8 and below it also keeps the first plane in registers. From degree
+16 up the first plane is read again for every period of a column.
+
+The size check collects, for every slot, whether the bits of the result at
+and above bit B are all zero or all one. Above the last slot y and the
+product are sign extensions, so the result there equals
+sign(product) - sign(y) - borrow. A coefficient fits exactly when this value
+is 0 with all collected bits zero, or -1 with all of them one.
+
+The reduction of doc/falcon_math.rst ("Babai reduction") runs two
+``NTRU_MSUB`` of degree m = n / 2^d per step. A column of degree m issues m
+terms per coefficient, so a step takes 2 m^2 W_fg word products. With
+two multipliers the products alone would take 5.9 million cycles at
+logn 10, which with the other phases of the solve exceeds its budget of
+7,000,000 cycles, so the unit has four. The counts below are derived from
+the schedule and from ``op_cycles``.
+
+.. list-table:: Multiply-subtract of the reduction at logn 9
+   :header-rows: 1
+   :widths: 12 14 14 12 24 24
+
+   * - Depth
+     - Degree
+     - f, g words
+     - Steps
+     - Word products
+     - Cycles
+   * - 0
+     - 512
+     - 1
+     - 3
+     - 1,572,864
+     - 407,166
+   * - 1
+     - 256
+     - 1
+     - 4
+     - 524,288
+     - 140,456
+   * - 2
+     - 128
+     - 2
+     - 5
+     - 327,680
+     - 89,170
+   * - 3
+     - 64
+     - 2
+     - 7
+     - 114,688
+     - 33,894
+   * - 4
+     - 32
+     - 4
+     - 11
+     - 90,112
+     - 28,270
+   * - 5
+     - 16
+     - 7
+     - 20
+     - 71,680
+     - 25,480
+   * - 6
+     - 8
+     - 14
+     - 37
+     - 66,304
+     - 20,498
+   * - 7
+     - 4
+     - 27
+     - 71
+     - 61,344
+     - 20,590
+   * - 8
+     - 2
+     - 53
+     - 139
+     - 58,936
+     - 69,222
+   * - All
+     -
+     -
+     - 297
+     - 2,887,896
+     - 834,746
+
+.. list-table:: Multiply-subtract of the reduction at logn 10
+   :header-rows: 1
+   :widths: 12 14 14 12 24 24
+
+   * - Depth
+     - Degree
+     - f, g words
+     - Steps
+     - Word products
+     - Cycles
+   * - 0
+     - 1,024
+     - 1
+     - 3
+     - 6,291,456
+     - 1,600,638
+   * - 1
+     - 512
+     - 1
+     - 4
+     - 2,097,152
+     - 542,888
+   * - 2
+     - 256
+     - 2
+     - 5
+     - 1,310,720
+     - 341,970
+   * - 3
+     - 128
+     - 2
+     - 7
+     - 458,752
+     - 124,838
+   * - 4
+     - 64
+     - 4
+     - 11
+     - 360,448
+     - 101,134
+   * - 5
+     - 32
+     - 7
+     - 20
+     - 286,720
+     - 85,960
+   * - 6
+     - 16
+     - 14
+     - 37
+     - 265,216
+     - 88,578
+   * - 7
+     - 8
+     - 27
+     - 70
+     - 241,920
+     - 67,900
+   * - 8
+     - 4
+     - 53
+     - 137
+     - 232,352
+     - 68,226
+   * - 9
+     - 2
+     - 105
+     - 270
+     - 226,800
+     - 246,780
+   * - All
+     -
+     -
+     - 564
+     - 11,771,536
+     - 3,268,912
+
+The four multipliers are busy in 86 % of the cycles at logn 9 and 90 % at logn 10. Below degree 4
+a column uses m^2 of its 16 multiplier slots and the slots above the product
+take a period each, so the deepest depth takes 4.7 (logn 9) and 4.4
+(logn 10) times the cycles that its products need on four multipliers.
 
 Latency of rf_ntru
 ~~~~~~~~~~~~~~~~~~
 
 Every operation takes a fixed number of cycles from the command handshake to
-``done_valid``, which depends on the operation, logn and the word count only
-(``rf_ntru_pkg::op_cycles``). Both sequencers assert it. With
-G = max(1, n/16):
+``done_valid``, which depends on the operation, logn and the word count only,
+and for ``NTRU_MSUB`` and ``NTRU_SUBSH`` on both word counts and the shift
+(``rf_ntru_pkg::op_cycles``). Every sequencer asserts it, and
+``make formal-ntru-msub`` proves it for ``NTRU_MSUB`` and ``NTRU_SUBSH`` at
+logn 2. With G = max(1, n/16):
 
 .. list-table::
    :header-rows: 1
@@ -871,13 +1297,36 @@ G = max(1, n/16):
    * - ``NTRU_TWIDDLE``
      - 8 (13 + sum over s = 4 to logn - 1 of (2 + 2^(s-4))) + 18
    * - ``NTRU_RESIDUE``
-     - 8 G W + 18
+     - 8 G D + 18
    * - ``NTRU_CRT``, step j
-     - 16 G (j + 1) + 18
+     - 8 G (D' + 1 + ceil((j + 1) / 2^v)) + 18 + t
    * - ``NTRU_CENTER``
-     - 16 G K + 18
-   * - K CRT steps and the centering
+     - 16 G ceil(K / 2^v) + 18 + t
+   * - K CRT steps and the centering, from n = 16
      - 8 G K (K + 3) + 18 (K + 1)
+   * - ``NTRU_NORM``
+     - 1 + 8 max(1, n/32) + 13
+   * - ``NTRU_LIFT``
+     - 1 + 8 G + 13
+   * - ``NTRU_APPROX``
+     - (max(1, n/4) - 1) P + R + min(4, n) + 7, with R and P as in
+       Approximation stream, while ``f64_ready`` stays high
+   * - ``NTRU_CLEAR``
+     - 2^(MAX_LOGN+1) / 4 + 2, 514 at ``MAX_LOGN`` 10 and 258 at 9
+   * - ``NTRU_MSUB``
+     - 21 + 4 L + 4 R (W2 (R + P) + S - W2), with R = max(1, n/4), P = 1
+       and L = R/2 from degree 16 up, P = 0 and L = R below
+   * - ``NTRU_SUBSH``
+     - 21 + 4 R S
+
+The residue chain of W words takes D = W rounds unsplit (h = 0) and
+D = 2h + ceil(W / 2^h) rounds in 2^h segments. In a CRT step it runs over the
+j words of x and takes D' = j unsplit and D' = 2h + ceil(j / 2^h) + 1 split.
+Each command takes the h from 0 to max(0, 4 - logn) with the fewest rounds,
+the smaller on a tie, for D and D' apart. v is 2 up to n = 4, 1 at n = 8 and
+0 from n = 16, and t is 1 below n = 16, where the last run of a word loop can
+take two write blocks, and 0 from n = 16. From n = 16 the formulas are
+8 G W + 18, 16 G (j + 1) + 18 and 16 G K + 18.
 
 .. list-table::
    :header-rows: 1
@@ -888,7 +1337,7 @@ G = max(1, n/16):
      - INV
      - PMUL, PSCALE
      - TWIDDLE
-     - RESIDUE, per word
+     - RESIDUE, W = 2
      - CRT K = 2 and CENTER
      - K = 3
    * - 2
@@ -896,23 +1345,23 @@ G = max(1, n/16):
      - 60
      - 22
      - 122
-     - 8
-     - 134
-     - 216
+     - 34
+     - 113
+     - 164
    * - 3
      - 58
      - 79
      - 22
      - 122
-     - 8
-     - 134
-     - 216
+     - 34
+     - 113
+     - 188
    * - 4
      - 77
      - 98
      - 22
      - 122
-     - 8
+     - 34
      - 134
      - 216
    * - 5
@@ -920,7 +1369,7 @@ G = max(1, n/16):
      - 145
      - 30
      - 146
-     - 16
+     - 50
      - 214
      - 360
    * - 6
@@ -928,7 +1377,7 @@ G = max(1, n/16):
      - 232
      - 46
      - 178
-     - 32
+     - 82
      - 374
      - 648
    * - 7
@@ -936,7 +1385,7 @@ G = max(1, n/16):
      - 407
      - 78
      - 226
-     - 64
+     - 146
      - 694
      - 1,224
    * - 8
@@ -944,7 +1393,7 @@ G = max(1, n/16):
      - 774
      - 142
      - 306
-     - 128
+     - 274
      - 1,334
      - 2,376
    * - 9
@@ -952,7 +1401,7 @@ G = max(1, n/16):
      - 1,557
      - 270
      - 450
-     - 256
+     - 530
      - 2,614
      - 4,680
    * - 10
@@ -960,16 +1409,188 @@ G = max(1, n/16):
      - 3,236
      - 526
      - 722
-     - 512
+     - 1,042
      - 5,174
      - 9,288
 
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 16 16 16 14
+
+   * - logn
+     - NORM
+     - LIFT
+     - APPROX, W = 1
+     - APPROX, W = 2
+     - APPROX, W = 5
+     - APPROX, W >= 10
+   * - 1
+     - 22
+     - 22
+     - 10
+     - 12
+     - 15
+     - 20
+   * - 2
+     - 22
+     - 22
+     - 12
+     - 14
+     - 17
+     - 22
+   * - 3
+     - 22
+     - 22
+     - 16
+     - 18
+     - 23
+     - 33
+   * - 4
+     - 22
+     - 22
+     - 24
+     - 26
+     - 35
+     - 55
+   * - 5
+     - 22
+     - 30
+     - 40
+     - 42
+     - 59
+     - 99
+   * - 6
+     - 30
+     - 46
+     - 72
+     - 74
+     - 107
+     - 187
+   * - 7
+     - 46
+     - 78
+     - 136
+     - 138
+     - 203
+     - 363
+   * - 8
+     - 78
+     - 142
+     - 264
+     - 266
+     - 395
+     - 715
+   * - 9
+     - 142
+     - 270
+     - 520
+     - 522
+     - 779
+     - 1,419
+   * - 10
+     - 270
+     - 526
+     - 1,032
+     - 1,034
+     - 1,547
+     - 2,827
+
+The formulas hold below logn 2 as well. At logn 1 ``NTRU_FWD`` takes 20
+cycles and ``NTRU_INV`` 41, at logn 0 ``NTRU_INV`` takes 22, and the pointwise
+products take 22 at both.
+
 The testbench checks the cycle count of every command against these figures,
-at logn 2 to 8 in ``make test-ntru`` and at logn 9 and 10 in
-``make test-ntru-slow``. The RESIDUE column gives 8 G, to which the fixed 18
-cycles are added once. At logn 10 a transform uses 94 % of the two lanes. At
+at logn 0 to 8 in ``make test-ntru`` and at logn 0 to 4, 9 and 10 in
+``make test-ntru-slow``. ``make test-ntru`` also runs the transforms, the
+pairings and the approximations at logn 1 and the inverse and the pointwise
+products at logn 0. An approximation is counted only when run with
+``f64_ready`` held high, and each is run again with random stalls, where only
+the values are checked. ``make formal-ntru`` proves, unbounded at logn 1 and
+2, the latency of ``NTRU_NORM`` and ``NTRU_LIFT`` with the other NTT
+operations, and for ``NTRU_APPROX`` at every word count the n beats with
+``last`` on the last, a timing that no memory data changes under any pattern
+of ``f64_ready``, and the latency of the table while ``f64_ready`` stays
+high. At logn 10 a transform uses 94 % of the two lanes. At
 small n the drain of each pass dominates (80 butterflies in 116 cycles at
-logn 5), and a conversion round still takes 8 cycles below n = 16.
+logn 5).
+
+The widest conversions of the schedule fall at the deep depths, at 1 to 16
+coefficients. The table gives them for one polynomial at the residue word
+count (the larger of the f, g words and the F, G words of the depth) and the
+prime count (the larger of the f, g primes and the lifted primes) of
+doc/falcon_math.rst, from the formulas above. A solve converts two
+polynomials at each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 10 18 10 34
+
+   * - Solve logn
+     - Degree
+     - W
+     - ``NTRU_RESIDUE``
+     - K
+     - K CRT steps and ``NTRU_CENTER``
+   * - 9
+     - 1
+     - 106
+     - 138
+     - 106
+     - 25,209
+   * - 9
+     - 2
+     - 54
+     - 122
+     - 159
+     - 52,576
+   * - 9
+     - 4
+     - 28
+     - 106
+     - 80
+     - 18,803
+   * - 9
+     - 8
+     - 14
+     - 90
+     - 41
+     - 9,238
+   * - 9
+     - 16
+     - 8
+     - 82
+     - 22
+     - 4,814
+   * - 10
+     - 1
+     - 209
+     - 194
+     - 209
+     - 77,134
+   * - 10
+     - 2
+     - 105
+     - 178
+     - 314
+     - 177,121
+   * - 10
+     - 4
+     - 54
+     - 162
+     - 158
+     - 61,949
+   * - 10
+     - 8
+     - 28
+     - 146
+     - 80
+     - 30,563
+   * - 10
+     - 16
+     - 14
+     - 130
+     - 41
+     - 15,188
 
 Extended GCD
 ~~~~~~~~~~~~
@@ -1354,13 +1975,26 @@ sequencer is idle and ``cmd_ready`` is high in the cycle after the flush, no
 ``done_valid`` is raised, the groups in flight are dropped and no memory
 request is issued after the flush cycle. A write requested in the flush
 cycle itself completes. Each sequencer clears its registers that can hold a
-residue or a word (read, hold, result and write buffers, and in
-``rf_ntru_conv`` the mixed-radix digits, the G values, TW[0], the product row
-and the carries and signs of the word units) in every idle cycle, so in the
-cycle after the flush. The lane pipelines and the delay stages of the word
-units run on and hold operand values for at most 8 more cycles, then only
-zeros. No lane register therefore holds a residue 9 cycles after the flush.
+residue or a word (read, hold, result and write buffers, in
+``rf_ntru_conv`` the mixed-radix digits, the G values, the fold weights, TW[0], the product row
+and the carries and signs of the word units, and in ``rf_ntru_msub`` the
+signs and words of k, the rows of f, b and y, the multiplier operands, the
+sums, digits, carries, borrows and the result row) in every idle cycle, so in
+the cycle after the flush. The lane pipelines, the delay stages of the word
+units and the four stages of the ``rf_ntru_msub`` multipliers run on and
+hold operand values for at most 8 more cycles, then only zeros. No lane register therefore holds a residue 9 cycles after the flush.
 The memory contents are left for the F wipe.
+
+A flush also stops ``NTRU_APPROX`` and ``NTRU_CLEAR``. A beat on the stream
+in the flush cycle can still be taken, and none follows. ``rf_ntru_approx``
+clears its windows, row buffer, rounding stages and output register in every
+idle cycle, and empties and zeroes its row FIFO. A clear cut off by a flush
+leaves the later rows as they were, so the wipe must then start
+``NTRU_CLEAR`` again. The clear writes rows 4k to 4k + 3 in the cycle k + 1
+after its command. Its last cycle reads rows 0 to 3, which are zero by then,
+because the read register of each bank still holds the last row read before
+the clear, and from the cycle after ``done_valid`` every bank register holds
+zero.
 
 A ``kill`` of ``rf_ntru_gcd`` leaves the unit idle in the next cycle, with no
 memory request, no RAM write and no ``done`` (asserted, and proved by
@@ -1376,6 +2010,412 @@ at ``MAX_LOGN`` 10 and 108 at ``MAX_LOGN`` 9. The wipe must run after every
 A kill during a wipe leaves it incomplete, so a wipe must then be started
 again.
 
+Solver top
+~~~~~~~~~~
+
+``rf_ntru`` connects four units. ``u_ctrl`` (``rf_ntru_ctrl``) runs the
+solve, ``u_core`` (``rf_ntru_core``) holds the solver memory and runs the
+operations, ``u_gcd`` (``rf_ntru_gcd``) finds the cofactors of the
+resultants, and ``u_babai`` (``rf_ntru_babai``) runs the reduction of one
+depth. The controller drives the command port and the row port of the core.
+While a reduction runs it hands both ports to ``rf_ntru_babai``, which also
+owns the pass port and the work memory of ``rf_fft``. The binary64 stream of
+``NTRU_APPROX`` goes from the core straight to the ``f64`` port, and the
+rounded factors return on the ``k`` port to ``rf_ntru_babai``. The types of
+``rf_pkg`` are type parameters, and ``CFG`` sets ``MAX_LOGN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Abandons the solve, the read or the wipe (Solve cycles)
+   * - ``wipe``, ``wipe_done``
+     - in, out
+     - Starts a wipe while the solver is idle and no solve is offered.
+       ``wipe_done`` pulses once the solver memory, the RAMs of
+       ``rf_ntru_gcd`` and the controller registers are clear.
+   * - ``busy``
+     - out
+     - A solve, a read or a wipe runs
+   * - ``solve_valid``, ``solve_ready``, ``solve_cmd``
+     - in, out, in
+     - Solve command (``rf_solve_cmd_t``, logn and tag), taken only while
+       idle
+   * - ``small_in_valid``, ``small_in_ready``, ``small_in``
+     - in, out, in
+     - f then g after the command, n coefficients each from coefficient 0,
+       ``last`` on coefficient n - 1 of g (``rf_small_beat_t``)
+   * - ``solve_done_valid``, ``solve_done``
+     - out
+     - One pulse a solve with the result and the tag (``rf_solve_done_t``)
+   * - ``read_valid``, ``read_ready``
+     - in, out
+     - Starts a read of F and G after a solve that ended ``RF_SOLVE_OK``,
+       as often as asked until the next solve or a wipe
+   * - ``small_out_valid``, ``small_out_ready``, ``small_out``
+     - out, in, out
+     - F then G, n coefficients each, ``last`` on coefficient n - 1 of G
+   * - ``prime_req_valid``, ``prime_req``, ``prime``
+     - out, out, in
+     - Prime of the table by index, returned two cycles after the request
+   * - ``sched_req_valid``, ``sched_req``, ``sched``
+     - out, out, in
+     - Schedule row of a depth at the solve's logn, two cycles after the
+       request
+   * - ``pass_valid``, ``pass_ready``, ``pass_cmd``, ``pass_done_valid``,
+       ``pass_done``
+     - out, in, out, in, in
+     - ``rf_fft`` passes of the reduction
+   * - ``f64_valid``, ``f64_ready``, ``f64``
+     - out, in, out
+     - Approximations into ``RF_PASS_LOAD_F64``
+   * - ``k_valid``, ``k_ready``, ``k``
+     - in, out, in
+     - Rounded factors out of ``RF_PASS_STORE_K``
+   * - ``trace_valid``, ``trace``
+     - out
+     - Checkpoint for the testbench (``rf_ntru_trace_t``): kind, depth,
+       step, the base rows of the two values and their word count
+
+A trace pulse comes once a value is complete in the memory. The controller
+raises ``TRACE_FG`` for f and g of each depth every time they are formed,
+``TRACE_FG_TOP`` for F and G of depth logn and ``TRACE_LIFT`` for F and G of
+a depth after the lift. ``rf_ntru_babai`` raises ``TRACE_K`` and
+``TRACE_STEP``. No traced value is written again within 8 cycles of its pulse.
+
+Solver controller
+~~~~~~~~~~~~~~~~~
+
+``rf_ntru_ctrl`` runs one fixed sequence of steps for each logn. A step
+issues one core command and waits for its ``done_valid``, fetches a prime or
+two schedule rows, or runs a job on the row port. The steps, their order and
+their fields depend only on logn and the depth, so a solve takes the same
+cycles whatever its values until it ends. The sequence is:
+
+#. Intake. Four beats of f or g form a row, which is written through the row
+   port. f and g of depth 0 take one plane each at rows 0 and n/4.
+#. Descent steps 1 to logn (below).
+#. The gcd of Rf and Rg on ``rf_ntru_gcd``. A gcd other than 1 ends the
+   solve with ``RF_SOLVE_GCD``.
+#. F = q v and G = q u at degree 1, and their bound check.
+#. Ascent depths logn - 1 down to 0, each a lift and a reduction.
+#. The range check of F and G of depth 0, and ``solve_done``.
+
+A descent step to depth e works on the K = "f, g primes" of depth e, with
+f and g of depth e - 1 (degree M, W words) as its source. For each prime j
+it fetches the prime, builds the twiddle table of degree M (at least 4),
+and then for f and for g runs ``NTRU_RESIDUE`` of the W source planes into a
+scratch plane, ``NTRU_FWD``, ``NTRU_NORM`` into plane j of the residue block
+of the value, and ``NTRU_INV`` of that plane at degree M/2. It then runs the
+CRT steps 0 to K - 1 over each block in place, with two product vectors
+taken in turn, and ``NTRU_CENTER`` in place at the upper "f, g bits" of depth
+e. f and g of depth e are therefore the first planes of the two residue
+blocks. A coefficient outside the bound ends the solve with
+``RF_SOLVE_SIZE`` after the step.
+
+The scale of every inverse transform is R^2 / m mod p for degree m, the
+Montgomery form of R / m. It removes the 1/m of the transform and the R^-1
+that the pairing (``NTRU_NORM`` or ``NTRU_LIFT``) leaves in each point. The
+controller forms it while the twiddle table is built, from prime word 2
+(R^2) by logm Montgomery products with prime word 7 (R / 2) on a
+``rf_ntru_mont`` of its own, 7 cycles a product.
+
+Rf and Rg are W planes of degree 1, word 0 of W consecutive rows. The
+controller serves each word request of ``rf_ntru_gcd`` on the row port in its
+cycle: a read returns bits 30 to 0 of word 0 two cycles later, which is the
+unit's ``MEM_LATENCY`` of 2, and a write of u or v fills word 0 of a row and
+writes 0 into the other words. u and v take the rows of Rf and Rg, because
+the unit reads its inputs in its first 2W cycles and writes its results in
+its last. The controller then writes zero rows for F and G of depth logn
+and the two planes of -q (2^31 - 12289, then all ones), and runs
+``NTRU_MSUB`` at logn 0 twice, F = 0 - (-q) v and G = 0 - (-q) u, with the
+"F, G bits" of depth logn as the bound.
+
+An ascent depth d of degree m works on the K = "lifted primes" of depth d.
+It fetches schedule rows d and d + 1 and, below depth logn - 1, copies F and
+G of depth d + 1 to the rows that the map gives them for depth d and runs
+the descent steps 1 to d again (Memory map). The lift of F then runs, for
+each prime j:
+
+#. Prime fetch and the twiddle table of degree m. From degree 8 the table is
+   built in plane j of the F block, and below it in two rows of its own.
+#. ``NTRU_RESIDUE`` of F' into plane A of degree m/2 and ``NTRU_FWD`` of A
+   (left out at degree 1).
+#. ``NTRU_RESIDUE`` of g of depth d into plane B of degree m and
+   ``NTRU_FWD`` of B.
+#. ``NTRU_LIFT`` of A and B into plane j. From degree 8 the table is built
+   again in B, which the lift has used up.
+#. ``NTRU_INV`` of plane j at degree m.
+
+The CRT steps and ``NTRU_CENTER`` at the lifted bits follow in place, and
+the lift of G with G' and f repeats the same steps. The table is built in
+the plane that the lift overwrites because the lift of depth 0 at logn 10
+must fit next to f, g and the two blocks of F and G (6,144 words), which
+leaves no room for a table of its own. The second build costs one
+``NTRU_TWIDDLE`` a prime. A coefficient outside the lifted bits ends the
+solve with ``RF_SOLVE_SIZE``. Otherwise the controller starts
+``rf_ntru_babai`` with the rows of f, g, F and G and of two planes for k,
+and the schedule fields of the depth, and hands it the core ports. A result
+of ``RF_SOLVE_SIZE`` or ``RF_SOLVE_REDUCTION`` ends the solve with that
+result. F and G of depth d are then the first "F, G words" planes of their
+blocks.
+
+After depth 0 the controller reads every row of F and G of depth 0 and takes
+bits 30 to 0 of each word as a signed value. A value outside [-127, 127]
+ends the solve with ``RF_SOLVE_RANGE``. Every rejection ends the solve at
+the end of the step that found it, with ``solve_done`` in the next cycle.
+A read streams bits 15 to 0 of each word of F and then G.
+
+The row port carries one request a cycle, and only while the core runs no
+operation (asserted). Its jobs are the intake, the gcd words, the fill of the
+zero rows and -q (one row a cycle), the copy of F and G (a read every other
+cycle, written three cycles later, two cycles a row), the range check (one
+read a cycle) and the output stream. The controller asserts that every
+schedule row that ``rf_const`` returns equals the copy of the schedule in
+the memory map package, and that the word count of the gcd unit equals the
+"f, g words" of depth logn.
+
+Memory map
+~~~~~~~~~~
+
+The rows of every value are fixed per logn and depth by the constant
+package ``rf_ntru_map_pkg``, which ``scripts/ntru_map.py`` generates from the
+schedule of ``rfmodel.schedule``. The generator places each region at the
+lowest row that is a multiple of its plane size (4 rows for the product
+vectors) and overlaps no region live at the same time, places F' and G' of
+each ascent depth from the top of the memory, and stops when a region does
+not fit. It plans logn 9 and below within 1,024 rows, so one table serves
+``MAX_LOGN`` 9 and 10. The package also holds the schedule rows (checked
+against ``rf_const``) and the peak of each logn.
+
+f and g of depth 0 stay in the memory for the whole solve, and of the other
+depths only those that the current step needs. The first descent runs to
+depth logn, and its f and g of depth logn - 1 stay in place through the gcd
+for the lift of depth logn - 1. Every other depth d of the ascent from
+logn - 2 down to 1 runs descent steps 1 to d again before its lift, with F'
+and G' of the depth already moved to the top of the memory. Depth 0 uses f
+and g of depth 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 36
+
+   * - Region
+     - Size
+     - Live
+   * - f and g of depth 0
+     - n/4 rows each, at rows 0 and n/4
+     - the whole solve
+   * - Residue blocks of descent step e
+     - "f, g primes" planes of degree n/2^e, one block for f and one for g
+     - from step e until f and g of depth e are last read
+   * - Twiddle table and scratch plane of step e
+     - a plane of degree n/2^(e-1) each
+     - the prime loop of step e
+   * - Product vectors
+     - two of ceil(K/4) rows
+     - the CRT steps
+   * - u and v
+     - W rows each, on Rf and Rg
+     - gcd to F = q v
+   * - -q
+     - 2 rows
+     - F = q v and G = q u
+   * - F' and G'
+     - "F, G words" of depth d + 1 planes of degree m/2
+     - from the copy to the lift of depth d
+   * - F and G blocks of depth d
+     - "lifted primes" planes of degree m each
+     - from the lift to the copy of depth d - 1
+   * - A and B
+     - a plane of degree m/2 and a plane of degree m
+     - the lift, inside the G block while F is lifted
+   * - k
+     - two planes of degree m
+     - the reduction of depth d
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - logn
+     - Peak held at once
+     - Capacity
+   * - 9
+     - 1,024 rows (4,096 words)
+     - 1,024 rows at ``MAX_LOGN`` 9, 2,048 at 10
+   * - 10
+     - 2,048 rows (8,192 words)
+     - 2,048 rows
+
+The peak is the largest sum of the regions live at one time, from
+``python3 scripts/ntru_map.py --report``. The twiddle table is counted.
+
+Solve cycles
+~~~~~~~~~~~~
+
+Each step of the controller has a fixed cost, and ``rf_ntru_solve_pkg``
+adds them up from ``op_cycles`` and the schedule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Step
+     - Cycles
+   * - Core command
+     - ``op_cycles`` + 1 (issued in the cycle after the previous done)
+   * - Prime fetch
+     - 3
+   * - Fetch of two schedule rows
+     - 4
+   * - Trace at the end of a descent step, of F and G of depth logn and of
+       a lift
+     - 1
+   * - gcd
+     - ``gcd_latency(W, 2)`` + 1
+   * - Zero rows and -q
+     - 2 W_FG + 3, W_FG the "F, G words" of depth logn
+   * - Copy of F and G
+     - 4 R + 3, R rows each
+   * - Range check
+     - 2 (n/4) + 4
+   * - ``solve_done``
+     - 1
+
+``solve_cycles(logn)`` counts a solve from the cycle after the last beat of
+g to ``solve_done``, without the cycles from the start of each reduction to
+its done, and ``gcd_end_cycles(logn)`` counts a solve that ends at the gcd.
+``rf_ntru_ctrl`` asserts both for every solve, and the cycles of every
+descent step, of the gcd with F and G of depth logn, of each schedule fetch
+and copy of the ascent, of each lift and of the final check. The phases below are the
+controller's, from the trace pulses that end them. "Descent" runs from the
+last beat of g to the trace of f and g of depth logn, "gcd" to the trace of
+F and G of depth logn, "first lift" to the trace of the lift of depth
+logn - 1, and "final" from the done of the last reduction to
+``solve_done``. "Solve" adds the reductions, whose cycles are those of
+``rf_ntru_babai``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 12 14 14 10 14 14
+
+   * - logn
+     - Descent
+     - gcd
+     - First lift
+     - ``solve_cycles``
+     - Final
+     - Reductions
+     - Solve
+   * - 2
+     - 1,423
+     - 628
+     - 2,003
+     - 5,617
+     - 7
+     - 2,887 to 2,888
+     - 8,504 to 8,505
+   * - 3
+     - 3,000
+     - 816
+     - 2,805
+     - 11,895
+     - 9
+     - 5,918 to 5,919
+     - 17,813 to 17,814
+   * - 4
+     - 5,861
+     - 1,192
+     - 5,435
+     - 24,414
+     - 13
+     - 10,609 to 10,610
+     - 35,023 to 35,024
+   * - 5
+     - 9,646
+     - 1,756
+     - 10,133
+     - 46,246
+     - 21
+     - 20,172 to 20,173
+     - 66,418 to 66,419
+   * - 6
+     - 20,393
+     - 3,022
+     - 21,129
+     - 94,329
+     - 37
+     - 42,910 to 42,911
+     - 137,239 to 137,240
+   * - 7
+     - 42,860
+     - 6,664
+     - 46,049
+     - 202,795
+     - 69
+     - 105,122 to 105,123
+     - 307,917 to 307,918
+   * - 8
+     - 93,967
+     - 20,714
+     - 105,537
+     - 456,796
+     - 133
+     - 301,039 to 301,040
+     - 757,835 to 757,836
+   * - 9
+     - 219,062
+     - 72,212
+     - 257,163
+     - 1,091,530
+     - 261
+     - not measured
+     - not measured
+   * - 10
+     - 565,331
+     - 266,278
+     - 724,769
+     - 2,905,801
+     - 517
+     - not measured
+     - not measured
+
+The lift of a depth d below logn - 1 takes 4 + ``move_cycles`` +
+``descent_cycles(logn, d)`` + ``lift_cycles``, counted from the done of the
+reduction of depth d + 1. At logn 2 to 8 these are the figures of
+``rf_ntru_solve_pkg``, which ``make test-ntru-solve`` measured for every
+phase of every solve, and the solve column gives its measured totals in
+two runs, before and after the last merge of ``rf_ntru_babai``, which
+changed single reductions at logn 6, 7 and 8 by one cycle. At logn 9 and 10 the controller's figures are those of the
+package, not yet measured. A solve that ends at
+the gcd takes ``gcd_end_cycles``, 1,952 cycles at logn 2, 290,135 at logn 9
+and 829,440 at logn 10. A reduction of one depth can take one cycle more in
+one solve than in another (known issue).
+
+A wipe runs ``NTRU_CLEAR`` and the wipe of ``rf_ntru_gcd`` side by side and
+pulses ``wipe_done`` max(``op_cycles(NTRU_CLEAR)``,
+``gcd_wipe_latency``) + 2 cycles after the cycle in which ``wipe`` is
+sampled high, 516 cycles at ``MAX_LOGN`` 10 and 260 at 9
+(``wipe_cycles``, asserted). The controller clears its schedule rows, map
+rows, prime, scale and CRT registers in every idle cycle and in the wipe,
+and the row-port engine clears its buffers whenever no job runs. Only the
+rows of F and G of depth 0 and the flag that allows a read are kept after a
+solve, until the next solve or a wipe.
+
+A ``flush`` idles the controller, the core, ``rf_ntru_gcd`` (its kill) and
+``rf_ntru_babai`` at the next edge. No command, row request, gcd start or
+``solve_done`` follows the flush cycle, and the row-port engine drops its
+job and the responses still in flight. The lanes of the core hold operand
+values for at most 8 more cycles (Stopping and wiping), so nothing of the
+solve is left in a register 9 cycles after the flush. The memories are left
+for the wipe.
+
 Parts not yet built
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1383,50 +2423,43 @@ The following parts of the key generation exist only in this section and in
 the model:
 
 * ``rf_kgen`` and the whole flow of the job before and after the solve.
-* The multiply-subtract of a scaled small polynomial in ``rf_ntru``.
-* The binary64 approximations of the Babai reduction and their passes in
-  ``rf_fft``.
-* The solver controller that runs the schedule of doc/falcon_math.rst over
-  the operations above, fetches primes and schedule rows from ``rf_const``
-  and forms the per-prime constants such as the 1/n scale.
-* The connection of ``rf_ntru_gcd`` to the solver memory.
-* A command that runs several primes or polynomials in one pass or round,
-  which the budget below needs at small degrees.
-* The hook of both units into the F wipe. The plan clears one row of every
-  bank of the solver memory a cycle, 2^(MAX_LOGN+1) / 4 cycles (512 at
-  ``MAX_LOGN`` 10), beside the NTT clears, so the wipe after a job keeps its
-  length, and runs the wipe of ``rf_ntru_gcd`` in parallel.
+* The start of the wipe of ``rf_ntru`` from the F wipe. The wipe itself is
+  built (Solve cycles).
 * The instantiation of ``rf_ntru`` and ``rf_ntru_gcd`` in the engine and the
   ``KEYGEN`` opcode, which completes ``INVALID``.
 
-On an abort or a ``ZEROIZE`` that cuts the job off, the solver controller is
-planned to flush ``rf_ntru`` and kill ``rf_ntru_gcd`` rather than wait for the
-end of an operation. Their safe points, 9 cycles and 1 cycle after the
-request, lie well inside the 2^(MAX_LOGN+2) cycles that doc/interface.rst
-states for the solver, and the stores are then left to the F wipe.
+On an abort or a ``ZEROIZE`` that cuts the job off, ``rf_kgen`` is planned
+to flush ``rf_ntru`` rather than wait for the end of a step. Its safe point,
+9 cycles after the request (Solve cycles), lies well inside the
+2^(MAX_LOGN+2) cycles that doc/interface.rst states for the solver, and the
+stores are then left to the F wipe.
 
 Solve budget
 ~~~~~~~~~~~~
 
 The figures below are derived, not measured. They take the lane operation
-counts of the schedule in doc/falcon_math.rst (printed by the model's
-schedule module), the NTT and pointwise timing above for every transform of
-every prime, two lane operations a cycle for the other steps, and rf_fft
-passes of (n/4) log2 n cycles on two pipes plus 40 cycles each. The phases
-are added without overlap. A failed gcd, one in five, costs the descent and
-the GCD, which adds a quarter of their cycles to the solve of a key. The
-schedule counts 1,484,292 lane operations at logn 9 and 4,900,189 at logn
-10 besides the GCD, or 0.74 and 2.45 million cycles at two lanes in full
-use. The GCD row is the measured latency of ``rf_ntru_gcd``.
+counts of the schedule in doc/falcon_math.rst (printed by the model's schedule
+module), the NTT and pointwise timing above for every transform of every
+prime, the latency above for every residue, CRT step and centering command,
+two lane operations a cycle for the other steps, and rf_fft passes of (n/4)
+log2 n cycles on two pipes plus 40 cycles each. The twiddle build of each
+prime is not counted. The phases are added without overlap. A failed gcd, one
+in five, costs the descent and the GCD, which adds a quarter of their cycles
+to the solve of a key. The schedule counts 1,484,292 lane operations at logn 9
+and 4,900,189 at logn 10 besides the GCD, or 0.74 and 2.45 million cycles at
+two lanes in full use. The GCD row is the measured latency of ``rf_ntru_gcd``. The row of
+the reduction products is the latency of the two ``NTRU_MSUB`` commands of
+every step (Multiply-subtract schedule).
 
-The derivation assumes that the conversions keep both lanes full, which holds
-from degree 16. At small degrees a conversion round uses only 2 of its 16
-lane slots. One CRT of a polynomial of degree 2 over 314 primes, as at depth 9
-of logn 10, then takes 8 K (K + 3) + 18 (K + 1) = 801,974 cycles with
-K = 314 (derived from the latency formula above), and a residue command
-serves one prime at a time. The budget therefore needs a batched command
-that runs several primes or polynomials in one round, which is not yet
-built.
+The descent to depth d takes two residue commands a prime (of f_(d-1) and
+g_(d-1)) and the K steps and the centering of f_d and of g_d. The lift of
+depth d takes four residue commands a lifted prime (of F', G', f_d and g_d)
+and the steps and the centering of F and of G. Below degree 16 these commands
+leave part of the lanes idle, and they make most of the cost of the deep
+depths. The lift of depth 9 at logn 10 converts F and G of degree 2 over 314
+primes in 354,242 cycles and runs 1,256 residue commands of 178 and 194
+cycles, 587,858 cycles in all against 52,752 for its transforms and
+pointwise products.
 
 .. list-table::
    :header-rows: 1
@@ -1437,25 +2470,25 @@ built.
      - logn 10
      - Basis
    * - Descent to the resultants
-     - 95,000
-     - 278,000
+     - 179,000
+     - 486,000
      - f, g primes per depth
    * - Descent repeated before each depth of the ascent
-     - 214,000
-     - 563,000
+     - 270,000
+     - 690,000
      - keeps two depths in memory
    * - Extended GCD of the resultants
      - 71,000
      - 264,000
      - 306 and 603 rounds
    * - Lift of F and G, depth by depth
-     - 311,000
-     - 952,000
+     - 475,000
+     - 1,337,000
      - lifted primes per depth
    * - Reduction products k f and k g
-     - 351,000
-     - 1,067,000
-     - 297 and 564 steps
+     - 835,000
+     - 3,269,000
+     - ``NTRU_MSUB`` latency, 297 and 564 steps
    * - Approximations
      - 25,000
      - 54,000
@@ -1465,12 +2498,12 @@ built.
      - 137,000
      - 909 and 1,712 passes
    * - Failed gcd share
-     - 42,000
-     - 136,000
+     - 62,000
+     - 188,000
      - one in five
    * - NTRU solve (budget)
-     - 1,175,000 (2,800,000)
-     - 3,452,000 (7,000,000)
+     - 1,983,000 (2,800,000)
+     - 6,425,000 (7,000,000)
      -
 
 The other phases of a ``KEYGEN`` are budgeted as below, with the derived
@@ -1498,8 +2531,8 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 410,000 (700,000)
      - 26 and 42 candidates
    * - NTRU solve
-     - 1,175,000 (2,800,000)
-     - 3,452,000 (7,000,000)
+     - 1,983,000 (2,800,000)
+     - 6,425,000 (7,000,000)
      - table above
    * - Expansion as ``LOAD_KEY``
      - not derived (230,000)
@@ -1510,8 +2543,8 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 3,300 (4,000)
      - inverse NTT mod q, 2n and 8n bytes written
    * - ``KEYGEN`` (target)
-     - 1,574,000 with the expansion budget (4,000,000)
-     - 4,313,000 (10,000,000)
+     - 2,382,000 with the expansion budget (4,000,000)
+     - 7,286,000 (10,000,000)
      - mean over 20 fixed TRNG seeds
 
 Build parameters

@@ -131,8 +131,9 @@ probe reads the flop model of the RAM wrappers and does not build with
        rf_fpu, are zero.
    * - ``fft_registers_zero``
      - The row buffers of the feed and operand FIFOs, the region write FIFO,
-       the held divider request, the write-back, delayed and half rows and
-       the leaf response register of rf_fft are zero.
+       the held divider request, the write-back, delayed and half rows, the
+       leaf response register, and the sum register and adder stages of the
+       feeder of rf_fft are zero.
    * - ``norm_zero``
      - The squared-norm accumulator of rf_sign, its square and magnitude
        stages and its flags are zero.
@@ -195,7 +196,14 @@ Unit tests
      - Every pass command against ``rfmodel.fpmath`` at one and two pipes.
        FFT, inverse FFT, split and merge at logn 2 to 10, pointwise passes,
        LDL and leaf normalization at logn 1 to 9, coefficient streams, and
-       key-region and constant operands. Dependent passes back to back,
+       key-region and constant operands. The key generation passes at logn 1
+       to 10, each with its ``done.flag``: the binary64 stream with signed
+       zeros, infinities and NaN payloads, divisions by zero, the rounding of
+       factors on both sides of and exactly at 2^31 - 1, with infinities and
+       NaN, Gram-Schmidt sums of candidates on either side of ``GS_BOUND``
+       compared at, just above and just below the sum, and one reduction step
+       issued back to back. The flag of one pass is not carried to the next,
+       and a flush during a sum is followed by the sum again. Dependent passes back to back,
        leaf-port traffic during a logn 10 FFT, also leaf reads back to back
        of which some must wait long enough to be granted ahead of the pass
        reads, a flush in mid-pass, a flush while key-region reads are
@@ -374,9 +382,43 @@ Unit tests
        flag set), in place and over its own residues. A flush in
        mid-operation at logn 8 and 2, and in the middle of a residue command
        at logn 8 with the cleared registers checked two cycles later and the
-       command run again. The cycle count of every command against
-       ``op_cycles``. 316 operations. Expected values come from Python
-       integers in the generator, which forms the prime list again.
+       command run again. The transforms and pointwise products at logn 1,
+       and the inverse and pointwise products at logn 0. The field norm and
+       lift pairings at logn 1 to 8, apart and in place, with the pairings
+       checked in the generator against the norm and lift of polynomials
+       evaluated directly up to logn 6. The approximation stream at logn 1 to
+       8 for the word counts and bounds of the schedule at each degree and
+       for W = 1, 2, 9, 10, 11 and 314 where they fit, with exact ties and
+       near-ties of the rounding, a sticky bit below the three-word window,
+       negative values with zero low words, the extremes and bit 31 set at
+       random, each run with ready held high and again with ready dropped at
+       random, every beat checked against ``rfmodel.keygen.approximate``, and
+       a stream cut off by a flush and run again. The memory clear cut off by
+       a flush (the top rows still hold their pattern) and then run whole,
+       with every row read back as zero. The cycle count of every command
+       against ``op_cycles``, for an approximation only when run with ready
+       held high. ``NTRU_MSUB`` and ``NTRU_SUBSH`` (``cases_msub.py``) at
+       logn 0 to 8 with the word counts, shifts and bounds of the first,
+       middle and last reduction step of each depth of that degree at logn 9
+       and 10: results inside the bound with the edges -2^B and 2^B - 1, one
+       coefficient just outside it, and y, k and f at full width (k up to
+       2^31 - 1 in magnitude, both signs), where the product may leave the
+       words of y. Degree 1 and 2 with 209 words, the shift 9,700 on 314
+       words, operands on random rows, noise in the unused words of planes
+       below degree 4 that must survive, and k read back unchanged. Flushes
+       of an ``NTRU_MSUB`` in its setup (logn 0), its load of k (logn 5),
+       its slots (logn 4) and its drain (logn 2), each with the cleared
+       registers checked and followed by the operation run whole and an
+       ``NTRU_SUBSH`` right after it. From ``cases_conv.py``, for each logn 2
+       to 8 and each degree of its schedule up to 16 coefficients (commands
+       at logn 0 to 4): the residues at the largest word count of the depth,
+       and the CRT steps at the largest prime count with the centering at
+       the bound of the depth (all values fit) and at a bound up to 70 bits
+       lower with values over it (size flag set), on bases that are not
+       multiples of four rows, in place and over their own residues. The
+       cycle count of every command against ``op_cycles``. NOPS1 operations.
+       Expected values come from Python integers in the generator, which
+       forms the prime list and the reduction steps again.
      - passes
    * - ``rf_ntru``
      - ``test-ntru-slow``
@@ -384,7 +426,14 @@ Unit tests
        of 1 and 3 words, CRT of 2 and 3 primes with the centering), K = 40 at
        logn 2, K = 24 at logn 5, and the widest values of the schedule at
        logn 2: residues of 209 words and a CRT of 314 primes centered at
-       B = 9706 (W = 314) over its own residues. 444 operations.
+       B = 9706 (W = 314) over its own residues. The pairings and the
+       approximations at logn 9 and 10 for the word counts of the schedule
+       that fit the memory, and the memory clear. ``NTRU_MSUB`` at the first
+       and last reduction step of degree 512 (logn 9 and 10) and 1024, within
+       the bound and at full width, and ``NTRU_SUBSH``. The cases of
+       ``cases_conv.py`` at the schedules of logn 9 and 10, up to residues of
+       209 words at degree 1 and a CRT of 314 primes at degree 2. 2,952
+       operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd``
@@ -439,6 +488,52 @@ Unit tests
        depth 9 gives factors out of range at step 10 instead of a size
        reject. 25 runs.
      - passes (``make test-slow``)
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl``
+     - Two keys a logn at logn 2 to 7 from ``rfmodel.keygen``, f and g fed
+       with random gaps for one key of each logn, on stand-ins of the core,
+       ``rf_ntru_gcd`` and ``rf_ntru_babai`` that keep ``op_cycles``,
+       ``gcd_latency`` and a fixed reduction time and log every command, row
+       write, row job, start and trace pulse. ``ctrl_check.py`` replays the
+       log on a model of the solver memory with the operations as
+       documented (transforms by direct evaluation, pairings, residues, CRT
+       steps, centering, multiply-subtract), the gcd by
+       ``rfmodel.keygen.bezout`` and each reduction by
+       ``rfmodel.keygen.reduce``. It checks the twiddle table under every
+       transform, the prime, constant and product vector of every CRT step,
+       the scale of every inverse transform and the schedule fields of every
+       reduction start, and compares every traced value, the result and the
+       final F and G with ``rfmodel.keygen.solve``. The controller asserts
+       its cycle counts against the stand-ins. Two reads of F and G with a
+       random ready and a wipe follow each solve. A third key of each logn
+       is cut off by a flush at a random cycle of its first 4,000 after the
+       intake, after which the controller and the stand-ins must stay idle
+       for 20 cycles and a wipe must complete. The stand-in core reads
+       rows back as zero, so the copies of F and G are replayed from the
+       logged job and the range check always passes in this test.
+     - passes
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl-slow``
+     - One key each at logn 8, 9 and 10, with the checks of
+       ``test-ntru-ctrl`` and no flush.
+     - passes (``make test-slow``)
+   * - ``rf_ntru`` (solver top)
+     - ``test-ntru-solve``
+     - Keys that solve at logn 2 to 8, the rejections for
+       ``gcd`` and ``FG range`` at logn 2 and a ``size`` rejection in the
+       descent from crafted inputs, a ``reduction`` rejection at logn 8,
+       with every value of the solve, the
+       result, F and G, the wipe and the phase cycle counts (Solve
+       testbench below).
+     - fails: every value, result and wipe matches, but the phase cycle
+       counts are not yet typed into the generator, and some reductions
+       vary by one cycle (known issue)
+   * - ``rf_ntru`` (solver top)
+     - ``test-ntru-solve-slow``
+     - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,
+       and the rejections for ``gcd`` and ``reduction`` at logn 10, with the
+       checks of ``test-ntru-solve``.
+     - not run, no ``rf_ntru`` on this tree (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
@@ -530,6 +625,124 @@ A build with its logn 2 and 3 run took up to 102 seconds under a load of 15 to
 20 on eight cores, and ``make test-centers`` took 3 to 8.5 minutes for the six
 builds, depending on how much of each earlier build Verilator could reuse. The
 logn 9 runs of ``make test-centers-full`` took 78 to 149 seconds per build.
+
+Solve testbench
+~~~~~~~~~~~~~~~
+
+The solve testbench in ``dv/unit/ntru_solve`` runs whole NTRU solves on the
+solver top ``rf_ntru``. The pass port of ``rf_ntru`` drives an ``rf_fft``
+directly, as the F pass arbitration connects them, with an ``rf_fpu`` on its
+pipes. The approximation stream goes into the binary64 input of ``rf_fft``,
+and the coefficient output of ``rf_fft`` returns the rounded factors k. A
+model of ``rf_const`` serves the prime table, the schedule rows of the solve's
+logn and the FFT twiddles from files that ``gen_cases.py`` writes from the
+model's constant image. Every read returns its row two cycles after the
+request, and the ports carry all ones in every other cycle. A request to the
+key region port of ``rf_fft`` is an error.
+
+``gen_cases.py`` draws candidates as ``KEYGEN`` draws them, with the keygen
+stream, the base key table and the candidate checks of ``rfmodel.keygen``,
+from fixed seeds. Each candidate that passes the checks is solved by
+``rfmodel.keygen.solve`` with a kept trace. For a key the generator takes the
+accepted candidate of a ``KEYGEN`` stream and every candidate of that stream
+rejected inside the solve. It checks that the key equals the one of
+``rfmodel.keygen.generate`` and that f G - g F = q, with a schoolbook
+negacyclic product of its own. The rejections inside the solve were found by the
+generator's ``--search`` option, and their seed and candidate index are kept
+in the generator, which fails when the model gives another reason for them.
+
+The testbench sends the solve command and f and g with random gaps between
+the beats. At every trace pulse it reads the traced planes from the solver
+memory three cycles later, through the flop model of the four banks, and
+compares them with the model's values of that depth and step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Trace
+     - Words
+     - Model value
+   * - ``TRACE_FG``
+     - f, g words of the depth
+     - f_d and g_d, at every pulse of the depth (the descent runs again
+       before each depth of the ascent). All 32 bits of every word.
+   * - ``TRACE_FG_TOP``
+     - F, G words of depth logn
+     - F = q v and G = q u. Every depth from 1 to logn must have been traced
+       before.
+   * - ``TRACE_LIFT``
+     - lifted words
+     - F and G of the depth after the lift. All 32 bits of every word.
+   * - ``TRACE_K``
+     - 2
+     - k of the step, one polynomial, ``base_f`` equal to ``base_g``
+   * - ``TRACE_STEP``
+     - W_(t+1)
+     - F and G after step t
+
+Bits 30 to 0 of each word are compared, and bit 31 as well where the value
+comes from ``NTRU_CENTER``, which writes 0 into it in the lower words and the
+sign in the top word. A value that fails its bound is compared as its
+truncation to the traced words. Pulses other than ``TRACE_FG`` must follow the
+order of the model: ``TRACE_FG_TOP``, then for each depth of the ascent
+``TRACE_LIFT`` and ``TRACE_K`` and ``TRACE_STEP`` of each step from step 0.
+``trace.words`` must equal the word count of the table. A ``size`` rejection
+may end the trace with the value that failed or without it, and a
+``reduction`` rejection may trace the factors of the step that failed, which
+are not compared. The testbench reads the flop model of the banks, so it does
+not build with ``RF_ASAP7_MACROS``.
+
+After the completion the testbench checks the result code and the tag, reads
+F and G twice with random gaps on ``small_out_ready`` and compares them with
+the model, and then starts a wipe. Every row of the solver memory must read zero after ``wipe_done``,
+and every wipe must take the same number of cycles. Before the first case of
+each logn the testbench runs that case once and flushes the solver and
+``rf_fft`` 1 to 400 cycles after the last beat of g. The solver must be idle
+with ``solve_ready`` high in the cycle after the flush and must raise no
+completion, request, stream beat or trace pulse in the 40 cycles after it.
+A wipe follows, and the case then runs in full.
+
+The testbench times the phases of each solve from the last beat of g, using
+the trace pulses as marks: ``descent`` up to the first ``TRACE_FG`` of depth
+logn, ``gcd`` up to ``TRACE_FG_TOP``, ``lift_d`` up to ``TRACE_LIFT`` of depth
+d, ``reduce_d`` up to the ``TRACE_STEP`` of the last step of depth d,
+``final`` up to the completion, and ``solve`` for the whole. A phase that a
+rejection cuts short is not timed. Each phase must take the same number of
+cycles in every solve of a logn. The phases of the controller (``descent``,
+``gcd``, ``lift_d`` and ``final``) must also equal the counts that the
+controller documents, which the generator holds in ``DOCUMENTED_CYCLES``, and
+such a phase without a documented count is an error. ``rf_ntru_babai`` states
+no count for a whole depth, so ``reduce_d`` and ``solve`` are only checked
+for being the same in every solve. The testbench prints the counts of every
+phase per logn, and the cycles from the wipe cycle to ``wipe_done``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Target
+     - logn
+     - Cases
+   * - ``test-ntru-solve``
+     - 2 to 8
+     - Two keys a logn up to 6 and one at 7 and 8, a ``gcd`` and an
+       ``FG range`` rejection at logn 2, a ``reduction`` rejection at logn 8,
+       and a ``size`` rejection in the
+       descent at logn 2 from crafted inputs (f = 30000, -30000, 30000, 1
+       and g = 20000, 1, -20000, 20000)
+   * - ``test-ntru-solve-slow``
+     - 9 and 10
+     - One key a logn, a ``reduction`` rejection at logn 9, and a ``gcd``
+       and a ``reduction`` rejection at logn 10
+
+No drawn candidate was rejected for ``size`` anywhere in the solve, in
+20,000 candidates that passed the checks at each of logn 2, 3 and 4 and 400
+at each of logn 5 to 10, so the size checks after the lift and after a
+reduction step and the bound of F and G at depth logn are not reached. The
+crafted case reaches only the bound of the descent. In the same candidates a
+``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd`` rejection was
+found at every logn, and the one of logn 2 is used.
 
 Top-level tests
 ---------------
@@ -2454,18 +2667,26 @@ in Known issues.
      - ``formal-fifo``, unbounded (abc pdr)
      - passes
    * - F7
-     - ``rf_ntru_ntt``, ``rf_ntru_mont``, ``rf_ntru_conv``
+     - ``rf_ntru_ntt``, ``rf_ntru_mont``, ``rf_ntru_conv``,
+       ``rf_ntru_approx``
      - Two copies of a sequencer that share only the kind, logn 2 and timing
        of their commands, with free operands, addresses, primes, memory data
        and (for ``rf_ntru_conv``) lane results and bounds, keep ``done``,
        ready and busy equal, and ``done`` comes exactly ``op_cycles`` after
-       the command. The copies of ``rf_ntru_conv`` also share the word count
-       (1 to 3, or 0 to 3 for the twiddle build and a CRT step). Two
-       multipliers give their result exactly ``MONT_LATENCY`` cycles after
-       issue.
+       the command. The NTT operations include the pairings. The copies of
+       ``rf_ntru_conv`` also share the word count (1 to 3, or 0 to 3 for the
+       twiddle build and a CRT step), and a second harness runs them at logn
+       0 with 1 to 12 words (0 to 12 for a CRT step), without the twiddle
+       build. The copies of ``rf_ntru_approx`` share
+       any word count of at least 1 and a free stream ready, keep their
+       stream valid and ``last`` equal, give n beats with ``last`` on the
+       n-th, and take ``op_cycles`` when ready stayed high. The NTT and
+       approximation checks are repeated at logn 1. Two multipliers give
+       their result exactly ``MONT_LATENCY`` cycles after issue.
      - ``formal-ntru``. ``rf_ntru_ntt`` and ``rf_ntru_mont`` unbounded
-       (``prove``, abc pdr) and bounded to 80 cycles (``bmc``).
-       ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``)
+       (``prove``, ``prove1``, abc pdr) and bounded to 80 cycles (``bmc``).
+       ``rf_ntru_approx`` unbounded (``prove_approx``, ``prove_approx1``).
+       ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``, ``bmc_small``)
      - passes
    * - F8
      - ``rf_ntru_gcd``
@@ -2480,6 +2701,18 @@ in Known issues.
      - ``formal-ntru-gcd``. ``prove2`` and ``prove10`` (builds of
        ``MAX_LOGN`` 2 and 10) unbounded (k-induction at 3). ``latency2`` and
        ``latency3`` bounded (abc bmc3, 560 and 740 cycles)
+     - passes
+   * - F9
+     - ``rf_ntru_msub``
+     - Two copies that share the kind, logn 2, both word counts (1 to 511),
+       the shift and the timing of their commands, with free addresses,
+       bounds and memory data, keep ``done``, ready, busy and their read and
+       write requests equal, issue at most one memory request a cycle, and
+       ``done`` comes exactly ``op_cycles`` after the command. The harness
+       states the counters, the slot events and the result stage of each
+       copy as functions of the cycles since the command, and proves them
+       too.
+     - ``formal-ntru-msub``, unbounded (k-induction at 3)
      - passes
 
 The covers of each target are listed below with the cycle in which the cover
@@ -2567,6 +2800,10 @@ task reached them.
      - Each of the four conversions completes at logn 2
      - ``ntru`` ``cover_conv``, cycles 28 (residues), 36 (a CRT step and
        the centering) and 124 (twiddle build)
+   * - F9
+     - ``NTRU_MSUB`` and ``NTRU_SUBSH`` complete at logn 2
+     - ``ntru_msub`` ``cover``, cycles 43 (``NTRU_MSUB``) and 31
+       (``NTRU_SUBSH``)
 
 Induction was tried on every property at logn 2 and 3. These did not close:
 
@@ -2628,8 +2865,9 @@ Depths of the bounded proofs:
 * F7 for ``rf_ntru_ntt`` at 80 cycles, beyond the longest operation at logn 2
   (the inverse NTT, 60 cycles). The prove task covers it without a bound.
 * F7 for ``rf_ntru_conv`` at 130 cycles, beyond the longest conversion at
-  logn 2 (the twiddle build, 122 cycles), so every conversion started from
-  reset ends inside the bound. abc pdr did not decide the two-copy harness
+  logn 2 (the twiddle build, 122 cycles) and at logn 0 with up to 12 words (a
+  CRT step of 12 words, 123 cycles), so every conversion started from reset
+  ends inside the bound. abc pdr did not decide the two-copy harness
   of ``rf_ntru_conv`` reliably within the 900 s limit (doc/known_issues.rst),
   so it has no prove task. Every control register of ``rf_ntru_conv`` is set
   again when a command is accepted, so each command starts from the state
@@ -2673,6 +2911,8 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
+   * - ``formal-ntru-msub``
+     - 1 min 44 s (``prove`` about 65 s, ``cover`` about 40 s)
 
 Mutants
 -------
@@ -2704,10 +2944,12 @@ that only the top-level testbench reaches. A new top row runs
 first, and stops at the first failure. Once the row is killed, its test is the
 top-level test that failed.
 
-The table holds 82 rows. The 70 unit rows are five per unit, except rf_keyx,
+The table holds 80 rows. The 68 unit rows are five per unit, except rf_keyx,
 which has four since M28 left the table when the registered tree-stack push of
 rf_keyx rewrote its line, rf_dma, which has four since M59 left it (below),
-and rf_ntru, which has twelve. The 12 top rows are on the paths below. M10 and
+and rf_ntru, which has ten since M82 and M84 left it when the row reads and
+writes of ``rf_ntru_conv`` were rewritten for the conversions below 16
+coefficients. The 12 top rows are on the paths below. M10 and
 M20 left the table before this layout,
 M10 when the per-pipe twiddle copies it mutated were replaced by one shared
 table, and M32 was drawn in its place. Rows whose lines moved into new files
@@ -2935,12 +3177,14 @@ the first four error lines of a failing test, and those held no
 ``TEST FAILED`` line. The script now also counts the testbench's own
 ``ERROR [cycle]`` lines, and judges the saved logs of these rows killed.
 
-The twelve rows of ``rf_ntru`` were drawn in two unit draws of six rows
-each, three in control logic and three in the datapath. M75 to M80 lie in
+The rows of ``rf_ntru`` were drawn in two unit draws of six rows each, three
+in control logic and three in the datapath. M75 to M80 lie in
 ``rf_ntru_ntt``, ``rf_ntru_mont`` and ``rf_ntru_lane``, and M81 to M86 (seed
-2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``. Each row is
-caught by ``test-ntru``. They were run against ``test-ntru`` on the trees
-on which the unit was built, first M75 to M80 and then all twelve after the
-conversions were added, and every row was killed. They are not part of the
+2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``, of which M82
+and M84 have left the table. Each row is caught by ``test-ntru``. They were
+run against ``test-ntru`` on the trees on which the unit was built, first M75
+to M80, then all twelve after the conversions were added, and the ten that
+remain after the conversions below 16 coefficients were reworked, and every
+row was killed each time. They are not part of the
 ``.ci/run`` whose counts the table gives. ``make mutants`` runs them with the
 other unit rows in ``make ci``. ``rf_ntru_gcd`` has no mutant rows.

@@ -14,6 +14,7 @@ from pathlib import Path
 
 import cases_approx
 import cases_msub
+import cases_conv
 
 MAX_LOGN = 10
 ROOT_ORDER = 2 << MAX_LOGN
@@ -399,6 +400,7 @@ def build(seed, logns):
         transform_cases(script, rng, first, logn, kinds)
         transform_cases(script, rng, primes[(index + 3) % len(primes)], logn, ["random"])
     conversion_cases(script, rng, logns)
+    cases_conv.conversion_cases(script, rng, logns, Prime, prime_list)
     # an operation cut off by a flush, then the same operation run whole
     for logn, after in ((logns[-1], 57), (logns[0], 3)):
         prime = primes[1]

@@ -303,8 +303,9 @@ module tb_rf_ntru_core;
         fail("approximation values held after a flush");
       end
       if (c > 1 && (dut.u_msub.current != '0 || dut.u_msub.next != '0 || dut.u_msub.factor_issue != '0 ||
-                    dut.u_msub.factor_sign != '0 || dut.u_msub.sum_low != '0 || dut.u_msub.shifted != '0 ||
-                    dut.u_msub.write_data != '0 || dut.u_msub.mul_a != '0 || dut.u_msub.mul_b != '0)) begin
+                    dut.u_msub.factor_sign != '0 || dut.u_msub.u_digits.sum_low != '0 || dut.u_msub.shifted != '0 ||
+                    dut.u_msub.write_data != '0 || dut.u_msub.u_digits.mul_a != '0 ||
+                    dut.u_msub.u_digits.mul_b != '0)) begin
         fail("multiply-subtract values held after a flush");
       end
       if (c > 0 && (dut.u_ntt.hold_data != '0 || dut.u_ntt.hold_second != '0 || dut.u_ntt.data_q != '0 ||
@@ -312,7 +313,8 @@ module tb_rf_ntru_core;
         fail("residues held after a flush");
       end
       if (c > 1 && (dut.u_conv.hold_group != '0 || dut.u_conv.hold_single != '0 ||
-                    dut.u_conv.single_q != '0 || dut.u_conv.out_buf != '0 || dut.u_conv.write_q != '0 ||
+                    dut.u_conv.u_read.single_q != '0 || dut.u_conv.u_read.stage != '0 ||
+                    dut.u_conv.out_buf != '0 || dut.u_conv.write_q != '0 || dut.u_conv.fold_weights != '0 ||
                     dut.u_conv.mixed != '0 || dut.u_conv.powers != '0 || dut.u_conv.product_row != '0 ||
                     dut.u_conv.g_word[0].u_word.carry != '0 || dut.u_conv.g_word[1].u_word.carry != '0)) begin
         fail("conversion values held after a flush");
@@ -382,6 +384,17 @@ module tb_rf_ntru_core;
         request.scale = word_t'(scale);
         request.prime = prime;
         run_op(request, size[0]);
+      end else if (word == "banks") begin
+        // the read registers of the four banks, once a read requested in the done cycle is in
+        repeat (3) @(posedge clk);
+        #0.1;
+        checks++;
+        if (dut.u_mem.g_bank[0].u_bank.rdata != '0 ||
+            dut.u_mem.g_bank[1].u_bank.rdata != '0 ||
+            dut.u_mem.g_bank[2].u_bank.rdata != '0 ||
+            dut.u_mem.g_bank[3].u_bank.rdata != '0) begin
+          fail("a bank read register holds a row after the clear");
+        end
       end else if (word == "stream") begin
         int mode;
         int count;

@@ -1,7 +1,7 @@
 TEST_TARGETS += test-ntru-babai test-ntru-babai-units
 TEST_SLOW_TARGETS += test-ntru-babai-slow
 
-NTRU_BABAI_TB := -f $(ROOT)/rtl/ntru.f $(ROOT)/rtl/ntru/rf_ntru_babai.sv $(ROOT)/dv/unit/ntru_babai/tb_rf_ntru_babai.sv
+NTRU_BABAI_TB := -f $(ROOT)/rtl/ntru.f $(ROOT)/dv/unit/ntru_babai/tb_rf_ntru_babai.sv
 NTRU_BABAI_UNITS_TB := -f $(ROOT)/rtl/fft.f $(NTRU_BABAI_TB)
 
 .PHONY: test-ntru-babai test-ntru-babai-units test-ntru-babai-slow
