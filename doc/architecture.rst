@@ -1884,8 +1884,9 @@ Cycles of a depth
 
 ``rf_fft`` issues the butterflies of a transform on the parity of a cycle
 counter that runs from reset, so a transform started one cycle later can end a
-cycle later than otherwise. The unit keeps the same counter and starts every
-round (the prologue and each step) on an even cycle, which costs 0 or 1 cycle.
+cycle later than otherwise. The unit keeps the same counter, so it must take
+the reset of ``rf_fft``, and starts every round (the prologue and each step) on
+an even cycle, which costs 0 or 1 cycle.
 A round of given logm and word count then always takes the same count, and
 only the alignment before the prologue depends on the cycle in which the
 controller starts the depth.
