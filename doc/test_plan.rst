@@ -525,9 +525,11 @@ Unit tests
        with every value of the solve, the
        result, F and G, the wipe and the phase cycle counts (Solve
        testbench below).
-     - fails: every value, result and wipe matches, but the phase cycle
-       counts are not yet typed into the generator, and some reductions
-       vary by one cycle (known issue)
+     - fails: every value, result, F, G and wipe matches and every
+       reduction of a depth takes the same cycles, but the phase counts are
+       not yet typed into the generator, and the descent phase and the whole
+       solve vary by the alignment cycle (Architecture, section Solve
+       cycles)
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve-slow``
      - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,
