@@ -2383,16 +2383,16 @@ logn - 1, and "final" from the done of the last reduction to
      - 257,163
      - 1,091,530
      - 261
-     - not measured
-     - not measured
+     - 986,598
+     - 2,078,128
    * - 10
      - 565,331
      - 266,278
      - 724,769
      - 2,905,801
      - 517
-     - not measured
-     - not measured
+     - 3,569,944
+     - 6,475,745
 
 The lift of a depth d below logn - 1 takes 4 + ``move_cycles`` +
 ``descent_cycles(logn, d)`` + ``lift_cycles``, counted from the done of the
@@ -2402,8 +2402,8 @@ alignment cycles, and the column of the reductions holds them. At logn 2 to
 ``make test-ntru-solve`` measured for every phase of every solve, and the
 solve column is its measured total, which varies by the alignment cycle
 between solves. Every reduction of one depth took the same cycles in every
-solve of its logn. At logn 9 and 10 the controller's figures are those of
-the package, and the reductions and the totals are not yet measured. A solve that ends at the gcd takes
+solve of its logn. ``make test-ntru-solve-slow`` measured
+logn 9 and 10 in the same way. A solve that ends at the gcd takes
 ``gcd_end_cycles`` and the alignment, 1,952 cycles at logn 2, 290,135 at
 logn 9 and 829,440 at logn 10 without it.
 
@@ -2517,6 +2517,12 @@ pointwise products.
      - 1,983,000 (2,800,000)
      - 6,425,000 (7,000,000)
      -
+
+The solve of a key measured 2,078,128 cycles at logn 9 and 6,475,745 at
+logn 10 (``make test-ntru-solve-slow``, Solve cycles), within the budgets of
+2,800,000 and 7,000,000. The controller's steps take 1,091,530 and
+2,905,801 of them and the reductions the rest. A solve that ends at the gcd
+measured 829,441 cycles at logn 10.
 
 The other phases of a ``KEYGEN`` are budgeted as below, with the derived
 figure and its basis. A key takes about 26 candidates at logn 9 and 42 at
