@@ -140,10 +140,12 @@ Key generation
        instantiated in the engine. ``rf_kgen`` and the start of the
        solver's wipe from the F wipe are not built (Architecture, section
        Parts not yet built).
-   * - The solver is simulated only at ``MAX_LOGN`` 10
+   * - The solver top is simulated only at ``MAX_LOGN`` 10
      - The memory map serves ``MAX_LOGN`` 9 and 10 alike (it plans logn 9
-       and below within 1,024 rows), but no testbench builds ``rf_ntru``
-       with ``MAX_LOGN`` 9.
+       and below within 1,024 rows). Only the controller runs at
+       ``MAX_LOGN`` 9, on stand-ins of its units
+       (``make test-ntru-ctrl-max9``). No testbench builds ``rf_ntru`` with
+       the real units at ``MAX_LOGN`` 9.
    * - The model rejects about one candidate in eight at logn 10 in the
        reduction
      - In the model, 18 of 150 candidates of logn 10 that passed the

@@ -416,7 +416,7 @@ Unit tests
        the bound of the depth (all values fit) and at a bound up to 70 bits
        lower with values over it (size flag set), on bases that are not
        multiples of four rows, in place and over their own residues. The
-       cycle count of every command against ``op_cycles``. NOPS1 operations.
+       cycle count of every command against ``op_cycles``. 1,761 operations.
        Expected values come from Python integers in the generator, which
        forms the prime list and the reduction steps again.
      - passes
@@ -511,6 +511,12 @@ Unit tests
        for 20 cycles and a wipe must complete. The stand-in core reads
        rows back as zero, so the copies of F and G are replayed from the
        logged job and the range check always passes in this test.
+     - passes
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl-max9``
+     - The build of ``MAX_LOGN`` 9, one key each at logn 2, 5 and 9, with
+       the checks of ``test-ntru-ctrl`` and no flush, and the wipe length
+       of that build.
      - passes
    * - ``rf_ntru_ctrl``
      - ``test-ntru-ctrl-slow``

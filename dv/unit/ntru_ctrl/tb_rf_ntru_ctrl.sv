@@ -2,11 +2,18 @@
 
 // the controller against stand-ins of the core, the gcd unit and the reduction that keep their
 // documented timing and log every command, row write, start and trace for replay_check.py
-module tb_rf_ntru_ctrl;
+module tb_rf_ntru_ctrl #(
+    parameter int unsigned MAX_LOGN = 10
+);
 
   import rf_ntru_pkg::*;
 
-  localparam rf_pkg::rf_cfg_t CFG = rf_pkg::RF_CFG_DEFAULT;
+  localparam rf_pkg::rf_cfg_t CFG = '{
+      sampler_lanes: 2,
+      fp_pipes: 2,
+      key_slots: 2,
+      max_logn: MAX_LOGN
+  };
   localparam int unsigned PRIMES = rf_pkg::RF_KG_PRIME_LIMIT;
   localparam int unsigned REDUCE_CYCLES = 17;
   localparam longint unsigned TIMEOUT_CYCLES = 64'd400000000;
