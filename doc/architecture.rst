@@ -2437,8 +2437,8 @@ the model:
 * ``rf_kgen`` and the whole flow of the job before and after the solve.
 * The start of the wipe of ``rf_ntru`` from the F wipe. The wipe itself is
   built (Solve cycles).
-* The instantiation of ``rf_ntru`` and ``rf_ntru_gcd`` in the engine and the
-  ``KEYGEN`` opcode, which completes ``INVALID``.
+* The instantiation of ``rf_ntru`` in the engine and the ``KEYGEN`` opcode,
+  which completes ``INVALID``.
 
 On an abort or a ``ZEROIZE`` that cuts the job off, ``rf_kgen`` is planned
 to flush ``rf_ntru`` rather than wait for the end of a step. Its safe point,
