@@ -183,6 +183,8 @@ module rf_ntru_babai #(
 
   state_e state;
   logic cycle_odd;
+  logic pad;
+  logic padding;
   logic prologue;
   // lo and lift_bits are read from the start command only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -246,6 +248,11 @@ module rf_ntru_babai #(
   assign group_end = (logm >= 4'd2) ? GROUP_W'(ROW_WORDS - 1) : GROUP_W'(1);
   assign last_step = shift == '0;
 
+  // a depth whose prologue did not wait for its even cycle waits one cycle before its last
+  // trace and its completion instead, so the depth takes the same count from any start cycle
+  assign padding = pad && ((state == ST_STEP_END && (size_flag || last_step)) ||
+                           (state == ST_DRAIN && !prologue && factor_flag && passes_idle &&
+                            core_idle && k_done));
   assign passes_idle = passes_open == '0;
   assign core_idle = !core_open;
   assign start_ready = state == ST_IDLE;
@@ -355,6 +362,7 @@ module rf_ntru_babai #(
       pass_sent <= 1'b0;
       core_sent <= 1'b0;
       param_count <= '0;
+      pad <= 1'b0;
       done_valid <= 1'b0;
       done <= '0;
       trace_valid <= 1'b0;
@@ -371,6 +379,7 @@ module rf_ntru_babai #(
       pass_sent <= 1'b0;
       core_sent <= 1'b0;
       param_count <= '0;
+      pad <= 1'b0;
       done_valid <= 1'b0;
       done <= '0;
       trace_valid <= 1'b0;
@@ -390,6 +399,7 @@ module rf_ntru_babai #(
             bound <= start.lift_bits;
             shift <= start.lift_bits - start.lo;
             prologue <= 1'b1;
+            pad <= 1'b1;
             state <= ST_ALIGN;
           end
         end
@@ -405,6 +415,7 @@ module rf_ntru_babai #(
         // rf_fft issues transform items on the parity of a cycle counter that runs from reset,
         // so every round starts on an even cycle to keep its pass timing the same
         ST_ALIGN: begin
+          if (cycle_odd && prologue) pad <= 1'b0;
           if (!cycle_odd) begin
             pass_index <= PASS_FIRST;
             pass_sent <= 1'b0;
@@ -441,7 +452,9 @@ module rf_ntru_babai #(
         end
 
         ST_DRAIN: begin
-          if (passes_idle && core_idle && (prologue || k_done)) begin
+          if (padding) begin
+            pad <= 1'b0;
+          end else if (passes_idle && core_idle && (prologue || k_done)) begin
             core_sent <= 1'b0;
             if (prologue) begin
               prologue <= 1'b0;
@@ -479,7 +492,9 @@ module rf_ntru_babai #(
         end
 
         ST_STEP_END: begin
-          if (size_flag) begin
+          if (padding) begin
+            pad <= 1'b0;
+          end else if (size_flag) begin
             done_valid <= 1'b1;
             done.result <= rf_pkg::RF_SOLVE_SIZE;
             done.words <= words_next;
@@ -666,7 +681,7 @@ module rf_ntru_babai #(
         own_cycles <= CYCLE_W'(1);
         held <= 1'b0;
       end else if (!core_open && passes_idle && rows_pending == '0 &&
-                   !(state == ST_ALIGN && cycle_odd)) begin
+                   !(state == ST_ALIGN && cycle_odd) && !padding) begin
         if (refused) held <= 1'b1;
         else own_cycles <= own_cycles + 1'b1;
       end
@@ -676,7 +691,7 @@ module rf_ntru_babai #(
   // the own share is fixed while every port takes a request in the cycle it is offered
   a_step_own :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    state == ST_STEP_END && !held |-> own_cycles == CYCLE_W'(STEP_OWN_CYCLES));
+    state == ST_STEP_END && !held && !padding |-> own_cycles == CYCLE_W'(STEP_OWN_CYCLES));
   a_prologue_own :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     state == ST_DRAIN && prologue && passes_idle && core_idle && !held |->

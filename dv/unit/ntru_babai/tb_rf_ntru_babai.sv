@@ -628,8 +628,6 @@ module tb_rf_ntru_babai;
   int unsigned step_passes[$];
   int unsigned core_open_cycles = 0;
   int unsigned prologue_core = 0;
-  int unsigned first_pass = 0;
-  bit first_pass_seen = 1'b0;
   int unsigned aligned_count[string];
   bit core_open = 1'b0;
   bit case_done = 1'b0;
@@ -660,11 +658,7 @@ module tb_rf_ntru_babai;
     if ((trace_valid && trace.kind == TRACE_STEP) || (start_valid && start_ready)) begin
       core_open_cycles <= 0;
     end
-    if (start_valid && start_ready) first_pass_seen <= 1'b0;
-    if (pass_valid && pass_ready && !first_pass_seen) begin
-      first_pass <= now;
-      first_pass_seen <= 1'b1;
-    end
+
     if (pass_done_valid && pass_inflight.size() != 0 && pass_inflight[0].op == RF_PASS_RDIV) begin
       prologue_core = core_open_cycles;
       core_open_cycles <= 0;
@@ -914,13 +908,13 @@ module tb_rf_ntru_babai;
     trace_expect = {};
     load_values = {};
 `ifdef BABAI_UNITS
-    // from the first pass on, a depth takes the same count whatever the parity of its start
-    if (aligned_count.exists(name) && aligned_count[name] != now - first_pass) begin
-      $display("ERROR %s: %0d cycles from the first pass, %0d in an earlier run", name,
-               now - first_pass, aligned_count[name]);
+    // a depth takes the same count whatever the parity of its start cycle
+    if (aligned_count.exists(name) && aligned_count[name] != now - started) begin
+      $display("ERROR %s: %0d cycles, %0d in an earlier run", name, now - started,
+               aligned_count[name]);
       errors++;
     end
-    aligned_count[name] = now - first_pass;
+    aligned_count[name] = now - started;
 `endif
     $write("case %s: result %0d, %0d cycles, prologue %0d (passes %0d), steps", name,
            done_result, now - started, prologue_end - started,
