@@ -1886,10 +1886,10 @@ Cycles of a depth
 counter that runs from reset, so a transform started one cycle later can end a
 cycle later than otherwise. The unit keeps the same counter, so it must take
 the reset of ``rf_fft``, and starts every round (the prologue and each step) on
-an even cycle, which costs 0 or 1 cycle.
-A round of given logm and word count then always takes the same count, and
-only the alignment before the prologue depends on the cycle in which the
-controller starts the depth.
+an even cycle, which costs 0 or 1 cycle. A depth whose prologue starts without
+waiting waits one cycle before its last trace and its completion instead. A
+round of given logm and word count then always takes the same count, and a
+depth takes the same count from any start cycle.
 
 A cycle of a round is counted against the core while a core operation is
 open, against ``rf_fft`` while only passes or factor rows are open or the
@@ -1904,7 +1904,7 @@ a round in which a port held a request back). With A the cycle count of an
    prologue = 2 A(logm, fg_words) + P'(logm) + 5
    step(t)  = 2 A(logm, W_t) + 2 op_cycles(NTRU_MSUB, logm, W_t, fg_words, s_t)
               + P(logm) + 13
-   depth    = prologue + sum of step(t) + 7
+   depth    = prologue + sum of step(t) + 8
 
 The ``NTRU_MSUB`` latency is asserted against ``op_cycles``. ``rf_fft``
 documents no fixed latency for a pass, and a load holds its stream while the
@@ -1913,10 +1913,14 @@ op_cycles(``NTRU_APPROX``). The excess measured was 21 cycles at logm 1, 2, 9 an
 10, and 14 to 21 at logm 3 to 8, where it depends on the word count and on
 nothing else. P(logm) and P'(logm)
 are the shares of the passes and the factor rows. P does not depend on W_t or
-on the data. P' includes the first alignment and at logm 1 the end of the
-approximation of the second load, which depends on fg_words. The prologue is
-timed from the start handshake and the last step ends 7 cycles before the
-completion. ``make test-ntru-babai-units`` measured the figures below on every
+on the data. The formula counts the prologue without its alignment and the
+last step without its wait, and exactly one of the two takes a cycle. The
+measured P' includes the alignment, and at logm 1 it also depends on fg_words
+through the end of the approximation of the second load. The testbench times the
+prologue from the start handshake to the completion of ``RF_PASS_RDIV``, each
+step up to its ``TRACE_STEP``, and the depth from the start handshake to the
+completion, which comes in the cycle of the last ``TRACE_STEP``. The constant 8
+holds for these windows. ``make test-ntru-babai-units`` measured the figures below on every
 depth of logn 2 to 8, and ``make test-ntru-babai-slow`` those of logm 9 and 10
 on every depth of logn 9 and 10. The first step of a depth is timed from the
 completion of the prologue's last pass, so its P reads up to 3 cycles more.
@@ -1957,10 +1961,10 @@ completion of the prologue's last pass, so its P reads up to 3 cycles more.
      - 9,366 to 9,367
    * - 10
      - 7,357
-     - 18,788
+     - 18,787 to 18,788
 
-The reductions of all depths of one key took 301,256 cycles at logn 8,
-986,644 at logn 9 and 3,569,993 at logn 10 (sums of the measured depths, from
+The reductions of all depths of one key took 301,259 cycles at logn 8,
+986,647 at logn 9 and 3,569,997 at logn 10 (sums of the measured depths, from
 1,649,982 at logn 10 depth 0 down to 96,433 at depth 7). The multiply-subtract
 takes most of it, for example 2 x 266,773 cycles of each 543,026-cycle step of
 logn 10 depth 0. The Solve budget derives 442,000 cycles at logn 9 and

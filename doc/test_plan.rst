@@ -477,8 +477,8 @@ Unit tests
        twiddle table of the model. Every approximation beat, every factor,
        every pass flag, the k planes and F and G after every step are checked
        against the model. A case run again after a flush must take the same
-       count from its first pass to the completion as before, whatever the
-       parity of its start. The cycles of each step and the excess of each
+       count from the start handshake to the completion as before, whatever
+       the parity of its start cycle. The cycles of each step and the excess of each
        approximation over ``op_cycles`` are printed.
      - passes
    * - ``rf_ntru_babai``
