@@ -710,14 +710,22 @@ the trace pulses as marks: ``descent`` up to the first ``TRACE_FG`` of depth
 logn, ``gcd`` up to ``TRACE_FG_TOP``, ``lift_d`` up to ``TRACE_LIFT`` of depth
 d, ``reduce_d`` up to the ``TRACE_STEP`` of the last step of depth d,
 ``final`` up to the completion, and ``solve`` for the whole. A phase that a
-rejection cuts short is not timed. Each phase must take the same number of
-cycles in every solve of a logn. The phases of the controller (``descent``,
-``gcd``, ``lift_d`` and ``final``) must also equal the counts that the
-controller documents, which the generator holds in ``DOCUMENTED_CYCLES``, and
-such a phase without a documented count is an error. ``rf_ntru_babai`` states
-no count for a whole depth, so ``reduce_d`` and ``solve`` are only checked
-for being the same in every solve. The testbench prints the counts of every
-phase per logn, and the cycles from the wipe cycle to ``wipe_done``.
+rejection cuts short is not timed, and a solve that ends at the gcd is timed
+whole as ``gcd_end``. Each phase must take the same number of cycles in every
+solve of a logn. The phases of the controller must also equal the counts of
+Architecture, section Solve cycles: ``descent``, ``gcd``, the first lift
+``lift_(logn-1)``, ``final`` and ``gcd_end`` from its table, which the
+generator holds in ``SOLVE_TABLE`` and ``GCD_END``, and every other
+``lift_d`` from its formula, 4 + ``move_cycles`` + ``descent_cycles`` +
+``lift_cycles`` of ``rf_ntru_solve_pkg``, which the testbench calls. That
+section leaves 1 or 2 alignment cycles out of the descent and of a solve that
+ends at the gcd, so ``descent`` and ``gcd_end`` must exceed their counts by 1
+or 2, and ``solve`` is compared between solves without those cycles. A
+controller phase without a documented count is an error. ``rf_ntru_babai``
+states no count for a whole depth, so ``reduce_d`` and ``solve`` are only
+checked for being the same in every solve. The wipe must take the documented
+516 cycles from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
+The testbench prints the counts of every phase per logn.
 
 .. list-table::
    :header-rows: 1

@@ -49,9 +49,30 @@ CRAFTED = [
     (2, "crafted_descent_size", [30000, -30000, 30000, 1], [20000, 1, -20000, 20000], "size"),
 ]
 
-# solve phases whose cycle counts the controller states: per logn, a dictionary from the
-# phase name of the testbench (solve, descent, gcd, lift_d, reduce_d, final) to cycles
+# solve phases whose cycle counts doc/architecture.rst (Solve cycles) states, per logn: the
+# descent, the gcd with F and G of depth logn, the first lift (lift of depth logn - 1), the final
+# check, and a whole solve that ends at the gcd. The testbench forms the other lifts from the
+# formula of that section.
+SOLVE_TABLE = {
+    2: (1423, 628, 2003, 7),
+    3: (3000, 816, 2805, 9),
+    4: (5861, 1192, 5435, 13),
+    5: (9646, 1756, 10133, 21),
+    6: (20393, 3022, 21129, 37),
+    7: (42860, 6664, 46049, 69),
+    8: (93967, 20714, 105537, 133),
+    9: (219062, 72212, 257163, 261),
+    10: (565331, 266278, 724769, 517),
+}
+GCD_END = {2: 1952, 9: 290135, 10: 829440}
+WIPE_CYCLES = 516
+
 DOCUMENTED_CYCLES = {}
+for _logn, (_descent, _gcd, _lift, _final) in SOLVE_TABLE.items():
+    DOCUMENTED_CYCLES[_logn] = {"descent": _descent, "gcd": _gcd, "lift_%d" % (_logn - 1): _lift,
+                                "final": _final}
+    if _logn in GCD_END:
+        DOCUMENTED_CYCLES[_logn]["gcd_end"] = GCD_END[_logn]
 
 
 def seed_bytes(logn, number):
@@ -232,6 +253,7 @@ def cycle_file(out_dir, lognums):
     for logn in lognums:
         for phase, cycles in sorted(DOCUMENTED_CYCLES.get(logn, {}).items()):
             lines.append("%d %s %d" % (logn, phase, cycles))
+    lines.append("0 wipe %d" % WIPE_CYCLES)
     lines.append("end")
     (out_dir / "cycles.txt").write_text("\n".join(lines) + "\n")
 
