@@ -195,6 +195,12 @@ Key generation
        about 900 candidates at logn 2 to 8 failed the gcd, and none of 150
        at logn 9 and none of 150 at logn 10. The budget keeps one in five,
        so its failed-gcd share is far larger than the model gives.
+   * - ``test-ntru-solve`` runs longer than a unit target should
+     - Its 16 solves at logn 2 to 8 simulate about 2.0 million cycles, which
+       took 102 s of Verilator time on a loaded machine, above the 90 s that
+       the test plan allows a unit target. The logn 8 key and the logn 8
+       ``reduction`` rejection take about 60 % of it. Both are kept, because
+       the logn 8 case is the only ``reduction`` rejection in ``make test``.
 
 Verification gaps
 -----------------

@@ -519,17 +519,12 @@ Unit tests
      - passes (``make test-slow``)
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve``
-     - Keys that solve at logn 2 to 8, the rejections for
-       ``gcd`` and ``FG range`` at logn 2 and a ``size`` rejection in the
-       descent from crafted inputs, a ``reduction`` rejection at logn 8,
-       with every value of the solve, the
-       result, F and G, the wipe and the phase cycle counts (Solve
-       testbench below).
-     - fails: every value, result, F, G and wipe matches and every
-       reduction of a depth takes the same cycles, but the phase counts are
-       not yet typed into the generator, and the descent phase and the whole
-       solve vary by the alignment cycle (Architecture, section Solve
-       cycles)
+     - Keys that solve at logn 2 to 8, the rejections for ``gcd`` and
+       ``FG range`` at logn 2, a ``size`` rejection in the descent from
+       crafted inputs and a ``reduction`` rejection at logn 8, with every
+       value of the solve, the result, F and G, a flush, the wipe and the
+       phase cycle counts (Solve testbench below).
+     - passes
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve-slow``
      - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,

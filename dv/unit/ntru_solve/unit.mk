@@ -1,4 +1,4 @@
-# test-ntru-solve stays out of TEST_TARGETS while it fails (doc/test_plan.rst)
+TEST_TARGETS += test-ntru-solve
 TEST_SLOW_TARGETS += test-ntru-solve-slow
 
 NTRU_SOLVE_DV := $(ROOT)/dv/unit/ntru_solve
