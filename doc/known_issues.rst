@@ -199,7 +199,7 @@ Key generation
      - Its 16 solves at logn 2 to 8 simulate about 2.0 million cycles, which
        took 102 s of Verilator time on a loaded machine, above the 90 s that
        the test plan allows a unit target. The logn 8 key and the logn 8
-       ``reduction`` rejection take about 60 % of it. Both are kept, because
+       ``reduction`` rejection take more than half of it. Both are kept, because
        the logn 8 case is the only ``reduction`` rejection in ``make test``.
 
 Verification gaps
