@@ -692,8 +692,9 @@ not build with ``RF_ASAP7_MACROS``.
 
 After the completion the testbench checks the result code and the tag, reads
 F and G twice with random gaps on ``small_out_ready`` and compares them with
-the model, and then starts a wipe. Every row of the solver memory must read zero after ``wipe_done``,
-and every wipe must take the same number of cycles. Before the first case of
+the model, and then starts a wipe. Every row of the solver memory must read
+zero after ``wipe_done``, and every wipe must take the same number of cycles.
+Before the first case of
 each logn the testbench runs that case once and flushes the solver and
 ``rf_fft`` 1 to 400 cycles after the last beat of g. The solver must be idle
 with ``solve_ready`` high in the cycle after the flush and must raise no
@@ -733,9 +734,8 @@ The testbench prints the counts of every phase per logn.
      - 2 to 8
      - Two keys a logn up to 6 and one at 7 and 8, a ``gcd`` and an
        ``FG range`` rejection at logn 2, a ``reduction`` rejection at logn 8,
-       and a ``size`` rejection in the
-       descent at logn 2 from crafted inputs (f = 30000, -30000, 30000, 1
-       and g = 20000, 1, -20000, 20000)
+       and a ``size`` rejection in the descent at logn 2 from crafted inputs
+       (f = 30000, -30000, 30000, 1 and g = 20000, 1, -20000, 20000)
    * - ``test-ntru-solve-slow``
      - 9 and 10
      - One key a logn, a ``reduction`` rejection at logn 9, and a ``gcd``
@@ -743,11 +743,11 @@ The testbench prints the counts of every phase per logn.
 
 No drawn candidate was rejected for ``size`` anywhere in the solve, in
 20,000 candidates that passed the checks at each of logn 2, 3 and 4 and 400
-at each of logn 5 to 10, so the size checks after the lift and after a
-reduction step and the bound of F and G at depth logn are not reached. The
-crafted case reaches only the bound of the descent. In the same candidates a
-``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd`` rejection was
-found at every logn, and the one of logn 2 is used.
+at each of logn 5 to 10, so the bound of F and G at depth logn and the bounds
+after a reduction step are never exceeded in these tests. The crafted case
+reaches only the bound of the descent. In the same candidates a
+``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd``
+rejection was found at every logn, and the one of logn 2 is used.
 
 Top-level tests
 ---------------
