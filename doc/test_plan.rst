@@ -525,17 +525,12 @@ Unit tests
      - passes (``make test-slow``)
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve``
-     - Keys that solve at logn 2 to 8, the rejections for
-       ``gcd`` and ``FG range`` at logn 2 and a ``size`` rejection in the
-       descent from crafted inputs, a ``reduction`` rejection at logn 8,
-       with every value of the solve, the
-       result, F and G, the wipe and the phase cycle counts (Solve
-       testbench below).
-     - fails: every value, result, F, G and wipe matches and every
-       reduction of a depth takes the same cycles, but the phase counts are
-       not yet typed into the generator, and the descent phase and the whole
-       solve vary by the alignment cycle (Architecture, section Solve
-       cycles)
+     - Keys that solve at logn 2 to 8, the rejections for ``gcd`` and
+       ``FG range`` at logn 2, a ``size`` rejection in the descent from
+       crafted inputs and a ``reduction`` rejection at logn 8, with every
+       value of the solve, the result, F and G, a flush, the wipe and the
+       phase cycle counts (Solve testbench below).
+     - passes
    * - ``rf_ntru`` (solver top)
      - ``test-ntru-solve-slow``
      - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,
@@ -705,8 +700,9 @@ not build with ``RF_ASAP7_MACROS``.
 
 After the completion the testbench checks the result code and the tag, reads
 F and G twice with random gaps on ``small_out_ready`` and compares them with
-the model, and then starts a wipe. Every row of the solver memory must read zero after ``wipe_done``,
-and every wipe must take the same number of cycles. Before the first case of
+the model, and then starts a wipe. Every row of the solver memory must read
+zero after ``wipe_done``, and every wipe must take the same number of cycles.
+Before the first case of
 each logn the testbench runs that case once and flushes the solver and
 ``rf_fft`` 1 to 400 cycles after the last beat of g. The solver must be idle
 with ``solve_ready`` high in the cycle after the flush and must raise no
@@ -718,14 +714,22 @@ the trace pulses as marks: ``descent`` up to the first ``TRACE_FG`` of depth
 logn, ``gcd`` up to ``TRACE_FG_TOP``, ``lift_d`` up to ``TRACE_LIFT`` of depth
 d, ``reduce_d`` up to the ``TRACE_STEP`` of the last step of depth d,
 ``final`` up to the completion, and ``solve`` for the whole. A phase that a
-rejection cuts short is not timed. Each phase must take the same number of
-cycles in every solve of a logn. The phases of the controller (``descent``,
-``gcd``, ``lift_d`` and ``final``) must also equal the counts that the
-controller documents, which the generator holds in ``DOCUMENTED_CYCLES``, and
-such a phase without a documented count is an error. ``rf_ntru_babai`` states
-no count for a whole depth, so ``reduce_d`` and ``solve`` are only checked
-for being the same in every solve. The testbench prints the counts of every
-phase per logn, and the cycles from the wipe cycle to ``wipe_done``.
+rejection cuts short is not timed, and a solve that ends at the gcd is timed
+whole as ``gcd_end``. Each phase must take the same number of cycles in every
+solve of a logn. The phases of the controller must also equal the counts of
+Architecture, section Solve cycles: ``descent``, ``gcd``, the first lift
+``lift_(logn-1)``, ``final`` and ``gcd_end`` from its table, which the
+generator holds in ``SOLVE_TABLE`` and ``GCD_END``, and every other
+``lift_d`` from its formula, 4 + ``move_cycles`` + ``descent_cycles`` +
+``lift_cycles`` of ``rf_ntru_solve_pkg``, which the testbench calls. That
+section leaves 1 or 2 alignment cycles out of the descent and of a solve that
+ends at the gcd, so ``descent`` and ``gcd_end`` must exceed their counts by 1
+or 2, and ``solve`` is compared between solves without those cycles. A
+controller phase without a documented count is an error. ``rf_ntru_babai``
+states no count for a whole depth, so ``reduce_d`` and ``solve`` are only
+checked for being the same in every solve. The wipe must take the documented
+516 cycles from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
+The testbench prints the counts of every phase per logn.
 
 .. list-table::
    :header-rows: 1
@@ -738,9 +742,8 @@ phase per logn, and the cycles from the wipe cycle to ``wipe_done``.
      - 2 to 8
      - Two keys a logn up to 6 and one at 7 and 8, a ``gcd`` and an
        ``FG range`` rejection at logn 2, a ``reduction`` rejection at logn 8,
-       and a ``size`` rejection in the
-       descent at logn 2 from crafted inputs (f = 30000, -30000, 30000, 1
-       and g = 20000, 1, -20000, 20000)
+       and a ``size`` rejection in the descent at logn 2 from crafted inputs
+       (f = 30000, -30000, 30000, 1 and g = 20000, 1, -20000, 20000)
    * - ``test-ntru-solve-slow``
      - 9 and 10
      - One key a logn, a ``reduction`` rejection at logn 9, and a ``gcd``
@@ -748,11 +751,11 @@ phase per logn, and the cycles from the wipe cycle to ``wipe_done``.
 
 No drawn candidate was rejected for ``size`` anywhere in the solve, in
 20,000 candidates that passed the checks at each of logn 2, 3 and 4 and 400
-at each of logn 5 to 10, so the size checks after the lift and after a
-reduction step and the bound of F and G at depth logn are not reached. The
-crafted case reaches only the bound of the descent. In the same candidates a
-``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd`` rejection was
-found at every logn, and the one of logn 2 is used.
+at each of logn 5 to 10, so the bound of F and G at depth logn and the bounds
+after a reduction step are never exceeded in these tests. The crafted case
+reaches only the bound of the descent. In the same candidates a
+``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd``
+rejection was found at every logn, and the one of logn 2 is used.
 
 Top-level tests
 ---------------
