@@ -2331,72 +2331,72 @@ logn - 1, and "final" from the done of the last reduction to
      - 2,003
      - 5,617
      - 7
-     - 2,899
-     - 8,516
+     - 2,899 to 2,900
+     - 8,516 to 8,517
    * - 3
      - 3,000
      - 816
      - 2,805
      - 11,895
      - 9
-     - 5,935
-     - 17,830
+     - 5,937 to 5,938
+     - 17,832 to 17,833
    * - 4
      - 5,861
      - 1,192
      - 5,435
      - 24,414
      - 13
-     - 10,638 to 10,639
-     - 35,052 to 35,053
+     - 10,639
+     - 35,053
    * - 5
      - 9,646
      - 1,756
      - 10,133
      - 46,246
      - 21
-     - 20,214 to 20,215
-     - 66,460 to 66,461
+     - 20,217 to 20,218
+     - 66,463 to 66,464
    * - 6
      - 20,393
      - 3,022
      - 21,129
      - 94,329
      - 37
-     - 42,979 to 42,980
-     - 137,308 to 137,309
+     - 42,982
+     - 137,311
    * - 7
      - 42,860
      - 6,664
      - 46,049
      - 202,795
      - 69
-     - 105,230
-     - 308,025
+     - 105,234
+     - 308,029
    * - 8
      - 93,967
      - 20,714
      - 105,537
      - 456,796
      - 133
-     - 301,218
-     - 758,014
+     - 301,221
+     - 758,017
    * - 9
      - 219,062
      - 72,212
      - 257,163
      - 1,091,530
      - 261
-     - 986,598
-     - 2,078,128
+     - 986,604
+     - 2,078,134
    * - 10
      - 565,331
      - 266,278
      - 724,769
      - 2,905,801
      - 517
-     - 3,569,944
-     - 6,475,745
+     - 3,569,948
+     - 6,475,749
 
 The lift of a depth d below logn - 1 takes 4 + ``move_cycles`` +
 ``descent_cycles(logn, d)`` + ``lift_cycles``, counted from the done of the
@@ -2522,11 +2522,11 @@ pointwise products.
      - 6,425,000 (7,000,000)
      -
 
-The solve of a key measured 2,078,128 cycles at logn 9 and 6,475,745 at
+The solve of a key measured 2,078,134 cycles at logn 9 and 6,475,749 at
 logn 10 (``make test-ntru-solve-slow``, Solve cycles), within the budgets of
 2,800,000 and 7,000,000. The controller's steps take 1,091,530 and
 2,905,801 of them and the reductions the rest. A solve that ends at the gcd
-measured 829,441 cycles at logn 10.
+measured 829,442 cycles at logn 10.
 
 The other phases of a ``KEYGEN`` are budgeted as below, with the derived
 figure and its basis. A key takes about 26 candidates at logn 9 and 42 at

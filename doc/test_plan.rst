@@ -536,9 +536,7 @@ Unit tests
      - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,
        and the rejections for ``gcd`` and ``reduction`` at logn 10, with the
        checks of ``test-ntru-solve``.
-     - fails in the same way as ``test-ntru-solve``: every value, result,
-       F, G and wipe matches, the phase counts are not typed in, and the
-       descent phase varies by the alignment cycle (``make test-slow``)
+     - passes (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
