@@ -2541,8 +2541,12 @@ task reached them.
        and 24 (scale)
    * - F7
      - Each of the four conversions completes at logn 2
-     - ``ntru`` ``cover_conv``, cycles 28 (residues), 36 (a CRT step and
+     - ``ntru`` ``cover_conv``, cycles 28 (residues), 37 (a CRT step and
        the centering) and 124 (twiddle build)
+   * - F7
+     - The residues, a CRT step and the centering complete at logn 0
+     - ``ntru`` ``cover_small``, cycles 28 (residues) and 37 (a CRT step and
+       the centering)
 
 Induction was tried on every property at logn 2 and 3. These did not close:
 
@@ -2645,8 +2649,9 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-sampz``
      - about 5 min (``prove`` 23 s, ``cover`` 59 s, ``full`` 243 s)
    * - ``formal-ntru``
-     - 11 min 0 s at a load near 20 (``prove`` 183 s, ``cover`` 205 s,
-       ``bmc`` 51 s, ``bmc_conv`` 210 s, ``cover_conv`` 191 s)
+     - 55 min 45 s at a load near 8 (``prove`` 48 s, ``cover`` 80 s,
+       ``bmc`` 47 s, ``bmc_conv`` 1,184 s, ``cover_conv`` 669 s,
+       ``bmc_small`` 1,287 s, ``cover_small`` 73 s)
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
