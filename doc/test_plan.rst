@@ -380,8 +380,10 @@ Unit tests
        CRT steps at the largest prime count with the centering at the bound
        of the depth (all values fit) and at a bound up to 70 bits lower with
        values over it (size flag set), on bases that are not multiples of
-       four rows, in place and over their own residues. The cycle count of
-       every command against ``op_cycles``. 1,322 operations. Expected values
+       four rows, in place and over their own residues, and a flush of a
+       split residue chain at logn 0 in its segment rounds and at logn 1 in
+       its fold, each followed by the whole command. The cycle count of every
+       command against ``op_cycles``. 1,326 operations. Expected values
        come from Python integers in the generator, which forms the prime list
        again.
      - passes
@@ -393,7 +395,7 @@ Unit tests
        logn 2: residues of 209 words and a CRT of 314 primes centered at
        B = 9706 (W = 314) over its own residues. The cases of
        ``cases_conv.py`` at the schedules of logn 9 and 10, up to residues of
-       209 words at degree 1 and a CRT of 314 primes at degree 2. 2,894
+       209 words at degree 1 and a CRT of 314 primes at degree 2. 2,898
        operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``

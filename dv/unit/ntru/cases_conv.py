@@ -76,7 +76,7 @@ class Rows:
         return base
 
 
-def residue_case(script, rng, prime, logn, words):
+def residue_case(script, rng, prime, logn, words, flush_after=0):
     n = 1 << logn
     p = prime.p
     top = 1 << (DIGIT_BITS * words - 1)
@@ -88,6 +88,8 @@ def residue_case(script, rng, prime, logn, words):
     script.prime(prime)
     script.load(a_at, planes(values, words, True))
     radix = (1 << DIGIT_BITS) * R % p
+    if flush_after:
+        script.flush("residue", logn, flush_after, a=a_at, y=y_at, words=words, radix=radix)
     script.op("residue", logn, a=a_at, y=y_at, words=words, radix=radix)
     script.check(y_at, plane_words(v % p for v in values), f"residue logn {logn} words {words}")
 
@@ -168,3 +170,6 @@ def conversion_cases(script, rng, logns, prime_class, prime_list):
             low = rng.randrange(max(1, bits - 70), bits + 1)
             crt_case(script, rng, cache[count], logn, low, fit=False, in_place=logn % 2 == 1,
                      over_residues=False)
+    # split chains cut off by a flush in their segment rounds and in their fold, then run whole
+    residue_case(script, rng, residue_primes[0], 0, 209, flush_after=52)
+    residue_case(script, rng, residue_primes[1], 1, 40, flush_after=75)
