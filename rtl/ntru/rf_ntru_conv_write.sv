@@ -86,7 +86,7 @@ module rf_ntru_conv_write #(
       int unsigned o;
       logic second;
       second = q < 32'(write_run[1:0]);
-      o = (q + (second ? GROUP_ROWS : 0) - 32'(write_run[1:0])) % GROUP_ROWS;
+      o = 32'(2'(q - 32'(write_run[1:0])));
       wr_row[q] = row_addr_t'({write_run[ROW_ADDR_W-1:2], 2'b00}) + row_addr_t'(q) +
           (second ? row_addr_t'(GROUP_ROWS) : '0);
       for (int unsigned w = 0; w < ROW_WORDS; w++) begin
