@@ -847,18 +847,18 @@ c. Below n = 16 there is one group, and the items are filled in two ways.
   with v = 2 up to n = 4, 1 at n = 8 and 0 from n = 16
   (``rf_ntru_pkg::word_split``). A word unit takes the carry of a slot in
   the cycle after it forms it, so a carry chain can advance one word a
-  cycle. Lane l
-  runs coefficients l, l + 2 and so on. Up to n = 4 a round therefore holds 4
-  words of every coefficient, which fills 4n of the 16 items below n = 4.
+  cycle. Lane l runs coefficients l, l + 2 and so on. Up to n = 4 a round
+  therefore holds 4 words of every coefficient, which fills 4n of the 16
+  items below n = 4.
 
 A split chain starts with h rounds of squarings on one item, from 2^31 R, and
 keeps every power 2^(31 2^l) R it forms, the last being X. After the segment
 rounds it folds the segments in h rounds. Fold level l takes the top segment
 of every block of 2^(l+1) segments, multiplies it by 2^(31 2^l) R and adds the
 value of the block below, which arrived in an earlier phase (or arrives on
-lane 0 in the same cycle at n = 1 and level 0). The residue of coefficient c ends in item
-(2^h - 1) n + c. A CRT step then waits one round before its difference round,
-which reads it from the result buffer.
+lane 0 in the same cycle at n = 1 and level 0). The residue of coefficient c
+ends in item (2^h - 1) n + c. A CRT step then waits one round before its
+difference round, which reads it from the result buffer.
 
 Every round reads the rows of its planes as a run of consecutive rows, one
 aligned block of four rows a cycle, so that a cycle never takes a bank twice
@@ -1023,10 +1023,10 @@ small n the drain of each pass dominates (80 butterflies in 116 cycles at
 logn 5).
 
 The widest conversions of the schedule fall at the deep depths, at 1 to 16
-coefficients. The table gives them for one polynomial at the residue word
+coefficients. The table gives them for one polynomial, with the residue word
 count (the larger of the f, g words and the F, G words of the depth) and the
-prime count (the larger of the f, g primes and the lifted primes) of
-doc/falcon_math.rst, from the formulas above. A solve converts two
+prime count (the larger of the f, g primes and the lifted primes) of the
+schedule in doc/falcon_math.rst, from the formulas above. A solve converts two
 polynomials at each of them.
 
 .. list-table::
@@ -1232,19 +1232,18 @@ and 10) measure these counts for every case.
 Stopping and wiping
 ~~~~~~~~~~~~~~~~~~~
 
-A ``flush`` of ``rf_ntru`` takes effect at the next clock edge. The
-sequencer is idle and ``cmd_ready`` is high in the cycle after the flush, no
+A ``flush`` of ``rf_ntru`` takes effect at the next clock edge. The sequencer
+is idle and ``cmd_ready`` is high in the cycle after the flush, no
 ``done_valid`` is raised, the groups in flight are dropped and no memory
-request is issued after the flush cycle. A write requested in the flush
-cycle itself completes. Each sequencer clears its registers that can hold a
-residue or a word (read, hold, result and write buffers, and in
-``rf_ntru_conv`` the mixed-radix digits, the G values, the fold weights,
-TW[0], the product row and the carries and signs of the word units) in every
-idle cycle, so in the
-cycle after the flush. The lane pipelines and the delay stages of the word
-units run on and hold operand values for at most 8 more cycles, then only
-zeros. No lane register therefore holds a residue 9 cycles after the flush.
-The memory contents are left for the F wipe.
+request is issued after the flush cycle. A write requested in the flush cycle
+itself completes. Each sequencer clears its registers that can hold a residue
+or a word (read, hold, result and write buffers, and in ``rf_ntru_conv`` the
+mixed-radix digits, the G values, the fold weights, TW[0], the product row and
+the carries and signs of the word units) in every idle cycle, so in the cycle
+after the flush. The lane pipelines and the delay stages of the word units run
+on and hold operand values for at most 8 more cycles, then only zeros. No lane
+register therefore holds a residue 9 cycles after the flush. The memory
+contents are left for the F wipe.
 
 A ``kill`` of ``rf_ntru_gcd`` leaves the unit idle in the next cycle, with no
 memory request, no RAM write and no ``done`` (asserted, and proved by
