@@ -392,8 +392,8 @@ Unit tests
        near-ties of the rounding, a sticky bit below the three-word window,
        negative values with zero low words, the extremes and bit 31 set at
        random, each run with ready held high and again with ready dropped at
-       random and in bursts of up to 24 cycles, every beat checked against ``rfmodel.keygen.approximate``, and
-       a stream cut off by a flush and run again. The memory clear cut off by
+       random and in bursts of up to 24 cycles, every beat checked against
+       ``rfmodel.keygen.approximate``, and a stream cut off by a flush and run again. The memory clear cut off by
        a flush (the top rows still hold their pattern) and then run whole,
        with every row read back as zero. The cycle count of every command
        against ``op_cycles``, for an approximation only when run with ready
@@ -415,8 +415,10 @@ Unit tests
        and the CRT steps at the largest prime count with the centering at
        the bound of the depth (all values fit) and at a bound up to 70 bits
        lower with values over it (size flag set), on bases that are not
-       multiples of four rows, in place and over their own residues. The
-       cycle count of every command against ``op_cycles``. 1,761 operations.
+       multiples of four rows, in place and over their own residues, and a
+       flush of a split residue chain at logn 0 in its segment rounds and at
+       logn 1 in its fold, each followed by the whole command. The cycle
+       count of every command against ``op_cycles``. NOPS1 operations.
        Expected values come from Python integers in the generator, which
        forms the prime list and the reduction steps again.
      - passes
@@ -432,7 +434,7 @@ Unit tests
        and last reduction step of degree 512 (logn 9 and 10) and 1024, within
        the bound and at full width, and ``NTRU_SUBSH``. The cases of
        ``cases_conv.py`` at the schedules of logn 9 and 10, up to residues of
-       209 words at degree 1 and a CRT of 314 primes at degree 2. 2,952
+       209 words at degree 1 and a CRT of 314 primes at degree 2. NOPS2
        operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
@@ -2809,8 +2811,12 @@ task reached them.
        and 24 (scale)
    * - F7
      - Each of the four conversions completes at logn 2
-     - ``ntru`` ``cover_conv``, cycles 28 (residues), 36 (a CRT step and
+     - ``ntru`` ``cover_conv``, cycles 28 (residues), 37 (a CRT step and
        the centering) and 124 (twiddle build)
+   * - F7
+     - The residues, a CRT step and the centering complete at logn 0
+     - ``ntru`` ``cover_small``, cycles 28 (residues) and 37 (a CRT step and
+       the centering)
    * - F9
      - ``NTRU_MSUB`` and ``NTRU_SUBSH`` complete at logn 2
      - ``ntru_msub`` ``cover``, cycles 43 (``NTRU_MSUB``) and 31
@@ -2917,10 +2923,14 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-sampz``
      - about 5 min (``prove`` 23 s, ``cover`` 59 s, ``full`` 243 s)
    * - ``formal-ntru``
-     - 21 min 59 s at a load near 10, by call: ``prove`` and ``cover`` 187 s,
+     - Not run with the merged task list. Without the tasks at logn 0:
+       21 min 59 s at a load near 10, by call: ``prove`` and ``cover`` 187 s,
        ``bmc`` 81 s, ``bmc_conv`` 306 s, ``cover_conv`` 225 s,
        ``prove_approx`` and ``cover_approx`` 355 s, ``prove1``, ``cover1``
-       and ``prove_approx1`` 158 s
+       and ``prove_approx1`` 158 s. Without the approximation and logn 1
+       tasks: 55 min 45 s at a load near 8 (``prove`` 48 s, ``cover`` 80 s,
+       ``bmc`` 47 s, ``bmc_conv`` 1,184 s, ``cover_conv`` 669 s,
+       ``bmc_small`` 1,287 s, ``cover_small`` 73 s)
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
