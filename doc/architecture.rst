@@ -1087,8 +1087,8 @@ Every operation takes a fixed number of cycles from the command handshake to
 ``done_valid``, which depends on the operation, logn and the word count only,
 and for ``NTRU_MSUB`` and ``NTRU_SUBSH`` on both word counts and the shift
 (``rf_ntru_pkg::op_cycles``). Every sequencer asserts it, and
-``make formal-ntru-msub`` proves it for ``NTRU_MSUB`` and ``NTRU_SUBSH`` at
-logn 2. With G = max(1, n/16):
+``make formal-ntru-msub`` proves it for ``NTRU_MSUB`` and ``NTRU_SUBSH``
+(doc/test_plan.rst, F9). With G = max(1, n/16):
 
 .. list-table::
    :header-rows: 1

@@ -169,12 +169,15 @@ Key generation
        machine. That every command starts from the state that follows reset
        is argued from the RTL and not machine-checked. The transforms of
        ``rf_ntru_ntt`` have the unbounded proof.
-   * - The latency of the multiply-subtract is proved at logn 2 only
+   * - The latency of the multiply-subtract is proved for all word counts at
+       logn 2 only
      - ``make formal-ntru-msub`` proves the lockstep and the latency of
-       ``rf_ntru_msub`` without a bound, but only at logn 2, where a row of y
-       is the whole polynomial and every slot takes one period. At other
-       degrees the cycle count of every simulated command is checked against
-       ``op_cycles`` by ``make test-ntru`` and ``make test-ntru-slow``.
+       ``rf_ntru_msub`` without a bound at every logn of the default build,
+       for 1 to 511 words at logn 2 and for 1 to 4 words at the other logn.
+       Runs with 1 to 511 words at logn 3 and 4 were still undecided after 7
+       and 5 minutes and were stopped. Above 4 words at those logn the cycle
+       count of every simulated command is checked against ``op_cycles`` by
+       ``make test-ntru`` and ``make test-ntru-slow``.
    * - ``rf_ntru`` and ``rf_ntru_gcd`` are timed by a plain OpenSTA run
      - ``make synth`` runs the whole engine only, and ``make synth-report``
        stops on a netlist without a reset synchronizer, so neither target

@@ -2461,15 +2461,17 @@ in Known issues.
      - passes
    * - F9
      - ``rf_ntru_msub``
-     - Two copies that share the kind, logn 2, both word counts (1 to 511),
-       the shift and the timing of their commands, with free addresses,
+     - Two copies that share the kind, logn, both word counts (1 to 511 at
+       logn 2, 1 to 4 at logn 0, 1 and 3 to 10), the shift and the timing of
+       their commands, with free addresses,
        bounds and memory data, keep ``done``, ready, busy and their read and
        write requests equal, issue at most one memory request a cycle, and
        ``done`` comes exactly ``op_cycles`` after the command. The harness
        states the counters, the slot events and the result stage of each
        copy as functions of the cycles since the command, and proves them
        too.
-     - ``formal-ntru-msub``, unbounded (k-induction at 3)
+     - ``formal-ntru-msub``, unbounded (k-induction at 3), ``prove`` at
+       logn 2 and ``prove0`` to ``prove10`` at the other logn
      - passes
 
 The covers of each target are listed below with the cycle in which the cover
@@ -2668,7 +2670,8 @@ make targets, which also call ``sby -j 1``.
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
    * - ``formal-ntru-msub``
-     - 1 min 44 s (``prove`` about 65 s, ``cover`` about 40 s)
+     - 9 min 19 s (``prove`` 209 s, ``cover`` 37 s, ``prove0`` to
+       ``prove8`` 9 to 37 s each, ``prove9`` 60 s, ``prove10`` 104 s)
 
 Mutants
 -------

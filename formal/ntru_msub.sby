@@ -3,15 +3,28 @@
 # memory data, addresses and bounds of the two copies are free, and only the kind, logn, word
 # counts, shift and timing of their commands are shared. The harness states the control state of
 # each copy as a function of the cycles since its command, which makes the properties inductive.
-# cover: smtbmc bitwuzla to 60 cycles, both operations completed.
+# prove0 to prove10: the same proof at each other logn of the default build, with 1 to 4 words.
+# cover: smtbmc bitwuzla to 60 cycles, both operations completed at logn 2.
 
 [tasks]
 prove
 cover
+prove0 small
+prove1 small
+prove3 small
+prove4 small
+prove5 small
+prove6 small
+prove7 small
+prove8 small
+prove9 small
+prove10 small
 
 [options]
 prove: mode prove
 prove: depth 3
+small: mode prove
+small: depth 3
 cover: mode cover
 cover: depth 60
 timeout 900
@@ -20,7 +33,18 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove: read_slang -D SYNTHESIS -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+cover: read_slang -D SYNTHESIS -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove0: read_slang -D SYNTHESIS -G LOGN=0 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove1: read_slang -D SYNTHESIS -G LOGN=1 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove3: read_slang -D SYNTHESIS -G LOGN=3 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove4: read_slang -D SYNTHESIS -G LOGN=4 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove5: read_slang -D SYNTHESIS -G LOGN=5 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove6: read_slang -D SYNTHESIS -G LOGN=6 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove7: read_slang -D SYNTHESIS -G LOGN=7 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove8: read_slang -D SYNTHESIS -G LOGN=8 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove9: read_slang -D SYNTHESIS -G LOGN=9 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
+prove10: read_slang -D SYNTHESIS -G LOGN=10 -G WORDS_LIMIT=4 -f rtl/ntru.f formal/ntru_msub/rf_formal_ntru_msub.sv --top rf_formal_ntru_msub
 hierarchy -top rf_formal_ntru_msub
 proc
 prep -top rf_formal_ntru_msub

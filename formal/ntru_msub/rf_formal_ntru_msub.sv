@@ -46,7 +46,7 @@ module rf_formal_ntru_msub
   end
 
   localparam int unsigned QUOTIENT_LEMMA_W = WORDS_W + 1;
-  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned COUNT_W = 24;
 
   // reset in the first cycle
   logic started = 1'b0;
@@ -110,10 +110,15 @@ module rf_formal_ntru_msub
     end
   end
 
-  // invariants of each copy at logn 2, where a row is the whole polynomial and every slot takes
-  // one period: the control state is a function of the cycles since the command, so that
-  // induction closes
+  // invariants of each copy: the counters, the slot events in flight and the position of the
+  // result stage are functions of the cycles since the command, so that induction closes
   localparam int unsigned READ_AT = MSUB_READ_AT;
+  localparam int unsigned SUBTRACT_AT = MSUB_SUBTRACT_AT;
+  localparam int unsigned EVENTS = MSUB_WRITE_AT;
+  localparam int ROWS = (LOGN >= 2) ? (1 << (LOGN - 2)) : 1;
+  localparam int PRODUCT_PERIODS = ROWS + ((LOGN >= 4) ? 1 : 0);
+  localparam int LOAD_PERIODS = (LOGN >= 4) ? ROWS / 2 : ROWS;
+  localparam int EARLIER = 4;
 
   // encodings of the sequencer states of rf_ntru_msub
   localparam logic [2:0] STATE_IDLE = 3'd0;
@@ -121,35 +126,100 @@ module rf_formal_ntru_msub
   localparam logic [2:0] STATE_KLOAD = 3'd2;
   localparam logic [2:0] STATE_RUN = 3'd3;
   localparam logic [2:0] STATE_DRAIN = 3'd4;
-  localparam int unsigned SUBTRACT_AT = MSUB_SUBTRACT_AT;
 
   logic load;
-  logic [COUNT_W-1:0] slots_expected;
-  logic [COUNT_W-1:0] run_start;
-  logic [COUNT_W-1:0] reads_done;
-  logic [COUNT_W-1:0] subtracts_done;
+  int slots_expected;
+  int loads_expected;
+  int run_start;
+  int group_length;
   logic [QUOTIENT_LEMMA_W-1:0] quotient_expected;
 
-  assign load = op_q == NTRU_MSUB;
-  assign slots_expected = COUNT_W'(msub_slots(op_q, 32'(words_q), 32'(words2_q), 32'(shift_q)));
-  assign run_start = load ? COUNT_W'(9) : COUNT_W'(5);
-  assign quotient_expected = QUOTIENT_LEMMA_W'((32'(shift_q) * 32'd16913) >> 19);
-
-  // words of y read and subtracted so far, counted from the last cycle of each slot
-  function automatic logic [COUNT_W-1:0] passed(logic [COUNT_W-1:0] cycle,
-                                                logic [COUNT_W-1:0] start, int unsigned offset,
-                                                logic [COUNT_W-1:0] slots);
-    int signed distance;
-    distance = int'(cycle) - int'(start) - int'(offset) - 4;
-    if (distance < 0) return '0;
-    if (distance / 4 + 1 >= int'(slots)) return slots;
-    return COUNT_W'(distance / 4 + 1);
+  function automatic int slot_length(logic multiply, int slot, int words2);
+    return (multiply && slot < words2) ? 4 * PRODUCT_PERIODS : 4;
   endfunction
 
-  assign reads_done = passed(elapsed, run_start, READ_AT, slots_expected);
-  assign subtracts_done = passed(elapsed, run_start, SUBTRACT_AT, slots_expected);
+  // cycles of the slots below a slot of a row
+  function automatic int slot_start(logic multiply, int slot, int words2);
+    if (!multiply) return 4 * slot;
+    if (slot <= words2) return 4 * PRODUCT_PERIODS * slot;
+    return 4 * (PRODUCT_PERIODS * words2 + slot - words2);
+  endfunction
+
+  assign load = op_q == NTRU_MSUB;
+  assign slots_expected = int'(msub_slots(op_q, 32'(words_q), 32'(words2_q), 32'(shift_q)));
+  assign loads_expected = load ? LOAD_PERIODS : 0;
+  assign run_start = 5 + 4 * loads_expected;
+  assign group_length = slot_start(load, slots_expected, int'(words2_q));
+  assign quotient_expected = QUOTIENT_LEMMA_W'((32'(shift_q) * 32'd16913) >> 19);
 
   for (genvar c = 0; c < 2; c++) begin : g_lemma
+    int cursor_group;
+    int cursor_slot;
+    int cursor_offset;
+    logic [EVENTS-1:0] events_expected;
+    int read_group;
+    int read_slot;
+    int subtract_group;
+    int subtract_slot;
+
+    // the last slot ends before the cursor, which stands in the current slot while the rows
+    // run and after the last slot in the drain
+    always_comb begin
+      int group;
+      int slot;
+      int distance;
+      int unread;
+      int unsubtracted;
+      cursor_group  = ROWS;
+      cursor_slot   = 0;
+      cursor_offset = int'(elapsed) - run_start - ROWS * group_length;
+      if (g_copy[c].u_msub.state == STATE_RUN) begin
+        cursor_group  = int'(g_copy[c].u_msub.group);
+        cursor_slot   = int'(g_copy[c].u_msub.slot);
+        cursor_offset = 4 * int'(g_copy[c].u_msub.period) + int'(g_copy[c].u_msub.phase);
+      end
+      events_expected = '0;
+      unread = 0;
+      unsubtracted = 0;
+      group = cursor_group;
+      slot = cursor_slot;
+      distance = cursor_offset;
+      for (int j = 0; j < EARLIER; j++) begin
+        if (slot > 0) begin
+          slot = slot - 1;
+        end else begin
+          group = group - 1;
+          slot  = slots_expected - 1;
+        end
+        if (group >= 0) begin
+          if (distance < int'(EVENTS)) events_expected[distance] = 1'b1;
+          if (distance < int'(READ_AT)) unread++;
+          if (distance < int'(SUBTRACT_AT)) unsubtracted++;
+          distance = distance + slot_length(load, slot, int'(words2_q));
+        end
+      end
+      read_group = cursor_group;
+      read_slot = cursor_slot;
+      subtract_group = cursor_group;
+      subtract_slot = cursor_slot;
+      for (int j = 0; j < EARLIER; j++) begin
+        if (j < unread) begin
+          if (read_slot > 0) read_slot = read_slot - 1;
+          else begin
+            read_group = read_group - 1;
+            read_slot  = slots_expected - 1;
+          end
+        end
+        if (j < unsubtracted) begin
+          if (subtract_slot > 0) subtract_slot = subtract_slot - 1;
+          else begin
+            subtract_group = subtract_group - 1;
+            subtract_slot  = slots_expected - 1;
+          end
+        end
+      end
+    end
+
     always_comb begin
       if (started && rst_n) begin
         if (g_copy[c].u_msub.state != STATE_IDLE) begin
@@ -167,51 +237,53 @@ module rf_formal_ntru_msub
         end
         if (g_copy[c].u_msub.state == STATE_SETUP || g_copy[c].u_msub.state == STATE_KLOAD) begin
           assert (g_copy[c].u_msub.slot == '0 && g_copy[c].u_msub.period == '0);
-          assert (g_copy[c].u_msub.group == '0 && g_copy[c].u_msub.load_period == '0);
+          assert (g_copy[c].u_msub.group == '0 && g_copy[c].u_msub.event_pipe == '0);
+          assert (g_copy[c].u_msub.update_slot == '0 && g_copy[c].u_msub.update_group == '0);
+          assert (!g_copy[c].u_msub.read_q.final_word && !g_copy[c].u_msub.read_q.outside);
+          assert (!g_copy[c].u_msub.write_final && !g_copy[c].u_msub.write_outside);
         end
         if (g_copy[c].u_msub.state == STATE_SETUP) begin
-          assert (elapsed == COUNT_W'(1) + COUNT_W'(g_copy[c].u_msub.phase));
-          assert (g_copy[c].u_msub.event_pipe == '0);
-          assert (g_copy[c].u_msub.update_slot == '0 && g_copy[c].u_msub.update_group == '0);
-          assert (!g_copy[c].u_msub.read_q.final_word && !g_copy[c].u_msub.read_q.outside);
-          assert (!g_copy[c].u_msub.write_final && !g_copy[c].u_msub.write_outside);
+          assert (int'(elapsed) == 1 + int'(g_copy[c].u_msub.phase));
+          assert (g_copy[c].u_msub.load_period == '0);
         end
-        if (g_copy[c].u_msub.state >= STATE_KLOAD || (g_copy[c].u_msub.state == STATE_SETUP && g_copy[c].u_msub.phase != '0)) begin
-          assert (32'(g_copy[c].u_msub.rows) == 1 && 32'(g_copy[c].u_msub.product_periods) == 1);
-          assert (32'(g_copy[c].u_msub.load_periods) == (load ? 1 : 0));
-          assert (32'(g_copy[c].u_msub.slots) == 32'(slots_expected));
+        if (g_copy[c].u_msub.state >= STATE_KLOAD ||
+            (g_copy[c].u_msub.state == STATE_SETUP && g_copy[c].u_msub.phase != '0)) begin
+          assert (int'(g_copy[c].u_msub.rows) == ROWS);
+          assert (int'(g_copy[c].u_msub.product_periods) == PRODUCT_PERIODS);
+          assert (int'(g_copy[c].u_msub.load_periods) == loads_expected);
+          assert (int'(g_copy[c].u_msub.slots) == slots_expected);
         end
         if (g_copy[c].u_msub.state == STATE_KLOAD) begin
-          assert (load && elapsed == COUNT_W'(5) + COUNT_W'(g_copy[c].u_msub.phase));
-          assert (g_copy[c].u_msub.load_period == '0 && g_copy[c].u_msub.event_pipe == '0);
-          assert (g_copy[c].u_msub.update_slot == '0 && g_copy[c].u_msub.update_group == '0);
-          assert (!g_copy[c].u_msub.read_q.final_word && !g_copy[c].u_msub.read_q.outside);
-          assert (!g_copy[c].u_msub.write_final && !g_copy[c].u_msub.write_outside);
+          assert (load && int'(g_copy[c].u_msub.load_period) < loads_expected);
+          assert (int'(elapsed) ==
+                  5 + 4 * int'(g_copy[c].u_msub.load_period) + int'(g_copy[c].u_msub.phase));
         end
         if (g_copy[c].u_msub.state == STATE_RUN) begin
-          assert (32'(elapsed) == 32'(run_start) + 4 * 32'(g_copy[c].u_msub.slot) + 32'(g_copy[c].u_msub.phase));
-          assert (g_copy[c].u_msub.period == '0 && g_copy[c].u_msub.group == '0);
-          assert (32'(g_copy[c].u_msub.slot) < 32'(slots_expected));
+          assert (int'(g_copy[c].u_msub.group) < ROWS);
+          assert (int'(g_copy[c].u_msub.slot) < slots_expected);
+          assert (4 * int'(g_copy[c].u_msub.period) < slot_length(
+              load, int'(g_copy[c].u_msub.slot), int'(words2_q)
+          ));
+          assert (int'(elapsed) == run_start + int'(g_copy[c].u_msub.group) * group_length +
+                  slot_start(
+              load, int'(g_copy[c].u_msub.slot), int'(words2_q)
+          ) + 4 * int'(g_copy[c].u_msub.period) + int'(g_copy[c].u_msub.phase));
         end
         if (g_copy[c].u_msub.state == STATE_DRAIN) begin
-          assert (32'(elapsed) >= 32'(run_start) + 4 * 32'(slots_expected));
-          assert (32'(elapsed) <= 32'(run_start) + 4 * 32'(slots_expected) + 15);
+          assert (cursor_offset >= 0 && cursor_offset < int'(EVENTS));
         end
         if (g_copy[c].u_msub.state >= STATE_RUN) begin
-          for (int k = 0; k < MSUB_WRITE_AT; k++) begin
-            int signed distance;
-            distance = int'(elapsed) - k - int'(run_start) - 4;
-            assert (g_copy[c].u_msub.event_pipe[k] ==
-                    (distance >= 0 && distance % 4 == 0 && distance / 4 < int'(slots_expected)));
-          end
-          assert (32'(g_copy[c].u_msub.update_slot) == ((reads_done == slots_expected) ? 0 : 32'(reads_done)));
-          assert (32'(g_copy[c].u_msub.update_group) == ((reads_done == slots_expected) ? 1 : 0));
-          assert (g_copy[c].u_msub.read_q.final_word == (reads_done == slots_expected));
-          assert (g_copy[c].u_msub.read_q.outside ==
-                  (reads_done != 0 && 32'(quotient_expected) + 32'(reads_done) - 1 >= 32'(words_q)));
-          assert (g_copy[c].u_msub.write_final == (subtracts_done == slots_expected));
-          assert (g_copy[c].u_msub.write_outside ==
-                  (subtracts_done != 0 && 32'(quotient_expected) + 32'(subtracts_done) - 1 >= 32'(words_q)));
+          assert (g_copy[c].u_msub.event_pipe == events_expected);
+          assert (int'(g_copy[c].u_msub.update_group) == read_group);
+          assert (int'(g_copy[c].u_msub.update_slot) == read_slot);
+          assert (g_copy[c].u_msub.read_q.final_word == (read_group == ROWS && read_slot == 0));
+          assert (g_copy[c].u_msub.read_q.outside == ((read_group > 0 || read_slot > 0) &&
+                  int'(quotient_expected) + ((read_slot > 0) ? read_slot : slots_expected) - 1 >=
+                  int'(words_q)));
+          assert (g_copy[c].u_msub.write_final == (subtract_group == ROWS && subtract_slot == 0));
+          assert (g_copy[c].u_msub.write_outside == ((subtract_group > 0 || subtract_slot > 0) &&
+                  int'(quotient_expected) + ((subtract_slot > 0) ? subtract_slot : slots_expected) - 1 >=
+                  int'(words_q)));
         end
       end
     end

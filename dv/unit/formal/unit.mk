@@ -59,3 +59,5 @@ formal-ntru:
 formal-ntru-msub:
 	mkdir -p $(FORMAL_OUT)
 	$(call rf_sby,ntru_msub,prove cover)
+	$(call rf_sby,ntru_msub,prove0 prove1 prove3 prove4 prove5 prove6)
+	$(call rf_sby,ntru_msub,prove7 prove8 prove9 prove10)
