@@ -378,8 +378,9 @@ Unit tests
        ``op_cycles``. ``NTRU_MSUB`` and ``NTRU_SUBSH`` (``cases_msub.py``) at
        logn 0 to 8 with the word counts, shifts and bounds of the first,
        middle and last reduction step of each depth of that degree at logn 9
-       and 10: results inside the bound with the edges -2^B and 2^B - 1, one
-       coefficient just outside it, and y, k and f at full width (k up to
+       and 10: results inside the bound with the edges -2^B and 2^B - 1
+       (also with k at full width and f narrowed where the bound leaves room),
+       one coefficient just outside it, and y, k and f at full width (k up to
        2^31 - 1 in magnitude, both signs), where the product may leave the
        words of y. Degree 1 and 2 with 209 words, the shift 9,700 on 314
        words, operands on random rows, noise in the unused words of planes
@@ -387,7 +388,7 @@ Unit tests
        of an ``NTRU_MSUB`` in its setup (logn 0), its load of k (logn 5),
        its slots (logn 4) and its drain (logn 2), each with the cleared
        registers checked and followed by the operation run whole and an
-       ``NTRU_SUBSH`` right after it. 503 operations. Expected values come from Python integers in the
+       ``NTRU_SUBSH`` right after it. 538 operations. Expected values come from Python integers in the
        generator, which forms the prime list and the reduction steps again.
      - passes
    * - ``rf_ntru``

@@ -114,10 +114,13 @@ def line(name, logn, a, b, y, words, words2, bits, shift, size, after=0):
 
 def msub_case(script, rng, logn, words, words2, bits, shift, kind, what, factor_bits=31, f_bits=None):
     """y - (k f) 2^shift. kind fit: every coefficient inside the bound, with the extremes;
+    large: the same with k at full width and f narrowed to keep the product inside the bound;
     miss: one coefficient just outside it; wide: y and k at full width, so the product may leave
     the words of y"""
     n = 1 << logn
     f_bits = DIGIT_BITS * words2 - 1 if f_bits is None else f_bits
+    if kind == "large":
+        f_bits = min(f_bits, bits - 2 - shift - logn - 31)
     f = signed_random(rng, f_bits, n)
     frame = DIGIT_BITS * words - 1
     if kind == "wide":
@@ -139,8 +142,9 @@ def msub_case(script, rng, logn, words, words2, bits, shift, kind, what, factor_
         r = signed_random(rng, reach, n)
         r = [min(max(v, -(1 << bits)), (1 << bits) - 1) for v in r]
         top = (1 << frame)
+        inside = kind in ("fit", "large")
         for c in rng.sample(range(n), min(n, 2)):
-            for edge in ((1 << bits) - 1, -(1 << bits)) if kind == "fit" else ((1 << bits), -(1 << bits) - 1):
+            for edge in ((1 << bits) - 1, -(1 << bits)) if inside else ((1 << bits), -(1 << bits) - 1):
                 if -top <= edge + product[c] < top:
                     r[c] = edge
                     break
@@ -213,6 +217,8 @@ def add_cases(script, rng, logns):
                 words, shift, bound = plan[t]
                 tag = f"msub logn {logn} of {total} step {t}"
                 kinds = ("fit", "wide") if logn >= 9 else ("fit", "miss", "wide")
+                if logn <= 8 and bound - 2 - shift - logn - 31 >= 1:
+                    kinds += ("large",)
                 for kind in kinds:
                     sizes.append(msub_case(script, rng, logn, words, fg_words, bound, shift, kind,
                                            f"{tag} {kind}", f_bits=hi if kind != "wide" else None))
