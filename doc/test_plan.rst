@@ -400,8 +400,9 @@ Unit tests
        held high. ``NTRU_MSUB`` and ``NTRU_SUBSH`` (``cases_msub.py``) at
        logn 0 to 8 with the word counts, shifts and bounds of the first,
        middle and last reduction step of each depth of that degree at logn 9
-       and 10: results inside the bound with the edges -2^B and 2^B - 1, one
-       coefficient just outside it, and y, k and f at full width (k up to
+       and 10: results inside the bound with the edges -2^B and 2^B - 1
+       (also with k at full width and f narrowed where the bound leaves room),
+       one coefficient just outside it, and y, k and f at full width (k up to
        2^31 - 1 in magnitude, both signs), where the product may leave the
        words of y. Degree 1 and 2 with 209 words, the shift 9,700 on 314
        words, operands on random rows, noise in the unused words of planes
@@ -2717,15 +2718,17 @@ in Known issues.
      - passes
    * - F9
      - ``rf_ntru_msub``
-     - Two copies that share the kind, logn 2, both word counts (1 to 511),
-       the shift and the timing of their commands, with free addresses,
+     - Two copies that share the kind, logn, both word counts (1 to 511 at
+       logn 2, 1 to 4 at logn 0, 1 and 3 to 10), the shift and the timing of
+       their commands, with free addresses,
        bounds and memory data, keep ``done``, ready, busy and their read and
        write requests equal, issue at most one memory request a cycle, and
        ``done`` comes exactly ``op_cycles`` after the command. The harness
        states the counters, the slot events and the result stage of each
        copy as functions of the cycles since the command, and proves them
        too.
-     - ``formal-ntru-msub``, unbounded (k-induction at 3)
+     - ``formal-ntru-msub``, unbounded (k-induction at 3), ``prove`` at
+       logn 2 and ``prove0`` to ``prove10`` at the other logn
      - passes
 
 The covers of each target are listed below with the cycle in which the cover
@@ -2935,7 +2938,8 @@ make targets, which also call ``sby -j 1``.
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
    * - ``formal-ntru-msub``
-     - 1 min 44 s (``prove`` about 65 s, ``cover`` about 40 s)
+     - 9 min 19 s (``prove`` 209 s, ``cover`` 37 s, ``prove0`` to
+       ``prove8`` 9 to 37 s each, ``prove9`` 60 s, ``prove10`` 104 s)
 
 Mutants
 -------
