@@ -530,7 +530,7 @@ Unit tests
      - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,
        and the rejections for ``gcd`` and ``reduction`` at logn 10, with the
        checks of ``test-ntru-solve``.
-     - not run, no ``rf_ntru`` on this tree (``make test-slow``)
+     - passes (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
@@ -722,6 +722,11 @@ states no count for a whole depth, so ``reduce_d`` and ``solve`` are only
 checked for being the same in every solve. The wipe must take the documented
 516 cycles from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
 The testbench prints the counts of every phase per logn.
+
+``test-ntru-solve`` simulated about 2.0 million cycles in 102 s and
+``test-ntru-solve-slow`` about 13 million in 705 s, both on a loaded machine.
+A whole solve took 758,014 cycles at logn 8, 2,078,128 at logn 9 and 6,475,745
+at logn 10, from the last beat of g to the completion.
 
 .. list-table::
    :header-rows: 1
