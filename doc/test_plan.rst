@@ -199,8 +199,8 @@ Unit tests
        key-region and constant operands. The key generation passes at logn 1
        to 10, each with its ``done.flag``: the binary64 stream with signed
        zeros, infinities and NaN payloads, divisions by zero, the rounding of
-       factors on both sides of and exactly at 2^31 - 1, with infinities and
-       NaN, Gram-Schmidt sums of candidates on either side of ``GS_BOUND``
+       factors on both sides of and exactly at 2^31 - 1 in either half, with
+       infinities and NaN, Gram-Schmidt sums of candidates on either side of ``GS_BOUND``
        compared at, just above and just below the sum, and one reduction step
        issued back to back. The flag of one pass is not carried to the next,
        and a flush during a sum is followed by the sum again. Dependent passes back to back,
@@ -416,7 +416,7 @@ Unit tests
        the bound of the depth (all values fit) and at a bound up to 70 bits
        lower with values over it (size flag set), on bases that are not
        multiples of four rows, in place and over their own residues. The
-       cycle count of every command against ``op_cycles``. NOPS1 operations.
+       cycle count of every command against ``op_cycles``. 1,761 operations.
        Expected values come from Python integers in the generator, which
        forms the prime list and the reduction steps again.
      - passes
@@ -477,8 +477,8 @@ Unit tests
        twiddle table of the model. Every approximation beat, every factor,
        every pass flag, the k planes and F and G after every step are checked
        against the model. A case run again after a flush must take the same
-       count from its first pass to the completion as before, whatever the
-       parity of its start. The cycles of each step and the excess of each
+       count from the start handshake to the completion as before, whatever
+       the parity of its start cycle. The cycles of each step and the excess of each
        approximation over ``op_cycles`` are printed.
      - passes
    * - ``rf_ntru_babai``
@@ -511,6 +511,12 @@ Unit tests
        for 20 cycles and a wipe must complete. The stand-in core reads
        rows back as zero, so the copies of F and G are replayed from the
        logged job and the range check always passes in this test.
+     - passes
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl-max9``
+     - The build of ``MAX_LOGN`` 9, one key each at logn 2, 5 and 9, with
+       the checks of ``test-ntru-ctrl`` and no flush, and the wipe length
+       of that build.
      - passes
    * - ``rf_ntru_ctrl``
      - ``test-ntru-ctrl-slow``
