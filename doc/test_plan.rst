@@ -716,8 +716,8 @@ rejection cuts short is not timed, and a solve that ends at the gcd is timed
 whole as ``gcd_end``. Each phase must take the same number of cycles in every
 solve of a logn. The phases of the controller must also equal the counts of
 Architecture, section Solve cycles: ``descent``, ``gcd``, the first lift
-``lift_(logn-1)``, ``final`` and ``gcd_end`` from its table, which the
-generator holds in ``SOLVE_TABLE`` and ``GCD_END``, and every other
+``lift_(logn-1)`` and ``final`` from its table, and ``gcd_end`` and the wipe
+from its text, which the generator reads from the document, and every other
 ``lift_d`` from its formula, 4 + ``move_cycles`` + ``descent_cycles`` +
 ``lift_cycles`` of ``rf_ntru_solve_pkg``, which the testbench calls. That
 section leaves 1 or 2 alignment cycles out of the descent and of a solve that
@@ -726,7 +726,7 @@ or 2, and ``solve`` is compared between solves without those cycles. A
 controller phase without a documented count is an error. ``rf_ntru_babai``
 states no count for a whole depth, so ``reduce_d`` and ``solve`` are only
 checked for being the same in every solve. The wipe must take the documented
-516 cycles from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
+count from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
 The testbench prints the counts of every phase per logn.
 
 ``test-ntru-solve`` simulated about 2.0 million cycles in 102 s and

@@ -10,6 +10,7 @@ model's constant image."""
 
 import argparse
 import random
+import re
 import sys
 from pathlib import Path
 
@@ -49,30 +50,76 @@ CRAFTED = [
     (2, "crafted_descent_size", [30000, -30000, 30000, 1], [20000, 1, -20000, 20000], "size"),
 ]
 
-# solve phases whose cycle counts doc/architecture.rst (Solve cycles) states, per logn: the
-# descent, the gcd with F and G of depth logn, the first lift (lift of depth logn - 1), the final
-# check, and a whole solve that ends at the gcd. The testbench forms the other lifts from the
-# formula of that section.
-SOLVE_TABLE = {
-    2: (1423, 628, 2003, 7),
-    3: (3000, 816, 2805, 9),
-    4: (5861, 1192, 5435, 13),
-    5: (9646, 1756, 10133, 21),
-    6: (20393, 3022, 21129, 37),
-    7: (42860, 6664, 46049, 69),
-    8: (93967, 20714, 105537, 133),
-    9: (219062, 72212, 257163, 261),
-    10: (565331, 266278, 724769, 517),
-}
-GCD_END = {2: 1952, 9: 290135, 10: 829440}
-WIPE_CYCLES = 516
+# the counts the controller states in doc/architecture.rst, section Solve cycles, read from
+# the document: the descent, the gcd with F and G of depth logn, the first lift (lift of depth
+# logn - 1) and the final check from its table, a whole solve that ends at the gcd and the wipe
+# from its text. The testbench forms the other lifts from the formula of that section.
+ARCHITECTURE = ROOT / "doc" / "architecture.rst"
 
-DOCUMENTED_CYCLES = {}
-for _logn, (_descent, _gcd, _lift, _final) in SOLVE_TABLE.items():
-    DOCUMENTED_CYCLES[_logn] = {"descent": _descent, "gcd": _gcd, "lift_%d" % (_logn - 1): _lift,
-                                "final": _final}
-    if _logn in GCD_END:
-        DOCUMENTED_CYCLES[_logn]["gcd_end"] = GCD_END[_logn]
+
+def solve_section():
+    lines = ARCHITECTURE.read_text().splitlines()
+    for k in range(len(lines) - 1):
+        if lines[k] == "Solve cycles" and set(lines[k + 1]) == {"~"}:
+            body = []
+            for line in lines[k + 2:]:
+                if body and set(line) == {"~"} and len(line) == len(body[-1]):
+                    body.pop()
+                    break
+                body.append(line)
+            return body
+    raise SystemExit("%s has no section Solve cycles" % ARCHITECTURE)
+
+
+def list_tables(lines):
+    # rows of every list-table as lists of cell texts
+    tables = []
+    rows = None
+    for line in lines:
+        if line.startswith(".. list-table::"):
+            rows = []
+            tables.append(rows)
+        elif rows is not None and line.startswith("   * - "):
+            rows.append([line[7:].strip()])
+        elif rows is not None and line.startswith("     - "):
+            rows[-1].append(line[7:].strip())
+        elif rows is not None and line.startswith("       ") and rows:
+            rows[-1][-1] += " " + line.strip()
+    return tables
+
+
+def number(text):
+    return int(text.replace(",", "")) if re.fullmatch(r"[0-9,]+", text) else None
+
+
+def documented_cycles():
+    body = solve_section()
+    table = None
+    for rows in list_tables(body):
+        if rows and rows[0][:4] == ["logn", "Descent", "gcd", "First lift"] and "Final" in rows[0]:
+            table = rows
+    if table is None:
+        raise SystemExit("no table of the controller phases in Solve cycles of %s" % ARCHITECTURE)
+    final = table[0].index("Final")
+    counts = {}
+    for row in table[1:]:
+        logn = number(row[0])
+        values = [number(row[k]) for k in (1, 2, 3, final)]
+        if logn is None or None in values:
+            raise SystemExit("unparsed row %s in Solve cycles of %s" % (row, ARCHITECTURE))
+        counts[logn] = {"descent": values[0], "gcd": values[1], "lift_%d" % (logn - 1): values[2],
+                        "final": values[3]}
+    text = " ".join(body)
+    match = re.search(r"A solve that ends at the gcd takes ``gcd_end_cycles`` and the alignment, (.*?) without it",
+                      re.sub(r"\s+", " ", text))
+    if match is None:
+        raise SystemExit("no gcd end counts in Solve cycles of %s" % ARCHITECTURE)
+    for cycles, logn in re.findall(r"([0-9,]+) (?:cycles )?at logn ([0-9]+)", match.group(1)):
+        counts.setdefault(int(logn), {})["gcd_end"] = number(cycles)
+    match = re.search(r"sampled high, ([0-9,]+) cycles at ``MAX_LOGN`` 10", re.sub(r"\s+", " ", text))
+    if match is None:
+        raise SystemExit("no wipe count in Solve cycles of %s" % ARCHITECTURE)
+    return counts, number(match.group(1))
 
 
 def seed_bytes(logn, number):
@@ -249,11 +296,12 @@ def constant_files(out_dir):
 
 
 def cycle_file(out_dir, lognums):
+    counts, wipe = documented_cycles()
     lines = []
     for logn in lognums:
-        for phase, cycles in sorted(DOCUMENTED_CYCLES.get(logn, {}).items()):
+        for phase, cycles in sorted(counts.get(logn, {}).items()):
             lines.append("%d %s %d" % (logn, phase, cycles))
-    lines.append("0 wipe %d" % WIPE_CYCLES)
+    lines.append("0 wipe %d" % wipe)
     lines.append("end")
     (out_dir / "cycles.txt").write_text("\n".join(lines) + "\n")
 
