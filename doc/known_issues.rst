@@ -199,10 +199,11 @@ Key generation
        so its failed-gcd share is far larger than the model gives.
    * - ``test-ntru-solve`` runs longer than a unit target should
      - Its 16 solves at logn 2 to 8 simulate about 2.0 million cycles, which
-       took 102 s of Verilator time on a loaded machine, above the 90 s that
-       the test plan allows a unit target. The logn 8 key and the logn 8
-       ``reduction`` rejection take more than half of it. Both are kept, because
-       the logn 8 case is the only ``reduction`` rejection in ``make test``.
+       took 85 to 102 s of Verilator time on a shared machine, where the test
+       plan asks a unit target to finish well under 90 s. The logn 8 key and
+       the logn 8 ``reduction`` rejection take more than half of it. Both are
+       kept, because the logn 8 case is the only ``reduction`` rejection in
+       ``make test``.
 
 Verification gaps
 -----------------

@@ -729,10 +729,10 @@ checked for being the same in every solve. The wipe must take the documented
 count from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
 The testbench prints the counts of every phase per logn.
 
-``test-ntru-solve`` simulated about 2.0 million cycles in 102 s and
-``test-ntru-solve-slow`` about 13 million in 705 s, both on a loaded machine.
-A whole solve took 758,014 cycles at logn 8, 2,078,128 at logn 9 and 6,475,745
-at logn 10, from the last beat of g to the completion.
+``test-ntru-solve`` simulated about 2.0 million cycles in 85 to 102 s and
+``test-ntru-solve-slow`` about 13 million in 607 to 705 s, on a machine shared
+with other runs. A whole solve took 758,017 cycles at logn 8, 2,078,134 at
+logn 9 and 6,475,749 at logn 10, from the last beat of g to the completion.
 
 .. list-table::
    :header-rows: 1
