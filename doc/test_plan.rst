@@ -719,8 +719,8 @@ rejection cuts short is not timed, and a solve that ends at the gcd is timed
 whole as ``gcd_end``. Each phase must take the same number of cycles in every
 solve of a logn. The phases of the controller must also equal the counts of
 Architecture, section Solve cycles: ``descent``, ``gcd``, the first lift
-``lift_(logn-1)``, ``final`` and ``gcd_end`` from its table, which the
-generator holds in ``SOLVE_TABLE`` and ``GCD_END``, and every other
+``lift_(logn-1)`` and ``final`` from its table, and ``gcd_end`` and the wipe
+from its text, which the generator reads from the document, and every other
 ``lift_d`` from its formula, 4 + ``move_cycles`` + ``descent_cycles`` +
 ``lift_cycles`` of ``rf_ntru_solve_pkg``, which the testbench calls. That
 section leaves 1 or 2 alignment cycles out of the descent and of a solve that
@@ -729,8 +729,13 @@ or 2, and ``solve`` is compared between solves without those cycles. A
 controller phase without a documented count is an error. ``rf_ntru_babai``
 states no count for a whole depth, so ``reduce_d`` and ``solve`` are only
 checked for being the same in every solve. The wipe must take the documented
-516 cycles from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
+count from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
 The testbench prints the counts of every phase per logn.
+
+``test-ntru-solve`` simulated about 2.0 million cycles in 85 to 102 s and
+``test-ntru-solve-slow`` about 13 million in 607 to 705 s, on a machine shared
+with other runs. A whole solve took 758,017 cycles at logn 8, 2,078,134 at
+logn 9 and 6,475,749 at logn 10, from the last beat of g to the completion.
 
 .. list-table::
    :header-rows: 1
@@ -754,7 +759,11 @@ No drawn candidate was rejected for ``size`` anywhere in the solve, in
 20,000 candidates that passed the checks at each of logn 2, 3 and 4 and 400
 at each of logn 5 to 10, so the bound of F and G at depth logn and the bounds
 after a reduction step are never exceeded in these tests. The crafted case
-reaches only the bound of the descent. In the same candidates a
+reaches only the bound of the descent. Random f and g with coefficients of up
+to 6 to 9 bits, 3,000 pairs for each width at logn 2 and at logn 3, were
+rejected by the model for ``size`` only in the descent. F and G of depth logn
+cannot leave their bound once the descent has passed, because 0 <= u < Rg
+and |v| <= Rf, so q u and |q v| stay below 2^(hi + 14). In the same candidates a
 ``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd``
 rejection was found at every logn, and the one of logn 2 is used.
 
