@@ -419,7 +419,7 @@ Unit tests
        multiples of four rows, in place and over their own residues, and a
        flush of a split residue chain at logn 0 in its segment rounds and at
        logn 1 in its fold, each followed by the whole command. The cycle
-       count of every command against ``op_cycles``. NOPS1 operations.
+       count of every command against ``op_cycles``. 1,800 operations.
        Expected values come from Python integers in the generator, which
        forms the prime list and the reduction steps again.
      - passes
@@ -435,7 +435,7 @@ Unit tests
        and last reduction step of degree 512 (logn 9 and 10) and 1024, within
        the bound and at full width, and ``NTRU_SUBSH``. The cases of
        ``cases_conv.py`` at the schedules of logn 9 and 10, up to residues of
-       209 words at degree 1 and a CRT of 314 primes at degree 2. NOPS2
+       209 words at degree 1 and a CRT of 314 primes at degree 2. 2,956
        operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
@@ -763,7 +763,7 @@ reaches only the bound of the descent. Random f and g with coefficients of up
 to 6 to 9 bits, 3,000 pairs for each width at logn 2 and at logn 3, were
 rejected by the model for ``size`` only in the descent. F and G of depth logn
 cannot leave their bound once the descent has passed, because 0 <= u < Rg
-and |v| <= Rf, so q u and |q v| stay below 2^(hi + 14). In the same candidates a
+and \|v\| <= Rf, so q u and \|q v\| stay below 2^(hi + 14). In the same candidates a
 ``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd``
 rejection was found at every logn, and the one of logn 2 is used.
 
