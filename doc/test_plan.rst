@@ -760,7 +760,8 @@ reaches only the bound of the descent. Random f and g with coefficients of up
 to 6 to 9 bits, 3,000 pairs for each width at logn 2 and at logn 3, were
 rejected by the model for ``size`` only in the descent. F and G of depth logn
 cannot leave their bound once the descent has passed, because 0 <= u < Rg
-and |v| <= Rf, so q u and |q v| stay below 2^(hi + 14). In the same candidates a
+and the magnitude of v is at most Rf, so the magnitudes of q u and q v stay
+below 2^(hi + 14). In the same candidates a
 ``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd``
 rejection was found at every logn, and the one of logn 2 is used.
 
