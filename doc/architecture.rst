@@ -556,14 +556,16 @@ Key generation
 ``rf_kgen`` for the flow of the job and ``rf_ntru`` for the NTRU solve. The
 algorithm, its schedule and its failure reasons are those of
 doc/falcon_math.rst. Neither unit is instantiated in ``rf_falcon`` in this
-version, whose build completes the opcode ``INVALID``. The arithmetic of
-``rf_ntru`` and the extended GCD unit ``rf_ntru_gcd`` are built in
-``rtl/ntru`` and tested as units (``rtl/ntru.f`` and ``rtl/ntru_gcd.f``, which
-``rtl/rf_falcon.f`` does not include). The subsections from Solver memory to
-Stopping and wiping describe them as built. The candidate sampler of
-``rf_kgen``, ``rf_kgen_sample``, and its Gram-Schmidt and invertibility
-checks, ``rf_kgen_check``, and the key image unit ``rf_kgen_image`` are built
-in ``rtl/kgen`` and tested as units (``rtl/kgen.f``, ``rtl/kgen_check.f`` and
+version, whose build completes the opcode ``INVALID``. The solver
+``rf_ntru`` is built in ``rtl/ntru`` and tested as a unit (``rtl/ntru.f``,
+which ``rtl/rf_falcon.f`` does not include). It holds the op engine
+``rf_ntru_core`` (``rtl/ntru_core.f``), the extended GCD unit ``rf_ntru_gcd``
+(``rtl/ntru_gcd.f``), the reduction sequencer ``rf_ntru_babai`` and the
+controller ``rf_ntru_ctrl``. The subsections from Solver memory to Solve
+cycles describe them as built. The candidate sampler of ``rf_kgen``,
+``rf_kgen_sample``, its Gram-Schmidt and invertibility checks,
+``rf_kgen_check``, and the key image unit ``rf_kgen_image`` are built in
+``rtl/kgen`` and tested as units (``rtl/kgen.f``, ``rtl/kgen_check.f`` and
 ``rtl/kgen_image.f``, also outside ``rtl/rf_falcon.f``), and Candidate
 sampler, Candidate checks and Key image describe them. The rest of this section gives the
 planned structure and budgets of the whole job, and Parts not yet built lists
@@ -613,13 +615,14 @@ Interfaces
 ~~~~~~~~~~
 
 The types below are in ``rf_pkg`` and are passed as type parameters. The
-``rf_kgen`` and ``rf_ntru`` ends of these connections are not built yet,
-except the constant inputs of ``rf_kgen_sample`` and ``rf_kgen_check``
-(``rf_kg_scalars_t`` and ``rf_kg_cdt_t``), the ports of ``rf_kgen_check``
-to ``rf_fft`` and ``rf_ntt``, and the ``rf_small_beat_t`` input and
-``rf_kg_key_beat_t`` output of ``rf_kgen_image``. The
-built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
-``rf_ntru_gcd_pkg``, which the subsections that follow describe.
+``rf_ntru`` ends of these connections are built (Solver top). Of the
+``rf_kgen`` ends, the constant inputs of ``rf_kgen_sample`` and
+``rf_kgen_check`` (``rf_kg_scalars_t`` and ``rf_kg_cdt_t``), the ports of
+``rf_kgen_check`` to ``rf_fft`` and ``rf_ntt``, and the ``rf_small_beat_t``
+input and ``rf_kg_key_beat_t`` output of ``rf_kgen_image`` are built, and
+the rest is not. Inside ``rf_ntru`` the units take their own types from
+``rf_ntru_pkg`` and ``rf_ntru_gcd_pkg``, which the subsections that follow
+describe.
 
 .. list-table::
    :header-rows: 1
@@ -633,7 +636,8 @@ built parts of ``rf_ntru`` take their own types from ``rf_ntru_pkg`` and
      - Solve command with logn and a tag. The completion returns the tag and
        ``RF_SOLVE_OK``, or the reason of a rejection (``RF_SOLVE_GCD``,
        ``RF_SOLVE_SIZE`` for a value that leaves its bound, ``RF_SOLVE_RANGE``
-       for a final F or G coefficient outside [-127, 127]).
+       for a final F or G coefficient outside [-127, 127],
+       ``RF_SOLVE_REDUCTION`` for a factor of the reduction out of range).
    * - ``rf_small_beat_t``
      - ``rf_kgen``, ``rf_ntru``
      - One 16-bit two's complement coefficient a beat, f then g into the
@@ -1120,12 +1124,12 @@ data returns two cycles after the request. A bank must take at most one
 request a cycle, which is asserted over the four read and four write ports.
 The macros have no write mask, so every write is a whole row.
 
-The schedule needs at most 7,168 words at logn 10 and 3,584 at logn 9 (f and
-g of the current depth and the larger of the lift and one reduction step,
-with f and g of each depth formed again from depth 0 before its ascent). The
-twiddle table of the active prime takes n more words while transforms run.
-It is not settled whether the schedule figure counts it. With it, the peak at
-logn 10 is 8,192 words, which is exactly the capacity.
+The controller places every value of a solve by the memory map of Memory
+map below. A plane of degree 1 or 2 takes a whole row. A solve of logn 10
+holds at most 8,192 words at once (2,048 rows, the whole memory at
+``MAX_LOGN`` 10), and a solve of logn 9 at most 4,096 words (1,024 rows, the
+whole memory at ``MAX_LOGN`` 9). Both peaks fall in the reduction of depth 0,
+which holds f, g, F and G of two words each and the two planes of k.
 
 Lanes
 ~~~~~
@@ -1165,11 +1169,14 @@ be below p (asserted). All results below are modulo p.
 Ports and commands of rf_ntru
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``rf_ntru`` holds the memory, the lanes and two sequencers. ``rf_ntru_ntt``
-runs the transforms and pointwise products, and ``rf_ntru_conv`` runs the
-twiddle build and the conversions between words and residues. A command goes
-to the sequencer of its operation, and the lanes and memory ports follow the
-busy sequencer. One operation runs at a time.
+``rf_ntru`` holds the memory, the lanes and the sequencers. ``rf_ntru_ntt``
+runs the transforms, pointwise products and pairings, ``rf_ntru_conv`` runs
+the twiddle build and the conversions between words and residues,
+``rf_ntru_approx`` streams the binary64 approximations, ``rf_ntru_msub`` runs
+the multiply-subtract operations on word multipliers of its own, and
+``rf_ntru_clear`` zeroes the memory. A command goes to the sequencer of its
+operation, and the lanes and memory ports follow the busy sequencer. One
+operation runs at a time. The module is ``rf_ntru_core`` in ``rtl/ntru``.
 
 .. list-table::
    :header-rows: 1
@@ -1184,7 +1191,7 @@ busy sequencer. One operation runs at a time.
    * - ``cmd_valid``, ``cmd_ready``, ``cmd``
      - in, out, in
      - One command (``rf_ntru_cmd_t``), taken when valid and ready are both
-       high. ``cmd_ready`` is high only while both sequencers are idle.
+       high. ``cmd_ready`` is high only while every sequencer is idle.
    * - ``done_valid``, ``done``
      - out
      - One-cycle pulse at the end of an operation with its op and the size
@@ -1198,6 +1205,11 @@ busy sequencer. One operation runs at a time.
    * - ``row_rvalid``, ``row_rdata``
      - out
      - Read data of the row port, two cycles after the request
+   * - ``f64_valid``, ``f64_ready``, ``f64``
+     - out, in, out
+     - Approximation stream (``rf_f64_beat_t``, a type parameter), one
+       binary64 value a beat, coefficient 0 first, ``last`` on coefficient
+       n - 1
 
 .. list-table::
    :header-rows: 1
@@ -1206,17 +1218,26 @@ busy sequencer. One operation runs at a time.
    * - Field
      - Content
    * - ``op``
-     - One of the eight operations below
+     - One of the operations below
    * - ``logn``
-     - 2 to ``MAX_LOGN`` (asserted)
+     - 0 to ``MAX_LOGN`` for ``NTRU_INV``, ``NTRU_PMUL``, ``NTRU_PSCALE``,
+       ``NTRU_RESIDUE``, ``NTRU_CRT``, ``NTRU_CENTER``, ``NTRU_MSUB`` and
+       ``NTRU_SUBSH``, 1 to ``MAX_LOGN`` for ``NTRU_FWD``, ``NTRU_NORM``,
+       ``NTRU_LIFT`` and ``NTRU_APPROX``, and 2 to ``MAX_LOGN`` for
+       ``NTRU_TWIDDLE`` (asserted). Ignored by ``NTRU_CLEAR``.
    * - ``a``, ``b``, ``y``, ``tw``
      - Base rows of the operands, the result and the twiddle table or product
        vector
    * - ``words``
-     - Word count W of ``NTRU_RESIDUE``, step index j of ``NTRU_CRT``, prime
-       count K of ``NTRU_CENTER`` (9 bits)
+     - Word count W of ``NTRU_RESIDUE`` and ``NTRU_APPROX``, step index j of
+       ``NTRU_CRT``, prime count K of ``NTRU_CENTER``, word count W of y of
+       ``NTRU_MSUB`` and ``NTRU_SUBSH`` (9 bits)
+   * - ``words2``
+     - Word count W2 of f of ``NTRU_MSUB`` and of b of ``NTRU_SUBSH`` (9 bits)
    * - ``bits``
-     - Bound B of ``NTRU_CENTER`` (14 bits)
+     - Bound B of ``NTRU_CENTER``, ``NTRU_MSUB`` and ``NTRU_SUBSH`` (14 bits)
+   * - ``shift``
+     - Shift s of ``NTRU_MSUB`` and ``NTRU_SUBSH`` (14 bits)
    * - ``scale``
      - The constant of the operation, in Montgomery form
    * - ``radix``
@@ -1226,16 +1247,18 @@ busy sequencer. One operation runs at a time.
 
 Prime words are those of the prime table in doc/falcon_math.rst, and R is
 2^32. Fields that an operation does not use are ignored. ``done.size`` is set
-by ``NTRU_CENTER`` when a coefficient does not fit its bound, and is 0 for
-every other operation.
+by ``NTRU_CENTER``, ``NTRU_MSUB`` and ``NTRU_SUBSH`` when a coefficient does
+not fit its bound, and is 0 for the other operations.
 
 Data layout
 ~~~~~~~~~~~
 
 A residue polynomial is one plane of n words, the layout of the NTT. A
-value of W words is held as W planes, plane i at rows base + i n/4 (one row a
-plane at n = 4), so word i of coefficient c is word c mod 4 of row
-base + i n/4 + c/4. A word holds a 31-bit digit in bits 30 to 0, word 0 least
+value of W words is held as W planes, plane i at rows base + i n/4, so word i
+of coefficient c is word c mod 4 of row base + i n/4 + c/4. From n = 4 down a
+plane takes one row, plane i at row base + i, and below n = 4 coefficient c is
+word c of the row and the other words are unused. The conversions write 0
+into them. A word holds a 31-bit digit in bits 30 to 0, word 0 least
 significant, and the top word is in two's complement. ``NTRU_RESIDUE`` takes
 bit 30 of the top word as the sign and ignores bit 31 of every word.
 ``NTRU_CENTER`` writes the sign of the value into bit 31 of the top word and 0
@@ -1247,18 +1270,27 @@ Residues are plain values (x mod p), not in Montgomery form. The NTT is
 linear and keeps the form, so a forward transform of ``NTRU_RESIDUE`` output
 gives plain NTT values. ``NTRU_PMUL`` of two plain operands gives a b R^-1,
 which ``NTRU_PSCALE`` by R^2 mod p (prime word 2) corrects where a plain
-product is needed.
+product is needed. The pairings ``NTRU_NORM`` and ``NTRU_LIFT`` scale their
+products by R^-1 in the same way.
 
 Operand rules, all asserted at the command:
 
 * The transforms and pointwise products need ``a``, ``b`` and ``y`` on a
   multiple of n/4 rows and ``tw`` even.
 * The conversions need ``a``, ``y`` and ``tw`` on a multiple of min(4, n/4)
-  rows. ``b`` may be any row.
+  rows, which is any row up to n = 4. ``b`` may be any row.
 * Every operation except ``NTRU_CENTER`` needs 2^30 < p < 2^31, which every
   prime of the list meets, because the digit reduction subtracts p once and
   TW[0] = R mod p is formed as 2^32 - 2p or 2^32 - 3p.
-* ``NTRU_RESIDUE`` and ``NTRU_CENTER`` need a word count of at least 1.
+* ``NTRU_RESIDUE``, ``NTRU_CENTER`` and ``NTRU_APPROX`` need a word count of
+  at least 1. The W planes of ``NTRU_APPROX`` must lie inside the memory.
+* A plane of degree below 4 takes one row. ``NTRU_NORM`` needs ``a`` on a
+  multiple of its plane of degree n and ``y`` on a multiple of the plane of
+  degree n/2. ``NTRU_LIFT`` needs ``a`` on a multiple of the plane of degree
+  n/2 and ``b`` and ``y`` on a multiple of the plane of degree n.
+* ``NTRU_MSUB`` and ``NTRU_SUBSH`` take any base rows and logn 0 to
+  ``MAX_LOGN``, and need W >= 1, W2 >= 1 and s <= B < 31 W. A plane of
+  degree below 4 takes one row, whose words from n up are left as they were.
 
 Operations
 ~~~~~~~~~~
@@ -1296,6 +1328,33 @@ Operations
      - The centered value of the K word planes at ``a`` with P = P_K at
        ``b``, written as W = floor(B/31) + 1 planes at ``y``. ``done.size`` is
        set when a coefficient does not fit B bits. ``prime`` is not used.
+   * - ``NTRU_NORM``
+     - y[i] = mont(a[2i], a[2i + 1]) for i < n/2, the field norm of an NTT
+       plane of degree n as an NTT plane of degree n/2 (doc/falcon_math.rst,
+       "Solver arithmetic"). ``y`` may equal ``a``.
+   * - ``NTRU_LIFT``
+     - y[j] = mont(a[j >> 1], b[j ^ 1]) for j < n, with ``a`` an NTT plane of
+       degree n/2, the lift a(x^2) b(-x) in NTT form. ``y`` may equal ``b`` or
+       be disjoint from ``a`` and ``b``.
+   * - ``NTRU_APPROX``
+     - For every coefficient of the W word planes at ``a``, from coefficient
+       0, the binary64 nearest to floor(x / 2^(31 (W - T))), ties to even,
+       with T = min(10, W), on the stream (doc/falcon_math.rst, "Babai
+       reduction"). Bit 30 of the top word is the sign, bit 31 of every word
+       is ignored, and a zero value gives +0.
+   * - ``NTRU_CLEAR``
+     - Zero in every row of the solver memory
+   * - ``NTRU_MSUB``
+     - y = y - (k f) 2^s in place, for the W word planes at ``y``, with k the
+       two word planes at ``b`` (\|k\| < 2^31) and f the W2 word planes at
+       ``a``. k f is the exact negacyclic product modulo x^n + 1. The low
+       31 W bits of the result are written in the layout of
+       ``NTRU_CENTER``, and ``done.size`` is set when a coefficient of the
+       exact result does not fit B bits, also when it reaches past the W
+       words.
+   * - ``NTRU_SUBSH``
+     - y = y - b 2^s coefficientwise, with b the W2 word planes at ``b`` and
+       the write and size flag of ``NTRU_MSUB``
 
 The transforms follow the NTT of doc/falcon_math.rst with p for q. The
 forward transform is Cooley-Tukey with its output in bit-reversed order, and
@@ -1328,13 +1387,64 @@ for a pointwise pass), so the next pass reads only rows already written. A
 pass takes G = max(1, n/16) groups. ``NTRU_FWD`` has logn passes and
 ``NTRU_INV`` has logn butterfly passes and one scale pass.
 
+A plane below four words takes one row, whose group is row 0 alone. A
+butterfly of degree 2 takes words 0 and 1 of the row, and words 2 and 3 are
+written as zero. The inverse of degree 1 is its scale pass alone.
+
+``NTRU_NORM`` and ``NTRU_LIFT`` are pointwise passes with other addressing,
+one group for each four rows of the result. A group k of ``NTRU_NORM`` reads
+rows 8k to 8k + 3 of ``a`` in phase 0 and rows 8k + 4 to 8k + 7 in phase 1,
+and writes rows 4k to 4k + 3 of ``y``. A group of ``NTRU_LIFT`` reads rows
+2k and 2k + 1 of ``a`` in phase 0 and rows 4k to 4k + 3 of ``b`` in phase 1.
+Each read phase takes consecutive rows from a multiple of their count, so no
+bank sees two requests. Products beyond the degree of the result are not
+issued, and their words of the last row are written as zero.
+
 Conversion schedule
 ~~~~~~~~~~~~~~~~~~~
 
-``rf_ntru_conv`` works in rounds of 8 cycles over a group of 16 coefficients,
-two items a cycle. A chain value goes from a lane output straight back into
+``rf_ntru_conv`` works in rounds of 8 cycles of 16 items, two items a cycle,
+item 2 phase + lane. A chain value goes from a lane output straight back into
 the same lane 8 cycles later, so 16 interleaved chains keep both lanes full.
-Below n = 16 a group holds n coefficients and the other items idle.
+From n = 16 a round serves a group of 16 coefficients, item c for coefficient
+c. Below n = 16 there is one group, and the items are filled in two ways.
+
+* A lane chain (the residue chain of ``NTRU_RESIDUE`` and of a CRT step) is
+  split into 2^h interleaved word segments, segment k holding words k,
+  k + 2^h, k + 2^(h+1) and so on, with h at most 4 - logn. Segment k of
+  coefficient c is item k n + c. A segment runs the chain with the stride
+  X = 2^(31 2^h) R mod p in place of 2^31 R, from its top word down. The
+  round count of h is given in the next section, and the command takes the h
+  with the fewest rounds (the smaller on a tie, ``rf_ntru_pkg::digit_split``),
+  so h = 0 for short values.
+* A word loop (the word rounds of a CRT step and of ``NTRU_CENTER``) runs
+  2^v consecutive words of one coefficient on one lane in consecutive phases,
+  with v = 2 up to n = 4, 1 at n = 8 and 0 from n = 16
+  (``rf_ntru_pkg::word_split``). A word unit takes the carry of a slot in
+  the cycle after it forms it, so a carry chain can advance one word a
+  cycle. Lane l runs coefficients l, l + 2 and so on. Up to n = 4 a round
+  therefore holds 4 words of every coefficient, which fills 4n of the 16
+  items below n = 4.
+
+A split chain starts with h rounds of squarings on one item, from 2^31 R, and
+keeps every power 2^(31 2^l) R it forms, the last being X. After the segment
+rounds it folds the segments in h rounds. Fold level l takes the top segment
+of every block of 2^(l+1) segments, multiplies it by 2^(31 2^l) R and adds the
+value of the block below, which arrived in an earlier phase (or arrives on
+lane 0 in the same cycle at n = 1 and level 0). The residue of coefficient c
+ends in item (2^h - 1) n + c. A CRT step then waits one round before its
+difference round, which reads it from the result buffer.
+
+Every round reads the rows of its planes as a run of consecutive rows, one
+aligned block of four rows a cycle, so that a cycle never takes a bank twice
+whatever the base row. The residue rounds read no single row and overlap no
+write, so they read up to five blocks, in phases 5 down to 1 (16 rows from any
+row at n = 1). The other rounds read up to two blocks in phases 5 and 3,
+around the single row of the P_j vector in phase 4. Every read returns by
+phase 7 and moves to the issue stage at the end of the round. Writes follow
+the same rule: the run of the stored round in phases 0 and 1, and a row of
+the running product in phase 6 once the last product word of its round is
+out.
 
 * ``NTRU_TWIDDLE`` takes 9 dependent squarings from psi_p R to form
   G_s = TW[2^s] for s = 8 down to 0, builds TW[0] to TW[15] in registers in
@@ -1344,21 +1454,272 @@ Below n = 16 a group holds n coefficients and the other items idle.
   yet written. The chain and small table take 104 cycles at every n.
 * ``NTRU_RESIDUE`` forms r = mont(r, 2^31 R) + d_i = r 2^31 + d_i mod p for
   i = W - 1 down to 0 in ``LANE_MAC``, with the signed top digit raised by p
-  when negative and the lower digits lowered by p when at or above p.
-* A CRT step keeps the lanes busy in j + 1 of its 2j + 2 rounds and the word
-  units in the other j + 1.
-* ``NTRU_CENTER`` forms the borrow of 2x - P in K rounds, which gives the sign
-  (x > (P - 1)/2), and then v = x - sign P word by word in K more rounds.
-  Words i with 31 i <= B are written, and every bit of the value at or above
-  bit B must equal the sign, or ``done.size`` is set.
+  when negative and the lower digits lowered by p when at or above p. A split
+  chain forms r = mont(r, X) + d_i over the words of its segment and folds
+  the segments as above.
+* A CRT step reduces x modulo p_j with the residue chain over its j words,
+  forms the digit s in one round of ``LANE_GS`` and adds s P_j to x in word
+  loops over j + 1 words, with P_(j+1) formed on the third word unit in the
+  same phases of the first group.
+* ``NTRU_CENTER`` forms the borrow of 2x - P in word loops over the K words,
+  which gives the sign (x > (P - 1)/2), and then v = x - sign P in K more
+  words. Words i with 31 i <= B are written, and every bit of the value at or
+  above bit B must equal the sign, or ``done.size`` is set.
+
+Approximation stream
+~~~~~~~~~~~~~~~~~~~~
+
+``rf_ntru_approx`` reads one row a cycle on memory port 0 and handles the four
+coefficients of a row together. With T = min(10, W), a group reads the top
+plane W - 1 for the signs and then the planes W - T to W - 1 from the lowest,
+R = T + 1 reads, or the single plane when T = 1 (R = 1). Groups start every
+P = max(R, 4) cycles, so the stream carries one value a cycle for T up to 3
+and four values every T + 1 cycles above that.
+
+Each word becomes a word of the magnitude as it arrives. A negative value is
+complemented and 1 is added, the carry moving up while the words below are
+zero. For every coefficient the unit keeps the three words that start at the
+highest nonzero word of the magnitude and a sticky bit of the nonzero words
+below them. Three words of 31 bits always hold the 53 bits of the mantissa and
+the rounding bit. At the last read of a group the four windows move to a row
+buffer, which feeds the rounding pipeline one coefficient a cycle: the leading
+zero count of the top word, the shift of the 93-bit window, the round to
+nearest even with the carry into the exponent, and the output register. The
+31-bit increment of the negation and the 53-bit increment of the rounding sit
+in different stages.
+
+A cycle with ``f64_valid`` high and ``f64_ready`` low holds the windows, the
+row buffer and the rounding pipeline. Rows already requested wait in a FIFO of
+four rows, and a read is issued only while the FIFO has room for it and the
+reads in flight, so nothing is lost and the stream resumes where it stopped.
+A stall lengthens the operation by at least its own cycles, and the latency of
+the table below holds only while ``f64_ready`` stays high. ``f64_ready``
+reaches the enables of the whole pipeline in its cycle, so the consumer
+should drive it from a register.
+
+Multiply-subtract schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rf_ntru_msub`` processes y one row at a time, that is four coefficients
+(n of them below degree 4), with one exact multiplier (``rf_ntru_msub_mul``)
+per coefficient. A multiplier forms a 31 x 31 bit product in four stages
+(16 x 16 partial products, then 32-bit sums), so each stage fits the
+333 MHz clock at the slow corner. At the command the shift is split into
+q = floor(s / 31) whole words, formed as (s 16913) >> 19, which is exact for
+every 14-bit shift, and a bit offset r = s - 31 q. Words of y below q are
+neither read nor written.
+
+A row is processed in S word slots, slot w for word q + w of y:
+
+.. code-block:: text
+
+   S = max(W - q, W2 + 3)      NTRU_MSUB
+   S = max(W - q, W2 + 1)      NTRU_SUBSH
+
+The slots w < W2 of ``NTRU_MSUB`` are product columns. In column w the
+multiplier of coefficient c forms the n terms \|k_i\| \|f_(c-i)\|, each
+taken on word w of f, one a cycle, with the sign of k_i, the sign of the top
+word of f and a sign change where c - i wraps below 0. Each product is split
+into signed low and high halves of 31 bits, summed in two 44-bit
+accumulators. Every other slot issues a single term, which is 1 times word w
+of b in ``NTRU_SUBSH`` and zero elsewhere. At the end of a slot the low sum,
+the high sum of the slot below and the carry give word w of k f (or b). That
+word is shifted by r together with the word below it and subtracted from
+word q + w of y with the borrow of the slot below. The shifted product
+needs W2 + 3 words (W2 + 1 for b), so S covers both it and the words of y
+above q. Slots of words at or above W are counted but not read or written,
+which keeps the size check exact when the product reaches past the words of
+y.
+
+The sequencer works in periods of four cycles and issues at most one memory
+request a cycle, so no bank ever takes two. Operand rows are read in phases
+0 and 2, a row of y in phase 1 and the result row is written in phase 3. The
+row of y is read 10 cycles after the last cycle of its slot, the difference
+is formed 13 cycles after it and the row is written 16 cycles after it, at
+the same offsets for every kind of slot. A column takes n/4 + 1 periods from
+degree 16 up, where the first period fetches the row of f that the first
+period of terms needs, and max(1, n/4) periods below. Every other slot takes
+one period. Before the first row ``NTRU_MSUB`` reads the second plane of k
+once and keeps one sign bit per coefficient (2^MAX_LOGN bits), and at
+degree 8 and below it also keeps the first plane in registers. From degree
+16 up the first plane is read again for every period of a column.
+
+The size check collects, for every slot, whether the bits of the result at
+and above bit B are all zero or all one. Above the last slot y and the
+product are sign extensions, so the result there equals
+sign(product) - sign(y) - borrow. A coefficient fits exactly when this value
+is 0 with all collected bits zero, or -1 with all of them one.
+
+The reduction of doc/falcon_math.rst ("Babai reduction") runs two
+``NTRU_MSUB`` of degree m = n / 2^d per step. A column of degree m issues m
+terms per coefficient, so a step takes 2 m^2 W_fg word products. With
+two multipliers the products alone would take 5.9 million cycles at
+logn 10, which with the other phases of the solve exceeds its budget of
+7,000,000 cycles, so the unit has four. The counts below are derived from
+the schedule and from ``op_cycles``.
+
+.. list-table:: Multiply-subtract of the reduction at logn 9
+   :header-rows: 1
+   :widths: 12 14 14 12 24 24
+
+   * - Depth
+     - Degree
+     - f, g words
+     - Steps
+     - Word products
+     - Cycles
+   * - 0
+     - 512
+     - 1
+     - 3
+     - 1,572,864
+     - 407,166
+   * - 1
+     - 256
+     - 1
+     - 4
+     - 524,288
+     - 140,456
+   * - 2
+     - 128
+     - 2
+     - 5
+     - 327,680
+     - 89,170
+   * - 3
+     - 64
+     - 2
+     - 7
+     - 114,688
+     - 33,894
+   * - 4
+     - 32
+     - 4
+     - 11
+     - 90,112
+     - 28,270
+   * - 5
+     - 16
+     - 7
+     - 20
+     - 71,680
+     - 25,480
+   * - 6
+     - 8
+     - 14
+     - 37
+     - 66,304
+     - 20,498
+   * - 7
+     - 4
+     - 27
+     - 71
+     - 61,344
+     - 20,590
+   * - 8
+     - 2
+     - 53
+     - 139
+     - 58,936
+     - 69,222
+   * - All
+     -
+     -
+     - 297
+     - 2,887,896
+     - 834,746
+
+.. list-table:: Multiply-subtract of the reduction at logn 10
+   :header-rows: 1
+   :widths: 12 14 14 12 24 24
+
+   * - Depth
+     - Degree
+     - f, g words
+     - Steps
+     - Word products
+     - Cycles
+   * - 0
+     - 1,024
+     - 1
+     - 3
+     - 6,291,456
+     - 1,600,638
+   * - 1
+     - 512
+     - 1
+     - 4
+     - 2,097,152
+     - 542,888
+   * - 2
+     - 256
+     - 2
+     - 5
+     - 1,310,720
+     - 341,970
+   * - 3
+     - 128
+     - 2
+     - 7
+     - 458,752
+     - 124,838
+   * - 4
+     - 64
+     - 4
+     - 11
+     - 360,448
+     - 101,134
+   * - 5
+     - 32
+     - 7
+     - 20
+     - 286,720
+     - 85,960
+   * - 6
+     - 16
+     - 14
+     - 37
+     - 265,216
+     - 88,578
+   * - 7
+     - 8
+     - 27
+     - 70
+     - 241,920
+     - 67,900
+   * - 8
+     - 4
+     - 53
+     - 137
+     - 232,352
+     - 68,226
+   * - 9
+     - 2
+     - 105
+     - 270
+     - 226,800
+     - 246,780
+   * - All
+     -
+     -
+     - 564
+     - 11,771,536
+     - 3,268,912
+
+The four multipliers are busy in 86 % of the cycles at logn 9 and 90 % at logn 10. Below degree 4
+a column uses m^2 of its 16 multiplier slots and the slots above the product
+take a period each, so the deepest depth takes 4.7 (logn 9) and 4.4
+(logn 10) times the cycles that its products need on four multipliers.
 
 Latency of rf_ntru
 ~~~~~~~~~~~~~~~~~~
 
 Every operation takes a fixed number of cycles from the command handshake to
-``done_valid``, which depends on the operation, logn and the word count only
-(``rf_ntru_pkg::op_cycles``). Both sequencers assert it. With
-G = max(1, n/16):
+``done_valid``, which depends on the operation, logn and the word count only,
+and for ``NTRU_MSUB`` and ``NTRU_SUBSH`` on both word counts and the shift
+(``rf_ntru_pkg::op_cycles``). Every sequencer asserts it, and
+``make formal-ntru-msub`` proves it for ``NTRU_MSUB`` and ``NTRU_SUBSH``
+(doc/test_plan.rst, F9). With G = max(1, n/16):
 
 .. list-table::
    :header-rows: 1
@@ -1375,13 +1736,36 @@ G = max(1, n/16):
    * - ``NTRU_TWIDDLE``
      - 8 (13 + sum over s = 4 to logn - 1 of (2 + 2^(s-4))) + 18
    * - ``NTRU_RESIDUE``
-     - 8 G W + 18
+     - 8 G D + 18
    * - ``NTRU_CRT``, step j
-     - 16 G (j + 1) + 18
+     - 8 G (D' + 1 + ceil((j + 1) / 2^v)) + 18 + t
    * - ``NTRU_CENTER``
-     - 16 G K + 18
-   * - K CRT steps and the centering
+     - 16 G ceil(K / 2^v) + 18 + t
+   * - K CRT steps and the centering, from n = 16
      - 8 G K (K + 3) + 18 (K + 1)
+   * - ``NTRU_NORM``
+     - 1 + 8 max(1, n/32) + 13
+   * - ``NTRU_LIFT``
+     - 1 + 8 G + 13
+   * - ``NTRU_APPROX``
+     - (max(1, n/4) - 1) P + R + min(4, n) + 7, with R and P as in
+       Approximation stream, while ``f64_ready`` stays high
+   * - ``NTRU_CLEAR``
+     - 2^(MAX_LOGN+1) / 4 + 2, 514 at ``MAX_LOGN`` 10 and 258 at 9
+   * - ``NTRU_MSUB``
+     - 21 + 4 L + 4 R (W2 (R + P) + S - W2), with R = max(1, n/4), P = 1
+       and L = R/2 from degree 16 up, P = 0 and L = R below
+   * - ``NTRU_SUBSH``
+     - 21 + 4 R S
+
+The residue chain of W words takes D = W rounds unsplit (h = 0) and
+D = 2h + ceil(W / 2^h) rounds in 2^h segments. In a CRT step it runs over the
+j words of x and takes D' = j unsplit and D' = 2h + ceil(j / 2^h) + 1 split.
+Each command takes the h from 0 to max(0, 4 - logn) with the fewest rounds,
+the smaller on a tie, for D and D' apart. v is 2 up to n = 4, 1 at n = 8 and
+0 from n = 16, and t is 1 below n = 16, where the last run of a word loop can
+take two write blocks, and 0 from n = 16. From n = 16 the formulas are
+8 G W + 18, 16 G (j + 1) + 18 and 16 G K + 18.
 
 .. list-table::
    :header-rows: 1
@@ -1392,7 +1776,7 @@ G = max(1, n/16):
      - INV
      - PMUL, PSCALE
      - TWIDDLE
-     - RESIDUE, per word
+     - RESIDUE, W = 2
      - CRT K = 2 and CENTER
      - K = 3
    * - 2
@@ -1400,23 +1784,23 @@ G = max(1, n/16):
      - 60
      - 22
      - 122
-     - 8
-     - 134
-     - 216
+     - 34
+     - 113
+     - 164
    * - 3
      - 58
      - 79
      - 22
      - 122
-     - 8
-     - 134
-     - 216
+     - 34
+     - 113
+     - 188
    * - 4
      - 77
      - 98
      - 22
      - 122
-     - 8
+     - 34
      - 134
      - 216
    * - 5
@@ -1424,7 +1808,7 @@ G = max(1, n/16):
      - 145
      - 30
      - 146
-     - 16
+     - 50
      - 214
      - 360
    * - 6
@@ -1432,7 +1816,7 @@ G = max(1, n/16):
      - 232
      - 46
      - 178
-     - 32
+     - 82
      - 374
      - 648
    * - 7
@@ -1440,7 +1824,7 @@ G = max(1, n/16):
      - 407
      - 78
      - 226
-     - 64
+     - 146
      - 694
      - 1,224
    * - 8
@@ -1448,7 +1832,7 @@ G = max(1, n/16):
      - 774
      - 142
      - 306
-     - 128
+     - 274
      - 1,334
      - 2,376
    * - 9
@@ -1456,7 +1840,7 @@ G = max(1, n/16):
      - 1,557
      - 270
      - 450
-     - 256
+     - 530
      - 2,614
      - 4,680
    * - 10
@@ -1464,16 +1848,188 @@ G = max(1, n/16):
      - 3,236
      - 526
      - 722
-     - 512
+     - 1,042
      - 5,174
      - 9,288
 
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 16 16 16 14
+
+   * - logn
+     - NORM
+     - LIFT
+     - APPROX, W = 1
+     - APPROX, W = 2
+     - APPROX, W = 5
+     - APPROX, W >= 10
+   * - 1
+     - 22
+     - 22
+     - 10
+     - 12
+     - 15
+     - 20
+   * - 2
+     - 22
+     - 22
+     - 12
+     - 14
+     - 17
+     - 22
+   * - 3
+     - 22
+     - 22
+     - 16
+     - 18
+     - 23
+     - 33
+   * - 4
+     - 22
+     - 22
+     - 24
+     - 26
+     - 35
+     - 55
+   * - 5
+     - 22
+     - 30
+     - 40
+     - 42
+     - 59
+     - 99
+   * - 6
+     - 30
+     - 46
+     - 72
+     - 74
+     - 107
+     - 187
+   * - 7
+     - 46
+     - 78
+     - 136
+     - 138
+     - 203
+     - 363
+   * - 8
+     - 78
+     - 142
+     - 264
+     - 266
+     - 395
+     - 715
+   * - 9
+     - 142
+     - 270
+     - 520
+     - 522
+     - 779
+     - 1,419
+   * - 10
+     - 270
+     - 526
+     - 1,032
+     - 1,034
+     - 1,547
+     - 2,827
+
+The formulas hold below logn 2 as well. At logn 1 ``NTRU_FWD`` takes 20
+cycles and ``NTRU_INV`` 41, at logn 0 ``NTRU_INV`` takes 22, and the pointwise
+products take 22 at both.
+
 The testbench checks the cycle count of every command against these figures,
-at logn 2 to 8 in ``make test-ntru`` and at logn 9 and 10 in
-``make test-ntru-slow``. The RESIDUE column gives 8 G, to which the fixed 18
-cycles are added once. At logn 10 a transform uses 94 % of the two lanes. At
+at logn 0 to 8 in ``make test-ntru`` and at logn 0 to 4, 9 and 10 in
+``make test-ntru-slow``. ``make test-ntru`` also runs the transforms, the
+pairings and the approximations at logn 1 and the inverse and the pointwise
+products at logn 0. An approximation is counted only when run with
+``f64_ready`` held high, and each is run again with random stalls, where only
+the values are checked. ``make formal-ntru`` proves, unbounded at logn 1 and
+2, the latency of ``NTRU_NORM`` and ``NTRU_LIFT`` with the other NTT
+operations, and for ``NTRU_APPROX`` at every word count the n beats with
+``last`` on the last, a timing that no memory data changes under any pattern
+of ``f64_ready``, and the latency of the table while ``f64_ready`` stays
+high. At logn 10 a transform uses 94 % of the two lanes. At
 small n the drain of each pass dominates (80 butterflies in 116 cycles at
-logn 5), and a conversion round still takes 8 cycles below n = 16.
+logn 5).
+
+The widest conversions of the schedule fall at the deep depths, at 1 to 16
+coefficients. The table gives them for one polynomial, with the residue word
+count (the larger of the f, g words and the F, G words of the depth) and the
+prime count (the larger of the f, g primes and the lifted primes) of the
+schedule in doc/falcon_math.rst, from the formulas above. A solve converts two
+polynomials at each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 10 18 10 34
+
+   * - Solve logn
+     - Degree
+     - W
+     - ``NTRU_RESIDUE``
+     - K
+     - K CRT steps and ``NTRU_CENTER``
+   * - 9
+     - 1
+     - 106
+     - 138
+     - 106
+     - 25,209
+   * - 9
+     - 2
+     - 54
+     - 122
+     - 159
+     - 52,576
+   * - 9
+     - 4
+     - 28
+     - 106
+     - 80
+     - 18,803
+   * - 9
+     - 8
+     - 14
+     - 90
+     - 41
+     - 9,238
+   * - 9
+     - 16
+     - 8
+     - 82
+     - 22
+     - 4,814
+   * - 10
+     - 1
+     - 209
+     - 194
+     - 209
+     - 77,134
+   * - 10
+     - 2
+     - 105
+     - 178
+     - 314
+     - 177,121
+   * - 10
+     - 4
+     - 54
+     - 162
+     - 158
+     - 61,949
+   * - 10
+     - 8
+     - 28
+     - 146
+     - 80
+     - 30,563
+   * - 10
+     - 16
+     - 14
+     - 130
+     - 41
+     - 15,188
 
 Extended GCD
 ~~~~~~~~~~~~
@@ -1604,21 +2160,285 @@ The latency from the start cycle to ``done`` is given by
 ``make test-ntru-gcd`` (logn 2 to 8) and ``make test-ntru-gcd-slow`` (logn 9
 and 10) measure these counts for every case.
 
+Babai reduction
+~~~~~~~~~~~~~~~
+
+``rf_ntru_babai`` runs the Babai reduction of one depth of the ascent
+(doc/falcon_math.rst, "Babai reduction") on F and G in place. The solver
+controller starts it after the lift of the depth and lends it the command port
+and the row port of ``rf_ntru_core`` and the pass port of ``rf_fft`` until its
+completion. It owns the whole ``rf_fft`` work memory while it runs. The
+approximations flow from the core's f64 stream into ``rf_fft`` directly, and the
+rounded factors k come back from ``rf_fft`` on ``k`` and are written into two
+word planes of the solver memory through the row port. The transforms are
+taken at logm = logn - depth, and every binary64 step is a pass, so the
+operation order is that of ``rf_fft`` and the factors equal the model's bit for
+bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Abandons the depth. The unit is idle in the next cycle, raises no
+       ``done_valid`` and issues no request after the flush cycle.
+   * - ``start_valid``, ``start_ready``, ``start``
+     - in, out, in
+     - ``rf_ntru_reduce_t``: logn, depth, the bases of f_d, g_d (fg_words
+       planes each), F and G (lifted words planes each) and of the two k
+       planes, fg_words, the lifted bits B_0, lo, hi and the schedule's step
+       count. ``start_ready`` is high while idle.
+   * - ``done_valid``, ``done``
+     - out
+     - One-cycle pulse with ``rf_ntru_reduce_done_t``: the result
+       (``RF_SOLVE_OK``, ``RF_SOLVE_SIZE`` or ``RF_SOLVE_REDUCTION``) and the
+       word count of the last bound, the F, G words of the depth
+   * - ``core_cmd_valid``, ``core_cmd_ready``, ``core_cmd``,
+       ``core_done_valid``, ``core_done``
+     - out, in, out, in, in
+     - ``NTRU_APPROX`` and ``NTRU_MSUB``, one at a time
+   * - ``row_valid``, ``row_ready``, ``row_write``, ``row_addr``,
+       ``row_wdata``, ``row_rvalid``, ``row_rdata``
+     - out, in, out, out, out, in, in
+     - Writes of the factor rows. Nothing is read.
+   * - ``pass_valid``, ``pass_ready``, ``pass_cmd``, ``pass_done_valid``,
+       ``pass_done``
+     - out, in, out, in, in
+     - Passes of ``rf_fft``, issued back to back as ``pass_ready`` allows
+   * - ``k_valid``, ``k_ready``, ``k``
+     - in, out, in
+     - Factors of ``RF_PASS_STORE_K``, coefficient 0 first
+   * - ``trace_valid``, ``trace``
+     - out
+     - ``TRACE_K`` when the k planes are written and ``TRACE_STEP`` when F and
+       G of a step are complete, with the step index
+
+Step parameters
+^^^^^^^^^^^^^^^
+
+The step count and W_t, s_t, e_t and B_(t+1) are formed in the unit from
+B_0, lo, hi and fg_words by the recurrence of doc/falcon_math.rst, in four
+cycles before each step. The word count floor(B / 31) + 1 is taken as
+(B * 33826) >> 20 plus one, with the product formed by shifts and adds. Because
+31 * 33826 = 2^20 + 30, the product exceeds B / 31 by 30 B / (31 * 2^20), which
+stays below the 1/31 that separates B / 31 from the next integer whenever
+30 B < 2^20, so the quotient is exact for every B below 34,952 and therefore
+over the whole 14-bit field. The scale 2^(-e_t) of ``RF_PASS_STORE_K`` is the
+binary64 value with exponent field 1023 - e_t. The schedule gives e_t from -63
+to 226. The last step is the first with s_t = 0, and its index plus one must
+equal the schedule's count (asserted).
+
+Pass sequence
+^^^^^^^^^^^^^
+
+The depth starts with a prologue, and each step then runs the list below. Work
+addresses are in complex entries, with slot i at i * 2^(MAX_LOGN-1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Round
+     - Pass (a, b to y0)
+     - Core operation
+   * - Prologue
+     - ``RF_PASS_LOAD_F64`` to a, then to b
+     - ``NTRU_APPROX`` of f_d, then of g_d (fg_words)
+   * -
+     - ``RF_PASS_FFT`` of a, of b
+     -
+   * -
+     - ``RF_PASS_NORM2`` a, b to A, ``RF_PASS_RDIV`` A to w with scalar 1.0
+     -
+   * - Step t
+     - ``RF_PASS_LOAD_F64`` to A, then to B
+     - ``NTRU_APPROX`` of F, then of G (W_t)
+   * -
+     - ``RF_PASS_FFT`` of A, of B
+     -
+   * -
+     - ``RF_PASS_CMULJ`` A, a to A, ``RF_PASS_CMULJ`` B, b to B,
+       ``RF_PASS_ADD`` A, B to A, ``RF_PASS_VSCALE`` A, w to A
+     -
+   * -
+     - ``RF_PASS_IFFT`` of A, ``RF_PASS_STORE_K`` of A with 2^(-e_t)
+     - Factor rows through the row port
+   * -
+     -
+     - ``NTRU_MSUB`` of F by k and f_d, then of G by k and g_d, shift s_t,
+       W_t planes, bound B_(t+1)
+
+The FFT and IFFT passes are not issued at logm 1. ``RF_PASS_NORM2`` with two
+inputs gives add(norm2(a).re, norm2(b).re) in its pipe (the combine stage forms
+each squared norm and the post adder adds them), which is the order of
+doc/falcon_math.rst. The first load and its approximation start together, and
+the second load is issued once both are complete, because a feed phase starts
+on an empty engine. The second approximation starts as soon as its load is
+taken, and the rest of the list follows it into the command queue of
+``rf_fft``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Slot
+     - Address at MAX_LOGN 10
+     - Content
+   * - 0
+     - 0
+     - a = FFT(approx(f_d))
+   * - 1
+     - 512
+     - b = FFT(approx(g_d))
+   * - 2
+     - 1,024
+     - w = 1 / (norm2(a) + norm2(b))
+   * - 3
+     - 1,536
+     - The squared norms in the prologue, then A and the quotient of a step,
+       left scaled by ``RF_PASS_STORE_K``
+   * - 4
+     - 2,048
+     - B
+
+The factors arrive in coefficient order and are written four to a row into the
+two k planes at ``base_k``: the low 31-bit digit with bit 31 clear into plane
+0 and the sign word (all ones for a negative k) into plane 1. At logm 1 a row
+holds two factors and its upper words are zero. A row pair is written in the
+two cycles after the fourth factor, so the stream is never held while the core
+is idle.
+
+A done flag of ``RF_PASS_STORE_K`` ends the depth with ``RF_SOLVE_REDUCTION``
+once the pass and the factor rows are complete, without a trace or an MSUB. A
+size flag of either ``NTRU_MSUB`` ends it with ``RF_SOLVE_SIZE`` after both
+have run, after ``TRACE_K`` and without ``TRACE_STEP``. A flush clears the
+parameters, the counters and the factor rows in the next cycle.
+
+Cycles of a depth
+^^^^^^^^^^^^^^^^^
+
+``rf_fft`` issues the butterflies of a transform on the parity of a cycle
+counter that runs from reset, so a transform started one cycle later can end a
+cycle later than otherwise. The unit keeps the same counter, so it must take
+the reset of ``rf_fft``, and starts every round (the prologue and each step) on
+an even cycle, which costs 0 or 1 cycle. A depth whose prologue starts without
+waiting waits one cycle before its last trace and its completion instead. A
+round of given logm and word count then always takes the same count, and a
+depth takes the same count from any start cycle.
+
+A cycle of a round is counted against the core while a core operation is
+open, against ``rf_fft`` while only passes or factor rows are open or the
+round waits for its even cycle, and against the unit otherwise. While every
+port takes each request in the cycle it is offered, the unit's own share is
+exactly 13 cycles a step and 5 in the prologue (asserted, and not asserted for
+a round in which a port held a request back). With A the cycle count of an
+``NTRU_APPROX`` that streams into ``RF_PASS_LOAD_F64``:
+
+.. code-block:: text
+
+   prologue = 2 A(logm, fg_words) + P'(logm) + 5
+   step(t)  = 2 A(logm, W_t) + 2 op_cycles(NTRU_MSUB, logm, W_t, fg_words, s_t)
+              + P(logm) + 13
+   depth    = prologue + sum of step(t) + 8
+
+The ``NTRU_MSUB`` latency is asserted against ``op_cycles``. ``rf_fft``
+documents no fixed latency for a pass, and a load holds its stream while the
+phase of the first half of the polynomial drains, so A exceeds
+op_cycles(``NTRU_APPROX``). The excess measured was 21 cycles at logm 1, 2, 9 and
+10, and 14 to 21 at logm 3 to 8, where it depends on the word count and on
+nothing else. P(logm) and P'(logm)
+are the shares of the passes and the factor rows. P does not depend on W_t or
+on the data. The formula counts the prologue without its alignment and the
+last step without its wait, and exactly one of the two takes a cycle. The
+measured P' includes the alignment, and at logm 1 it also depends on fg_words
+through the end of the approximation of the second load. The testbench times the
+prologue from the start handshake to the completion of ``RF_PASS_RDIV``, each
+step up to its ``TRACE_STEP``, and the depth from the start handshake to the
+completion, which comes in the cycle of the last ``TRACE_STEP``. The constant 8
+holds for these windows. ``make test-ntru-babai-units`` measured the figures below on every
+depth of logn 2 to 8, and ``make test-ntru-babai-slow`` those of logm 9 and 10
+on every depth of logn 9 and 10. The first step of a depth is timed from the
+completion of the prologue's last pass, so its P reads up to 3 cycles more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20
+
+   * - logm
+     - P(logm)
+     - P'(logm)
+   * - 1
+     - 159
+     - 120 to 123
+   * - 2
+     - 223
+     - 181
+   * - 3
+     - 295
+     - 286
+   * - 4
+     - 383
+     - 460
+   * - 5
+     - 501
+     - 763
+   * - 6
+     - 701
+     - 1,340 to 1,341
+   * - 7
+     - 1,045
+     - 2,443 to 2,444
+   * - 8
+     - 1,855
+     - 4,717 to 4,718
+   * - 9
+     - 3,623
+     - 9,366 to 9,367
+   * - 10
+     - 7,357
+     - 18,787 to 18,788
+
+The reductions of all depths of one key took 301,259 cycles at logn 8,
+986,647 at logn 9 and 3,569,997 at logn 10 (sums of the measured depths, from
+1,649,982 at logn 10 depth 0 down to 96,433 at depth 7). The multiply-subtract
+takes most of it, for example 2 x 266,773 cycles of each 543,026-cycle step of
+logn 10 depth 0. The Solve budget derives 442,000 cycles at logn 9 and
+1,258,000 at logn 10 for the reduction products, the approximations and the
+Babai passes together, so the measured reduction is about 2.2 and 2.8 times
+those rows.
+
 Stopping and wiping
 ~~~~~~~~~~~~~~~~~~~
 
-A ``flush`` of ``rf_ntru`` takes effect at the next clock edge. The
-sequencer is idle and ``cmd_ready`` is high in the cycle after the flush, no
+A ``flush`` of ``rf_ntru`` takes effect at the next clock edge. The sequencer
+is idle and ``cmd_ready`` is high in the cycle after the flush, no
 ``done_valid`` is raised, the groups in flight are dropped and no memory
 request is issued after the flush cycle. A write requested in the flush
 cycle itself completes. Each sequencer clears its registers that can hold a
-residue or a word (read, hold, result and write buffers, and in
-``rf_ntru_conv`` the mixed-radix digits, the G values, TW[0], the product row
-and the carries and signs of the word units) in every idle cycle, so in the
-cycle after the flush. The lane pipelines and the delay stages of the word
-units run on and hold operand values for at most 8 more cycles, then only
-zeros. No lane register therefore holds a residue 9 cycles after the flush.
+residue or a word (read, hold, result and write buffers, in
+``rf_ntru_conv`` the mixed-radix digits, the G values, the fold weights, TW[0], the product row
+and the carries and signs of the word units, and in ``rf_ntru_msub`` the
+signs and words of k, the rows of f, b and y, the multiplier operands, the
+sums, digits, carries, borrows and the result row) in every idle cycle, so in
+the cycle after the flush. The lane pipelines, the delay stages of the word
+units and the four stages of the ``rf_ntru_msub`` multipliers run on and
+hold operand values for at most 8 more cycles, then only zeros. No lane register therefore holds a residue 9 cycles after the flush.
 The memory contents are left for the F wipe.
+
+A flush also stops ``NTRU_APPROX`` and ``NTRU_CLEAR``. A beat on the stream
+in the flush cycle can still be taken, and none follows. ``rf_ntru_approx``
+clears its windows, row buffer, rounding stages and output register in every
+idle cycle, and empties and zeroes its row FIFO. A clear cut off by a flush
+leaves the later rows as they were, so the wipe must then start
+``NTRU_CLEAR`` again. The clear writes rows 4k to 4k + 3 in the cycle k + 1
+after its command. Its last cycle reads rows 0 to 3, which are zero by then,
+because the read register of each bank still holds the last row read before
+the clear, and from the cycle after ``done_valid`` every bank register holds
+zero.
 
 A ``kill`` of ``rf_ntru_gcd`` leaves the unit idle in the next cycle, with no
 memory request, no RAM write and no ``done`` (asserted, and proved by
@@ -1634,63 +2454,471 @@ at ``MAX_LOGN`` 10 and 108 at ``MAX_LOGN`` 9. The wipe must run after every
 A kill during a wipe leaves it incomplete, so a wipe must then be started
 again.
 
+Solver top
+~~~~~~~~~~
+
+``rf_ntru`` connects four units. ``u_ctrl`` (``rf_ntru_ctrl``) runs the
+solve, ``u_core`` (``rf_ntru_core``) holds the solver memory and runs the
+operations, ``u_gcd`` (``rf_ntru_gcd``) finds the cofactors of the
+resultants, and ``u_babai`` (``rf_ntru_babai``) runs the reduction of one
+depth. The controller drives the command port and the row port of the core.
+While a reduction runs it hands both ports to ``rf_ntru_babai``, which also
+owns the pass port and the work memory of ``rf_fft``. The binary64 stream of
+``NTRU_APPROX`` goes from the core straight to the ``f64`` port, and the
+rounded factors return on the ``k`` port to ``rf_ntru_babai``. The types of
+``rf_pkg`` are type parameters, and ``CFG`` sets ``MAX_LOGN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Abandons the solve, the read or the wipe (Solve cycles)
+   * - ``wipe``, ``wipe_done``
+     - in, out
+     - Starts a wipe while the solver is idle and no solve is offered.
+       ``wipe_done`` pulses once the solver memory, the RAMs of
+       ``rf_ntru_gcd`` and the controller registers are clear.
+   * - ``busy``
+     - out
+     - A solve, a read or a wipe runs
+   * - ``solve_valid``, ``solve_ready``, ``solve_cmd``
+     - in, out, in
+     - Solve command (``rf_solve_cmd_t``, logn and tag), taken only while
+       idle
+   * - ``small_in_valid``, ``small_in_ready``, ``small_in``
+     - in, out, in
+     - f then g after the command, n coefficients each from coefficient 0,
+       ``last`` on coefficient n - 1 of g (``rf_small_beat_t``)
+   * - ``solve_done_valid``, ``solve_done``
+     - out
+     - One pulse a solve with the result and the tag (``rf_solve_done_t``)
+   * - ``read_valid``, ``read_ready``
+     - in, out
+     - Starts a read of F and G after a solve that ended ``RF_SOLVE_OK``,
+       as often as asked until the next solve or a wipe
+   * - ``small_out_valid``, ``small_out_ready``, ``small_out``
+     - out, in, out
+     - F then G, n coefficients each, ``last`` on coefficient n - 1 of G
+   * - ``prime_req_valid``, ``prime_req``, ``prime``
+     - out, out, in
+     - Prime of the table by index, returned two cycles after the request
+   * - ``sched_req_valid``, ``sched_req``, ``sched``
+     - out, out, in
+     - Schedule row of a depth at the solve's logn, two cycles after the
+       request
+   * - ``pass_valid``, ``pass_ready``, ``pass_cmd``, ``pass_done_valid``,
+       ``pass_done``
+     - out, in, out, in, in
+     - ``rf_fft`` passes of the reduction
+   * - ``f64_valid``, ``f64_ready``, ``f64``
+     - out, in, out
+     - Approximations into ``RF_PASS_LOAD_F64``
+   * - ``k_valid``, ``k_ready``, ``k``
+     - in, out, in
+     - Rounded factors out of ``RF_PASS_STORE_K``
+   * - ``trace_valid``, ``trace``
+     - out
+     - Checkpoint for the testbench (``rf_ntru_trace_t``): kind, depth,
+       step, the base rows of the two values and their word count
+
+A trace pulse comes once a value is complete in the memory. The controller
+raises ``TRACE_FG`` for f and g of each depth every time they are formed,
+``TRACE_FG_TOP`` for F and G of depth logn and ``TRACE_LIFT`` for F and G of
+a depth after the lift. ``rf_ntru_babai`` raises ``TRACE_K`` and
+``TRACE_STEP``. No traced value is written again within 8 cycles of its pulse.
+
+Solver controller
+~~~~~~~~~~~~~~~~~
+
+``rf_ntru_ctrl`` runs one fixed sequence of steps for each logn. A step
+issues one core command and waits for its ``done_valid``, fetches a prime or
+two schedule rows, or runs a job on the row port. The steps, their order and
+their fields depend only on logn and the depth, so a solve takes the same
+cycles whatever its values until it ends, apart from one alignment cycle.
+The sequence is:
+
+#. Intake. Four beats of f or g form a row, which is written through the row
+   port. f and g of depth 0 take one plane each at rows 0 and n/4.
+#. Alignment. The descent starts on an even cycle of a toggle that runs
+   from reset, which is the issue parity of ``rf_fft``, so every reduction
+   of a logn starts on the same parity. This takes 1 or 2 cycles.
+#. Descent steps 1 to logn (below).
+#. The gcd of Rf and Rg on ``rf_ntru_gcd``. A gcd other than 1 ends the
+   solve with ``RF_SOLVE_GCD``.
+#. F = q v and G = q u at degree 1, and their bound check.
+#. Ascent depths logn - 1 down to 0, each a lift and a reduction.
+#. The range check of F and G of depth 0, and ``solve_done``.
+
+A descent step to depth e works on the K = "f, g primes" of depth e, with
+f and g of depth e - 1 (degree M, W words) as its source. For each prime j
+it fetches the prime, builds the twiddle table of degree M (at least 4),
+and then for f and for g runs ``NTRU_RESIDUE`` of the W source planes into a
+scratch plane, ``NTRU_FWD``, ``NTRU_NORM`` into plane j of the residue block
+of the value, and ``NTRU_INV`` of that plane at degree M/2. It then runs the
+CRT steps 0 to K - 1 over each block in place, with two product vectors
+taken in turn, and ``NTRU_CENTER`` in place at the upper "f, g bits" of depth
+e. f and g of depth e are therefore the first planes of the two residue
+blocks. A coefficient outside the bound ends the solve with
+``RF_SOLVE_SIZE`` after the step.
+
+The scale of every inverse transform is R^2 / m mod p for degree m, the
+Montgomery form of R / m. It removes the 1/m of the transform and the R^-1
+that the pairing (``NTRU_NORM`` or ``NTRU_LIFT``) leaves in each point. The
+controller forms it while the twiddle table is built, from prime word 2
+(R^2) by logm Montgomery products with prime word 7 (R / 2) on a
+``rf_ntru_mont`` of its own, 7 cycles a product.
+
+Rf and Rg are W planes of degree 1, word 0 of W consecutive rows. The
+controller serves each word request of ``rf_ntru_gcd`` on the row port in its
+cycle: a read returns bits 30 to 0 of word 0 two cycles later, which is the
+unit's ``MEM_LATENCY`` of 2, and a write of u or v fills word 0 of a row and
+writes 0 into the other words. u and v take the rows of Rf and Rg, because
+the unit reads its inputs in its first 2W cycles and writes its results in
+its last. The controller then writes zero rows for F and G of depth logn
+and the two planes of -q (2^31 - 12289, then all ones), and runs
+``NTRU_MSUB`` at logn 0 twice, F = 0 - (-q) v and G = 0 - (-q) u, with the
+"F, G bits" of depth logn as the bound.
+
+An ascent depth d of degree m works on the K = "lifted primes" of depth d.
+It fetches schedule rows d and d + 1 and, below depth logn - 1, copies F and
+G of depth d + 1 to the rows that the map gives them for depth d and runs
+the descent steps 1 to d again (Memory map). The lift of F then runs, for
+each prime j:
+
+#. Prime fetch and the twiddle table of degree m. From degree 8 the table is
+   built in plane j of the F block, and below it in two rows of its own.
+#. ``NTRU_RESIDUE`` of F' into plane A of degree m/2 and ``NTRU_FWD`` of A
+   (left out at degree 1).
+#. ``NTRU_RESIDUE`` of g of depth d into plane B of degree m and
+   ``NTRU_FWD`` of B.
+#. ``NTRU_LIFT`` of A and B into plane j. From degree 8 the table is built
+   again in B, which the lift has used up.
+#. ``NTRU_INV`` of plane j at degree m.
+
+The CRT steps and ``NTRU_CENTER`` at the lifted bits follow in place, and
+the lift of G with G' and f repeats the same steps. The table is built in
+the plane that the lift overwrites because the lift of depth 0 at logn 10
+must fit next to f, g and the two blocks of F and G (6,144 words), which
+leaves no room for a table of its own. The second build costs one
+``NTRU_TWIDDLE`` a prime. A coefficient outside the lifted bits ends the
+solve with ``RF_SOLVE_SIZE``. Otherwise the controller starts
+``rf_ntru_babai`` with the rows of f, g, F and G and of two planes for k,
+and the schedule fields of the depth, and hands it the core ports. A result
+of ``RF_SOLVE_SIZE`` or ``RF_SOLVE_REDUCTION`` ends the solve with that
+result. F and G of depth d are then the first "F, G words" planes of their
+blocks.
+
+After depth 0 the controller reads every row of F and G of depth 0 and takes
+bits 30 to 0 of each word as a signed value. A value outside [-127, 127]
+ends the solve with ``RF_SOLVE_RANGE``. Every rejection ends the solve at
+the end of the step that found it, with ``solve_done`` in the next cycle.
+A read streams bits 15 to 0 of each word of F and then G.
+
+The row port carries one request a cycle, and only while the core runs no
+operation (asserted). Its jobs are the intake, the gcd words, the fill of the
+zero rows and -q (one row a cycle), the copy of F and G (a read every other
+cycle, written three cycles later, two cycles a row), the range check (one
+read a cycle) and the output stream. The controller asserts that every
+schedule row that ``rf_const`` returns equals the copy of the schedule in
+the memory map package, and that the word count of the gcd unit equals the
+"f, g words" of depth logn.
+
+Memory map
+~~~~~~~~~~
+
+The rows of every value are fixed per logn and depth by the constant
+package ``rf_ntru_map_pkg``, which ``scripts/ntru_map.py`` generates from the
+schedule of ``rfmodel.schedule``. The generator places each region at the
+lowest row that is a multiple of its plane size (4 rows for the product
+vectors) and overlaps no region live at the same time, places F' and G' of
+each ascent depth from the top of the memory, and stops when a region does
+not fit. It plans logn 9 and below within 1,024 rows, so one table serves
+``MAX_LOGN`` 9 and 10. The package also holds the schedule rows (checked
+against ``rf_const``) and the peak of each logn.
+
+f and g of depth 0 stay in the memory for the whole solve, and of the other
+depths only those that the current step needs. The first descent runs to
+depth logn, and its f and g of depth logn - 1 stay in place through the gcd
+for the lift of depth logn - 1. Every other depth d of the ascent from
+logn - 2 down to 1 runs descent steps 1 to d again before its lift, with F'
+and G' of the depth already moved to the top of the memory. Depth 0 uses f
+and g of depth 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 36
+
+   * - Region
+     - Size
+     - Live
+   * - f and g of depth 0
+     - n/4 rows each, at rows 0 and n/4
+     - the whole solve
+   * - Residue blocks of descent step e
+     - "f, g primes" planes of degree n/2^e, one block for f and one for g
+     - from step e until f and g of depth e are last read
+   * - Twiddle table and scratch plane of step e
+     - a plane of degree n/2^(e-1) each
+     - the prime loop of step e
+   * - Product vectors
+     - two of ceil(K/4) rows
+     - the CRT steps
+   * - u and v
+     - W rows each, on Rf and Rg
+     - gcd to F = q v
+   * - -q
+     - 2 rows
+     - F = q v and G = q u
+   * - F' and G'
+     - "F, G words" of depth d + 1 planes of degree m/2
+     - from the copy to the lift of depth d
+   * - F and G blocks of depth d
+     - "lifted primes" planes of degree m each
+     - from the lift to the copy of depth d - 1
+   * - A and B
+     - a plane of degree m/2 and a plane of degree m
+     - the lift, inside the G block while F is lifted
+   * - k
+     - two planes of degree m
+     - the reduction of depth d
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - logn
+     - Peak held at once
+     - Capacity
+   * - 9
+     - 1,024 rows (4,096 words)
+     - 1,024 rows at ``MAX_LOGN`` 9, 2,048 at 10
+   * - 10
+     - 2,048 rows (8,192 words)
+     - 2,048 rows
+
+The peak is the largest sum of the regions live at one time, from
+``python3 scripts/ntru_map.py --report``. The twiddle table is counted.
+
+Solve cycles
+~~~~~~~~~~~~
+
+Each step of the controller has a fixed cost, and ``rf_ntru_solve_pkg``
+adds them up from ``op_cycles`` and the schedule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Step
+     - Cycles
+   * - Core command
+     - ``op_cycles`` + 1 (issued in the cycle after the previous done)
+   * - Prime fetch
+     - 3
+   * - Fetch of two schedule rows
+     - 4
+   * - Trace at the end of a descent step, of F and G of depth logn and of
+       a lift
+     - 1
+   * - gcd
+     - ``gcd_latency(W, 2)`` + 1
+   * - Zero rows and -q
+     - 2 W_FG + 3, W_FG the "F, G words" of depth logn
+   * - Copy of F and G
+     - 4 R + 3, R rows each
+   * - Range check
+     - 2 (n/4) + 4
+   * - ``solve_done``
+     - 1
+
+``solve_cycles(logn)`` counts a solve from the cycle after the last beat of
+g to ``solve_done``, without the alignment cycles and the cycles from the
+start of each reduction to its done, and ``gcd_end_cycles(logn)`` counts a solve that ends at the gcd.
+``rf_ntru_ctrl`` asserts both for every solve, and the cycles of every
+descent step, of the gcd with F and G of depth logn, of each schedule fetch
+and copy of the ascent, of each lift and of the final check. The phases below are the
+controller's, from the trace pulses that end them. "Descent" runs from the
+last beat of g to the trace of f and g of depth logn without the 1 or 2
+alignment cycles, "gcd" to the trace of
+F and G of depth logn, "first lift" to the trace of the lift of depth
+logn - 1, and "final" from the done of the last reduction to
+``solve_done``. "Solve" adds the reductions, whose cycles are those of
+``rf_ntru_babai``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 12 14 14 10 14 14
+
+   * - logn
+     - Descent
+     - gcd
+     - First lift
+     - ``solve_cycles``
+     - Final
+     - Reductions and alignment
+     - Solve
+   * - 2
+     - 1,423
+     - 628
+     - 2,003
+     - 5,617
+     - 7
+     - 2,899 to 2,900
+     - 8,516 to 8,517
+   * - 3
+     - 3,000
+     - 816
+     - 2,805
+     - 11,895
+     - 9
+     - 5,937 to 5,938
+     - 17,832 to 17,833
+   * - 4
+     - 5,861
+     - 1,192
+     - 5,435
+     - 24,414
+     - 13
+     - 10,639
+     - 35,053
+   * - 5
+     - 9,646
+     - 1,756
+     - 10,133
+     - 46,246
+     - 21
+     - 20,217 to 20,218
+     - 66,463 to 66,464
+   * - 6
+     - 20,393
+     - 3,022
+     - 21,129
+     - 94,329
+     - 37
+     - 42,982
+     - 137,311
+   * - 7
+     - 42,860
+     - 6,664
+     - 46,049
+     - 202,795
+     - 69
+     - 105,234
+     - 308,029
+   * - 8
+     - 93,967
+     - 20,714
+     - 105,537
+     - 456,796
+     - 133
+     - 301,221
+     - 758,017
+   * - 9
+     - 219,062
+     - 72,212
+     - 257,163
+     - 1,091,530
+     - 261
+     - 986,604
+     - 2,078,134
+   * - 10
+     - 565,331
+     - 266,278
+     - 724,769
+     - 2,905,801
+     - 517
+     - 3,569,948
+     - 6,475,749
+
+The lift of a depth d below logn - 1 takes 4 + ``move_cycles`` +
+``descent_cycles(logn, d)`` + ``lift_cycles``, counted from the done of the
+reduction of depth d + 1. The descent column leaves out the 1 or 2
+alignment cycles, and the column of the reductions holds them. At logn 2 to
+8 these are the figures of ``rf_ntru_solve_pkg``, which
+``make test-ntru-solve`` measured for every phase of every solve, and the
+solve column is its measured total, which varies by the alignment cycle
+between solves. Every reduction of one depth took the same cycles in every
+solve of its logn. ``make test-ntru-solve-slow`` measured
+logn 9 and 10 in the same way. A solve that ends at the gcd takes
+``gcd_end_cycles`` and the alignment, 1,952 cycles at logn 2, 290,135 at
+logn 9 and 829,440 at logn 10 without it.
+
+A wipe runs ``NTRU_CLEAR`` and the wipe of ``rf_ntru_gcd`` side by side and
+pulses ``wipe_done`` max(``op_cycles(NTRU_CLEAR)``,
+``gcd_wipe_latency``) + 2 cycles after the cycle in which ``wipe`` is
+sampled high, 516 cycles at ``MAX_LOGN`` 10 and 260 at 9
+(``wipe_cycles``, asserted). The controller clears its schedule rows, map
+rows, prime, scale and CRT registers in every idle cycle and in the wipe,
+and the row-port engine clears its buffers whenever no job runs. Only the
+rows of F and G of depth 0 and the flag that allows a read are kept after a
+solve, until the next solve or a wipe.
+
+A ``flush`` idles the controller, the core, ``rf_ntru_gcd`` (its kill) and
+``rf_ntru_babai`` at the next edge. No command, row request, gcd start or
+``solve_done`` follows the flush cycle, and the row-port engine drops its
+job and the responses still in flight. The registers of the controller
+that hold a value of the solve are clear from the cycle after the flush,
+apart from the six stages of its Montgomery unit, which hold prime
+constants for at most 6 more cycles, and the lanes of the core hold operand
+values for at most 8 more cycles (Stopping and wiping). The solver memory, the RAMs and last words of
+``rf_ntru_gcd`` and the state of ``rf_ntru_babai`` and ``rf_fft`` are left
+for the wipe.
+
 Parts not yet built
 ~~~~~~~~~~~~~~~~~~~
 
 The following parts of the key generation exist only in this section and in
 the model:
 
-* The rest of ``rf_kgen`` around the candidate sampler and the candidate
-  checks, and the whole flow of the job before and after the solve: the seed
-  intake, the commands of sponge 0, the hand-over of ``rf_fft`` and the F
-  partition of ``rf_ntt`` to the checks, the solve command, the selection
-  of the key image in place of the F read client of ``rf_keyx``, the output
-  writes, the candidate count and ``KEYGEN_LIMIT``.
-* The multiply-subtract of a scaled small polynomial in ``rf_ntru``.
-* The binary64 approximations of the Babai reduction. Their passes in
-  ``rf_fft`` are built, and ``rf_fctx`` holds the binary64 stream of
-  ``rf_fft`` idle.
-* The solver controller that runs the schedule of doc/falcon_math.rst over
-  the operations above, fetches primes and schedule rows from ``rf_const``
-  and forms the per-prime constants such as the 1/n scale.
-* The connection of ``rf_ntru_gcd`` to the solver memory.
-* A command that runs several primes or polynomials in one pass or round,
-  which the budget below needs at small degrees.
-* The hook of both units into the F wipe. The plan clears one row of every
-  bank of the solver memory a cycle, 2^(MAX_LOGN+1) / 4 cycles (512 at
-  ``MAX_LOGN`` 10), beside the NTT clears, so the wipe after a job keeps its
-  length, and runs the wipe of ``rf_ntru_gcd`` in parallel.
-* The instantiation of ``rf_ntru`` and ``rf_ntru_gcd`` in the engine and the
-  ``KEYGEN`` opcode, which completes ``INVALID``.
+* The rest of ``rf_kgen`` around the candidate sampler, the candidate
+  checks and the key image unit, that is the whole flow of the job before
+  and after the solve: the seed intake, the commands of sponge 0, the
+  hand-over of ``rf_fft`` and the F partition of ``rf_ntt`` to the checks,
+  the solve command, the selection of the key image in place of the F read
+  client of ``rf_keyx``, the output writes, the candidate count and
+  ``KEYGEN_LIMIT``.
+* The start of the wipe of ``rf_ntru`` from the F wipe. The wipe itself is
+  built (Solve cycles).
+* The instantiation of ``rf_ntru`` and the ``rf_kgen`` units in the engine
+  and the ``KEYGEN`` opcode, which completes ``INVALID``.
 
-On an abort or a ``ZEROIZE`` that cuts the job off, the solver controller is
-planned to flush ``rf_ntru`` and kill ``rf_ntru_gcd`` rather than wait for the
-end of an operation. Their safe points, 9 cycles and 1 cycle after the
-request, lie well inside the 2^(MAX_LOGN+2) cycles that doc/interface.rst
-states for the solver, and the stores are then left to the F wipe.
+On an abort or a ``ZEROIZE`` that cuts the job off, ``rf_kgen`` is planned
+to flush ``rf_ntru`` rather than wait for the end of a step. Its safe point,
+9 cycles after the request (Solve cycles), lies well inside the
+2^(MAX_LOGN+2) cycles that doc/interface.rst states for the solver, and the
+stores are then left to the F wipe.
 
 Solve budget
 ~~~~~~~~~~~~
 
 The figures below are derived, not measured. They take the lane operation
-counts of the schedule in doc/falcon_math.rst (printed by the model's
-schedule module), the NTT and pointwise timing above for every transform of
-every prime, two lane operations a cycle for the other steps, and rf_fft
-passes of (n/4) log2 n cycles on two pipes plus 40 cycles each. The phases
-are added without overlap. A failed gcd, one in five, costs the descent and
-the GCD, which adds a quarter of their cycles to the solve of a key. The
-schedule counts 1,484,292 lane operations at logn 9 and 4,900,189 at logn
-10 besides the GCD, or 0.74 and 2.45 million cycles at two lanes in full
-use. The GCD row is the measured latency of ``rf_ntru_gcd``.
+counts of the schedule in doc/falcon_math.rst (printed by the model's schedule
+module), the NTT and pointwise timing above for every transform of every
+prime, the latency above for every residue, CRT step and centering command,
+two lane operations a cycle for the other steps, and rf_fft passes of (n/4)
+log2 n cycles on two pipes plus 40 cycles each. The twiddle build of each
+prime is not counted. The phases are added without overlap. A failed gcd, one
+in five, costs the descent and the GCD, which adds a quarter of their cycles
+to the solve of a key. The schedule counts 1,484,292 lane operations at logn 9
+and 4,900,189 at logn 10 besides the GCD, or 0.74 and 2.45 million cycles at
+two lanes in full use. The GCD row is the measured latency of ``rf_ntru_gcd``. The row of
+the reduction products is the latency of the two ``NTRU_MSUB`` commands of
+every step (Multiply-subtract schedule).
 
-The derivation assumes that the conversions keep both lanes full, which holds
-from degree 16. At small degrees a conversion round uses only 2 of its 16
-lane slots. One CRT of a polynomial of degree 2 over 314 primes, as at depth 9
-of logn 10, then takes 8 K (K + 3) + 18 (K + 1) = 801,974 cycles with
-K = 314 (derived from the latency formula above), and a residue command
-serves one prime at a time. The budget therefore needs a batched command
-that runs several primes or polynomials in one round, which is not yet
-built.
+The descent to depth d takes two residue commands a prime (of f_(d-1) and
+g_(d-1)) and the K steps and the centering of f_d and of g_d. The lift of
+depth d takes four residue commands a lifted prime (of F', G', f_d and g_d)
+and the steps and the centering of F and of G. Below degree 16 these commands
+leave part of the lanes idle, and they make most of the cost of the deep
+depths. The lift of depth 9 at logn 10 converts F and G of degree 2 over 314
+primes in 354,242 cycles and runs 1,256 residue commands of 178 and 194
+cycles, 587,858 cycles in all against 52,752 for its transforms and
+pointwise products.
 
 .. list-table::
    :header-rows: 1
@@ -1701,25 +2929,25 @@ built.
      - logn 10
      - Basis
    * - Descent to the resultants
-     - 95,000
-     - 278,000
+     - 179,000
+     - 486,000
      - f, g primes per depth
    * - Descent repeated before each depth of the ascent
-     - 214,000
-     - 563,000
+     - 270,000
+     - 690,000
      - keeps two depths in memory
    * - Extended GCD of the resultants
      - 71,000
      - 264,000
      - 306 and 603 rounds
    * - Lift of F and G, depth by depth
-     - 311,000
-     - 952,000
+     - 475,000
+     - 1,337,000
      - lifted primes per depth
    * - Reduction products k f and k g
-     - 351,000
-     - 1,067,000
-     - 297 and 564 steps
+     - 835,000
+     - 3,269,000
+     - ``NTRU_MSUB`` latency, 297 and 564 steps
    * - Approximations
      - 25,000
      - 54,000
@@ -1729,13 +2957,19 @@ built.
      - 137,000
      - 909 and 1,712 passes
    * - Failed gcd share
-     - 42,000
-     - 136,000
+     - 62,000
+     - 188,000
      - one in five
    * - NTRU solve (budget)
-     - 1,175,000 (2,800,000)
-     - 3,452,000 (7,000,000)
+     - 1,983,000 (2,800,000)
+     - 6,425,000 (7,000,000)
      -
+
+The solve of a key measured 2,078,134 cycles at logn 9 and 6,475,749 at
+logn 10 (``make test-ntru-solve-slow``, Solve cycles), within the budgets of
+2,800,000 and 7,000,000. The controller's steps take 1,091,530 and
+2,905,801 of them and the reductions the rest. A solve that ends at the gcd
+measured 829,442 cycles at logn 10.
 
 The other phases of a ``KEYGEN`` are budgeted as below, with the derived
 figure and its basis. A key takes about 26 candidates at logn 9 and 42 at
@@ -1762,8 +2996,8 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 410,000 (700,000)
      - 26 and 42 candidates
    * - NTRU solve
-     - 1,175,000 (2,800,000)
-     - 3,452,000 (7,000,000)
+     - 1,983,000 (2,800,000)
+     - 6,425,000 (7,000,000)
      - table above
    * - Expansion as ``LOAD_KEY``
      - not derived (230,000)
@@ -1774,8 +3008,8 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 3,300 (4,000)
      - inverse NTT mod q, 2n and 8n bytes written
    * - ``KEYGEN`` (target)
-     - 1,574,000 with the expansion budget (4,000,000)
-     - 4,313,000 (10,000,000)
+     - 2,382,000 with the expansion budget (4,000,000)
+     - 7,286,000 (10,000,000)
      - mean over 20 fixed TRNG seeds
 
 Build parameters

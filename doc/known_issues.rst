@@ -135,83 +135,87 @@ Key generation
    * - The ``KEYGEN`` job is not built
      - Opcode ``0x06`` completes ``INVALID``. The algorithm, the model
        (``rfmodel.keygen``), the constant page 1, the ``rf_pkg`` types, the
-       arithmetic of ``rf_ntru`` (lanes, solver memory and its two
-       sequencers) and ``rf_ntru_gcd`` are built, and the two units are
-       unit-tested. Neither unit is instantiated in the engine, nor are the
-       candidate sampler ``rf_kgen_sample``, the candidate checks
-       ``rf_kgen_check`` and the key image unit ``rf_kgen_image``, which are
-       built and unit-tested.
-       The rest of ``rf_kgen``, the multiply-subtract, the binary64 approximations, the solver
-       controller that runs the schedule, the connection of ``rf_ntru_gcd``
-       to the solver memory, the batched conversion command and the hook into
-       the F wipe are not built (Architecture, section Parts not yet built).
+       key generation passes of ``rf_fft``, the solver ``rf_ntru`` (op
+       engine, ``rf_ntru_gcd``, reduction and controller), the candidate
+       sampler ``rf_kgen_sample``, the candidate checks ``rf_kgen_check``
+       and the key image unit ``rf_kgen_image`` are built and unit-tested.
+       None of the new units is instantiated in the engine. The flow of the
+       job (seed intake, the keygen stream of sponge 0, the candidate loop
+       and ``KEYGEN_LIMIT``, the solve command, the hand-over to
+       ``rf_keyx``, the public key and the export writes), the F pass
+       arbitration of the new clients and the start of the solver's wipe
+       from the F wipe are not built (Architecture, section Parts not yet
+       built).
+   * - The solver top is simulated only at ``MAX_LOGN`` 10
+     - The memory map serves ``MAX_LOGN`` 9 and 10 alike (it plans logn 9
+       and below within 1,024 rows). Only the controller runs at
+       ``MAX_LOGN`` 9, on stand-ins of its units
+       (``make test-ntru-ctrl-max9``). No testbench builds ``rf_ntru`` with
+       the real units at ``MAX_LOGN`` 9.
    * - The model rejects about one candidate in eight at logn 10 in the
        reduction
      - In the model, 18 of 150 candidates of logn 10 that passed the
        candidate checks were rejected with reason ``reduction`` (13 at depth
-       8 and 5 at depth 7), and none of 150 at logn 9. The binary64 quotient
-       of the Babai reduction loses too many bits at these deep depths
-       (doc/falcon_math.rst, Key generation failures). Each such candidate
-       costs most of a solve, which the candidate count of the ``KEYGEN``
-       budget (Architecture, section Solve budget) does not include.
-   * - The CRT at small degrees is far from the solve budget
-     - A conversion round of ``rf_ntru`` takes 8 cycles whatever the degree,
-       and at degree 2 it uses 2 of its 16 lane slots. One CRT of a
-       polynomial of degree 2 over 314 primes at logn 10 therefore takes
-       801,974 cycles (derived from the latency formula, Architecture,
-       section Latency of rf_ntru), against a derived solve of 3,452,000
-       cycles. The budget needs a command that runs several primes or
-       polynomials in one round, which is not built.
+       8 and 5 at depth 7). A search for the cases of ``make test-ntru-solve``
+       found one such rejection in 400 candidates at each of logn 8 and 9.
+       The binary64 quotient of the Babai reduction loses too many bits at
+       these deep depths (doc/falcon_math.rst, Key generation failures).
+       Each such candidate costs most of a solve, which the candidate count
+       of the ``KEYGEN`` budget (Architecture, section Solve budget) does
+       not include.
    * - The conversions of ``rf_ntru`` have only a bounded proof
      - ``make formal-ntru`` proves the lockstep and latency of
-       ``rf_ntru_conv`` only to 130 cycles at logn 2 (task ``bmc_conv``),
-       which reaches the end of every conversion started from reset. abc pdr
-       did not decide the two-copy harness reliably. One run proved it in 3
-       min 21 s, a run of the committed form ran past the 900 s limit, and
-       three variants were stopped undecided after 2 to 4 minutes on a loaded
-       machine. That every command starts from the state that follows reset
-       is argued from the RTL and not machine-checked. The transforms of
-       ``rf_ntru_ntt`` have the unbounded proof.
-   * - ``rf_ntru`` and ``rf_ntru_gcd`` are timed by a plain OpenSTA run
-     - ``make synth`` runs the whole engine only, and ``make synth-report``
-       stops on a netlist without a reset synchronizer, so neither target
-       runs on one unit. Each unit was synthesized alone with the synthesis
-       step of the flow (ORFS ``make synth`` with
-       ``DESIGN_CONFIG=syn/config.mk`` and ``BLOCK`` set), and its
-       ``1_2_yosys.v`` was timed by OpenSTA at the slow corner at 3.0 ns,
-       without recovery and removal checks. ``rf_ntru`` has 111,316 cells
-       (eight fakeram_256x128) and a worst setup slack of +561.3 ps.
-       ``rf_ntru_gcd`` has 88,734 cells (four fakeram_256x64) and +1,099 ps.
-       TNS is 0 for both. Neither unit is laid out, and ``make pnr`` does
-       not list them.
-   * - ``rf_kgen_sample`` is not synthesized or timed
-     - Its pipeline was laid out for 333 MHz at the slow corner (one
-       comparison of 63 bits, a count of 26 bits, an add of 16 bits, a
-       product of 13 by 13 bits or an add of 37 bits per stage), but no
-       synthesis or timing run has been made on it.
-   * - ``rf_kgen_check`` is not synthesized or timed
-     - Its only arithmetic is the comparison of a 16-bit coefficient with
-       zero and counters of 12 bits, but no synthesis or timing run has been
-       made on it.
-   * - ``rf_kgen_image`` is not synthesized or timed
-     - Its logic is a FIFO of five 16-bit entries, a 128-bit shift register,
-       an output register and counters of 12 bits. Its entries of
-       ``make lint`` and ``make elab`` pass, but no synthesis or timing run
-       has been made on it. Its solver side is tested against a model of the read handshake
-       and ``small_out`` stream of ``rf_ntru``, not against ``rf_ntru``
-       itself.
+       ``rf_ntru_conv`` only to 130 cycles, at logn 2 with up to 3 words
+       (task ``bmc_conv``) and at logn 0 with up to 12 words (task
+       ``bmc_small``), which reaches the end of every conversion started from
+       reset there. Residue chains of 8 and 16 segments and the other logn
+       are checked by simulation only. abc pdr did not decide the two-copy
+       harness reliably. One run proved it in 3 min 21 s, a run of the
+       committed form ran past the 900 s limit, and three variants were
+       stopped undecided after 2 to 4 minutes on a loaded machine. That
+       every command starts from the state that follows reset is argued from
+       the RTL and not machine-checked. The transforms of ``rf_ntru_ntt``
+       have the unbounded proof.
+   * - The latency of the multiply-subtract is proved for all word counts at
+       logn 2 only
+     - ``make formal-ntru-msub`` proves the lockstep and the latency of
+       ``rf_ntru_msub`` without a bound at every logn of the default build,
+       for 1 to 511 words at logn 2 and for 1 to 4 words at the other logn.
+       Runs with 1 to 511 words at logn 3 and 4 were still undecided after 7
+       and 5 minutes and were stopped. Above 4 words at those logn the cycle
+       count of every simulated command is checked against ``op_cycles`` by
+       ``make test-ntru`` and ``make test-ntru-slow``.
+   * - The new units are synthesized alone but not laid out
+     - ``make synth BLOCK=<unit>`` runs one unit at 333 MHz (3.0 ns) at the
+       slow corner, without recovery and removal checks, with the paths
+       from the ``rst_n`` port left out. SYNTH_RESULTS_LINE
+       None of these units is laid out, and ``make pnr`` does not list
+       them. ``rf_ntru`` is more than ten times the size that routes in an
+       hour on this machine.
+   * - The model's gcd failure rate is below the budget's
+     - The solve budget counts one failed gcd in five candidates that reach
+       the solve (Architecture, section Solve budget). The searches for the
+       cases of ``make test-ntru-solve`` found a failed gcd in 2,258 of
+       20,002 candidates at logn 2, 3,359 of 20,000 at logn 3 and 852 of
+       20,001 at logn 4, and at least one at every logn up to 10. The budget
+       keeps one in five.
+   * - ``test-ntru-solve`` runs longer than a unit target should
+     - Its 16 solves at logn 2 to 8 simulate about 2.0 million cycles, which
+       took 85 to 102 s of Verilator time on a shared machine, where the test
+       plan asks a unit target to finish well under 90 s. The logn 8 key and
+       the logn 8 ``reduction`` rejection take more than half of it. Both are
+       kept, because the logn 8 case is the only ``reduction`` rejection in
+       ``make test``.
    * - No cover of ``formal-kgen`` reaches the end of a candidate
      - ``done_valid`` first rises 2,056 cycles after reset, beyond the depth
        that a cover task reaches in its time limit, so the unbounded proof of
        its equality in the two copies has no cover that shows a candidate
        ending (Test plan, section Formal properties). ``test-kgen-sample``
        ends 210 candidates.
-   * - The model's gcd failure rate is far below the budget's
-     - The solve budget counts one failed gcd in five candidates that reach
-       the solve (Architecture, section Solve budget). In the model, 4 of
-       about 900 candidates at logn 2 to 8 failed the gcd, and none of 150
-       at logn 9 and none of 150 at logn 10. The budget keeps one in five,
-       so its failed-gcd share is far larger than the model gives.
+   * - ``rf_kgen_image`` is tested against a model of the solver's read
+     - Its solver side is tested against a model of the read handshake and
+       the ``small_out`` stream of ``rf_ntru``, not against ``rf_ntru``
+       itself.
 
 Verification gaps
 -----------------

@@ -382,9 +382,46 @@ Unit tests
        flag set), in place and over its own residues. A flush in
        mid-operation at logn 8 and 2, and in the middle of a residue command
        at logn 8 with the cleared registers checked two cycles later and the
-       command run again. The cycle count of every command against
-       ``op_cycles``. 316 operations. Expected values come from Python
-       integers in the generator, which forms the prime list again.
+       command run again. The transforms and pointwise products at logn 1,
+       and the inverse and pointwise products at logn 0. The field norm and
+       lift pairings at logn 1 to 8, apart and in place, with the pairings
+       checked in the generator against the norm and lift of polynomials
+       evaluated directly up to logn 6. The approximation stream at logn 1 to
+       8 for the word counts and bounds of the schedule at each degree and
+       for W = 1, 2, 9, 10, 11 and 314 where they fit, with exact ties and
+       near-ties of the rounding, a sticky bit below the three-word window,
+       negative values with zero low words, the extremes and bit 31 set at
+       random, each run with ready held high and again with ready dropped at
+       random and in bursts of up to 24 cycles, every beat checked against
+       ``rfmodel.keygen.approximate``, and a stream cut off by a flush and run again. The memory clear cut off by
+       a flush (the top rows still hold their pattern) and then run whole,
+       with every row read back as zero. The cycle count of every command
+       against ``op_cycles``, for an approximation only when run with ready
+       held high. ``NTRU_MSUB`` and ``NTRU_SUBSH`` (``cases_msub.py``) at
+       logn 0 to 8 with the word counts, shifts and bounds of the first,
+       middle and last reduction step of each depth of that degree at logn 9
+       and 10: results inside the bound with the edges -2^B and 2^B - 1
+       (also with k at full width and f narrowed where the bound leaves room),
+       one coefficient just outside it, and y, k and f at full width (k up to
+       2^31 - 1 in magnitude, both signs), where the product may leave the
+       words of y. Degree 1 and 2 with 209 words, the shift 9,700 on 314
+       words, operands on random rows, noise in the unused words of planes
+       below degree 4 that must survive, and k read back unchanged. Flushes
+       of an ``NTRU_MSUB`` in its setup (logn 0), its load of k (logn 5),
+       its slots (logn 4) and its drain (logn 2), each with the cleared
+       registers checked and followed by the operation run whole and an
+       ``NTRU_SUBSH`` right after it. From ``cases_conv.py``, for each logn 2
+       to 8 and each degree of its schedule up to 16 coefficients (commands
+       at logn 0 to 4): the residues at the largest word count of the depth,
+       and the CRT steps at the largest prime count with the centering at
+       the bound of the depth (all values fit) and at a bound up to 70 bits
+       lower with values over it (size flag set), on bases that are not
+       multiples of four rows, in place and over their own residues, and a
+       flush of a split residue chain at logn 0 in its segment rounds and at
+       logn 1 in its fold, each followed by the whole command. The cycle
+       count of every command against ``op_cycles``. 1,800 operations.
+       Expected values come from Python integers in the generator, which
+       forms the prime list and the reduction steps again.
      - passes
    * - ``rf_ntru``
      - ``test-ntru-slow``
@@ -392,7 +429,14 @@ Unit tests
        of 1 and 3 words, CRT of 2 and 3 primes with the centering), K = 40 at
        logn 2, K = 24 at logn 5, and the widest values of the schedule at
        logn 2: residues of 209 words and a CRT of 314 primes centered at
-       B = 9706 (W = 314) over its own residues. 444 operations.
+       B = 9706 (W = 314) over its own residues. The pairings and the
+       approximations at logn 9 and 10 for the word counts of the schedule
+       that fit the memory, and the memory clear. ``NTRU_MSUB`` at the first
+       and last reduction step of degree 512 (logn 9 and 10) and 1024, within
+       the bound and at full width, and ``NTRU_SUBSH``. The cases of
+       ``cases_conv.py`` at the schedules of logn 9 and 10, up to residues of
+       209 words at degree 1 and a CRT of 314 primes at degree 2. 2,956
+       operations.
      - passes (``make test-slow``)
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd``
@@ -502,6 +546,91 @@ Unit tests
        coefficient is checked clear after the last beat of every image. The
        16 keys of logn 2 to 9 then run again on a build of ``MAX_LOGN`` 9.
      - passes
+   * - ``rf_ntru_babai``
+     - ``test-ntru-babai``
+     - The reduction of every depth of logn 2 to 8 of a key the model
+       generates, with f_d, g_d and the lifted F and G of the model's solve. Stand-ins of the op engine and of
+       ``rf_fft`` check every field of every core command and pass, stream
+       the model's approximations and factors, and write the model's F and G
+       after each MSUB. Every trace is checked, with the k planes and the
+       W_(t+1) planes of F and G read from memory three cycles later, and the
+       result and word count of the completion. Rejects: F lifted with
+       2^(B_0 - 2) added (size, logn 2 to 8), f = g = 0 (NaN factors,
+       reduction) and f = 1, g = 0 with F at 2^(B_0 - 1) - 1 at the depth of
+       the largest lo (factors beyond 2^31, reduction, logn 4 to 8). The
+       stand-ins hold back a quarter of the pass requests, factor rows and
+       factor beats at random. Four runs are cut off by a flush (in the
+       prologue and inside the steps of logn 8 depths 7 and 0 and logn 6
+       depth 0), after which the unit must issue nothing and complete nothing
+       for 200 cycles, and each is followed by the whole case. 62 runs.
+     - passes
+   * - ``rf_ntru_babai``
+     - ``test-ntru-babai-units``
+     - The same 62 runs, without holding back, on ``rf_ntru_core``
+       (``NTRU_APPROX``, ``NTRU_MSUB``), ``rf_fft`` and ``rf_fpu`` with the
+       twiddle table of the model. Every approximation beat, every factor,
+       every pass flag, the k planes and F and G after every step are checked
+       against the model. A case run again after a flush must take the same
+       count from the start handshake to the completion as before, whatever
+       the parity of its start cycle. The cycles of each step and the excess of each
+       approximation over ``op_cycles`` are printed.
+     - passes
+   * - ``rf_ntru_babai``
+     - ``test-ntru-babai-slow``
+     - The checks of ``test-ntru-babai-units`` at every depth of logn 9 and
+       10, with the size, NaN and range rejects. At logn 10 the perturbed F of
+       depth 9 gives factors out of range at step 10 instead of a size
+       reject. 25 runs.
+     - passes (``make test-slow``)
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl``
+     - Two keys a logn at logn 2 to 7 from ``rfmodel.keygen``, f and g fed
+       with random gaps for one key of each logn, on stand-ins of the core,
+       ``rf_ntru_gcd`` and ``rf_ntru_babai`` that keep ``op_cycles``,
+       ``gcd_latency`` and a fixed reduction time and log every command, row
+       write, row job, start and trace pulse. ``ctrl_check.py`` replays the
+       log on a model of the solver memory with the operations as
+       documented (transforms by direct evaluation, pairings, residues, CRT
+       steps, centering, multiply-subtract), the gcd by
+       ``rfmodel.keygen.bezout`` and each reduction by
+       ``rfmodel.keygen.reduce``. It checks the twiddle table under every
+       transform, the prime, constant and product vector of every CRT step,
+       the scale of every inverse transform and the schedule fields of every
+       reduction start, and compares every traced value, the result and the
+       final F and G with ``rfmodel.keygen.solve``. The controller asserts
+       its cycle counts against the stand-ins. Two reads of F and G with a
+       random ready and a wipe follow each solve. A third key of each logn
+       is cut off by a flush at a random cycle of its first 4,000 after the
+       intake, after which the controller and the stand-ins must stay idle
+       for 20 cycles and a wipe must complete. The stand-in core reads
+       rows back as zero, so the copies of F and G are replayed from the
+       logged job and the range check always passes in this test.
+     - passes
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl-max9``
+     - The build of ``MAX_LOGN`` 9, one key each at logn 2, 5 and 9, with
+       the checks of ``test-ntru-ctrl`` and no flush, and the wipe length
+       of that build.
+     - passes
+   * - ``rf_ntru_ctrl``
+     - ``test-ntru-ctrl-slow``
+     - One key each at logn 8, 9 and 10, with the checks of
+       ``test-ntru-ctrl`` and no flush.
+     - passes (``make test-slow``)
+   * - ``rf_ntru`` (solver top)
+     - ``test-ntru-solve``
+     - Keys that solve at logn 2 to 8, the rejections for ``gcd`` and
+       ``FG range`` at logn 2, a ``size`` rejection in the descent from
+       crafted inputs and a ``reduction`` rejection at logn 8, with every
+       value of the solve, the result, F and G, a flush, the wipe and the
+       phase cycle counts (Solve testbench below).
+     - passes
+   * - ``rf_ntru`` (solver top)
+     - ``test-ntru-solve-slow``
+     - One key each at logn 9 and 10, a ``reduction`` rejection at logn 9,
+       and the rejections for ``gcd`` and ``reduction`` at logn 10, with the
+       checks of ``test-ntru-solve``.
+     - passes (``make test-slow``)
 
 ``test-ntru-slow`` and ``test-ntru-gcd-slow`` run in ``make test-slow``,
 because their expected values and runs take longer. Both passed on the
@@ -595,6 +724,142 @@ A build with its logn 2 and 3 run took up to 102 seconds under a load of 15 to
 20 on eight cores, and ``make test-centers`` took 3 to 8.5 minutes for the six
 builds, depending on how much of each earlier build Verilator could reuse. The
 logn 9 runs of ``make test-centers-full`` took 78 to 149 seconds per build.
+
+Solve testbench
+~~~~~~~~~~~~~~~
+
+The solve testbench in ``dv/unit/ntru_solve`` runs whole NTRU solves on the
+solver top ``rf_ntru``. The pass port of ``rf_ntru`` drives an ``rf_fft``
+directly, as the F pass arbitration connects them, with an ``rf_fpu`` on its
+pipes. The approximation stream goes into the binary64 input of ``rf_fft``,
+and the coefficient output of ``rf_fft`` returns the rounded factors k. A
+model of ``rf_const`` serves the prime table, the schedule rows of the solve's
+logn and the FFT twiddles from files that ``gen_cases.py`` writes from the
+model's constant image. Every read returns its row two cycles after the
+request, and the ports carry all ones in every other cycle. A request to the
+key region port of ``rf_fft`` is an error.
+
+``gen_cases.py`` draws candidates as ``KEYGEN`` draws them, with the keygen
+stream, the base key table and the candidate checks of ``rfmodel.keygen``,
+from fixed seeds. Each candidate that passes the checks is solved by
+``rfmodel.keygen.solve`` with a kept trace. For a key the generator takes the
+accepted candidate of a ``KEYGEN`` stream and every candidate of that stream
+rejected inside the solve. It checks that the key equals the one of
+``rfmodel.keygen.generate`` and that f G - g F = q, with a schoolbook
+negacyclic product of its own. The rejections inside the solve were found by the
+generator's ``--search`` option, and their seed and candidate index are kept
+in the generator, which fails when the model gives another reason for them.
+
+The testbench sends the solve command and f and g with random gaps between
+the beats. At every trace pulse it reads the traced planes from the solver
+memory three cycles later, through the flop model of the four banks, and
+compares them with the model's values of that depth and step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Trace
+     - Words
+     - Model value
+   * - ``TRACE_FG``
+     - f, g words of the depth
+     - f_d and g_d, at every pulse of the depth (the descent runs again
+       before each depth of the ascent). All 32 bits of every word.
+   * - ``TRACE_FG_TOP``
+     - F, G words of depth logn
+     - F = q v and G = q u. Every depth from 1 to logn must have been traced
+       before.
+   * - ``TRACE_LIFT``
+     - lifted words
+     - F and G of the depth after the lift. All 32 bits of every word.
+   * - ``TRACE_K``
+     - 2
+     - k of the step, one polynomial, ``base_f`` equal to ``base_g``
+   * - ``TRACE_STEP``
+     - W_(t+1)
+     - F and G after step t
+
+Bits 30 to 0 of each word are compared, and bit 31 as well where the value
+comes from ``NTRU_CENTER``, which writes 0 into it in the lower words and the
+sign in the top word. A value that fails its bound is compared as its
+truncation to the traced words. Pulses other than ``TRACE_FG`` must follow the
+order of the model: ``TRACE_FG_TOP``, then for each depth of the ascent
+``TRACE_LIFT`` and ``TRACE_K`` and ``TRACE_STEP`` of each step from step 0.
+``trace.words`` must equal the word count of the table. A ``size`` rejection
+may end the trace with the value that failed or without it, and a
+``reduction`` rejection may trace the factors of the step that failed, which
+are not compared. The testbench reads the flop model of the banks, so it does
+not build with ``RF_ASAP7_MACROS``.
+
+After the completion the testbench checks the result code and the tag, reads
+F and G twice with random gaps on ``small_out_ready`` and compares them with
+the model, and then starts a wipe. Every row of the solver memory must read
+zero after ``wipe_done``, and every wipe must take the same number of cycles.
+Before the first case of
+each logn the testbench runs that case once and flushes the solver and
+``rf_fft`` 1 to 400 cycles after the last beat of g. The solver must be idle
+with ``solve_ready`` high in the cycle after the flush and must raise no
+completion, request, stream beat or trace pulse in the 40 cycles after it.
+A wipe follows, and the case then runs in full.
+
+The testbench times the phases of each solve from the last beat of g, using
+the trace pulses as marks: ``descent`` up to the first ``TRACE_FG`` of depth
+logn, ``gcd`` up to ``TRACE_FG_TOP``, ``lift_d`` up to ``TRACE_LIFT`` of depth
+d, ``reduce_d`` up to the ``TRACE_STEP`` of the last step of depth d,
+``final`` up to the completion, and ``solve`` for the whole. A phase that a
+rejection cuts short is not timed, and a solve that ends at the gcd is timed
+whole as ``gcd_end``. Each phase must take the same number of cycles in every
+solve of a logn. The phases of the controller must also equal the counts of
+Architecture, section Solve cycles: ``descent``, ``gcd``, the first lift
+``lift_(logn-1)`` and ``final`` from its table, and ``gcd_end`` and the wipe
+from its text, which the generator reads from the document, and every other
+``lift_d`` from its formula, 4 + ``move_cycles`` + ``descent_cycles`` +
+``lift_cycles`` of ``rf_ntru_solve_pkg``, which the testbench calls. That
+section leaves 1 or 2 alignment cycles out of the descent and of a solve that
+ends at the gcd, so ``descent`` and ``gcd_end`` must exceed their counts by 1
+or 2, and ``solve`` is compared between solves without those cycles. A
+controller phase without a documented count is an error. ``rf_ntru_babai``
+states no count for a whole depth, so ``reduce_d`` and ``solve`` are only
+checked for being the same in every solve. The wipe must take the documented
+count from the cycle in which ``wipe`` is sampled high to ``wipe_done``.
+The testbench prints the counts of every phase per logn.
+
+``test-ntru-solve`` simulated about 2.0 million cycles in 85 to 102 s and
+``test-ntru-solve-slow`` about 13 million in 607 to 705 s, on a machine shared
+with other runs. A whole solve took 758,017 cycles at logn 8, 2,078,134 at
+logn 9 and 6,475,749 at logn 10, from the last beat of g to the completion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Target
+     - logn
+     - Cases
+   * - ``test-ntru-solve``
+     - 2 to 8
+     - Two keys a logn up to 6 and one at 7 and 8, a ``gcd`` and an
+       ``FG range`` rejection at logn 2, a ``reduction`` rejection at logn 8,
+       and a ``size`` rejection in the descent at logn 2 from crafted inputs
+       (f = 30000, -30000, 30000, 1 and g = 20000, 1, -20000, 20000)
+   * - ``test-ntru-solve-slow``
+     - 9 and 10
+     - One key a logn, a ``reduction`` rejection at logn 9, and a ``gcd``
+       and a ``reduction`` rejection at logn 10
+
+No drawn candidate was rejected for ``size`` anywhere in the solve, in
+20,000 candidates that passed the checks at each of logn 2, 3 and 4 and 400
+at each of logn 5 to 10, so the bound of F and G at depth logn and the bounds
+after a reduction step are never exceeded in these tests. The crafted case
+reaches only the bound of the descent. Random f and g with coefficients of up
+to 6 to 9 bits, 3,000 pairs for each width at logn 2 and at logn 3, were
+rejected by the model for ``size`` only in the descent. F and G of depth logn
+cannot leave their bound once the descent has passed, because 0 <= u < Rg
+and the magnitude of v is at most Rf, so the magnitudes of q u and q v stay
+below 2^(hi + 14). In the same candidates a
+``reduction`` rejection was found at logn 8, 9 and 10 only. A ``gcd``
+rejection was found at every logn, and the one of logn 2 is used.
 
 Top-level tests
 ---------------
@@ -2519,18 +2784,26 @@ in Known issues.
      - ``formal-fifo``, unbounded (abc pdr)
      - passes
    * - F7
-     - ``rf_ntru_ntt``, ``rf_ntru_mont``, ``rf_ntru_conv``
+     - ``rf_ntru_ntt``, ``rf_ntru_mont``, ``rf_ntru_conv``,
+       ``rf_ntru_approx``
      - Two copies of a sequencer that share only the kind, logn 2 and timing
        of their commands, with free operands, addresses, primes, memory data
        and (for ``rf_ntru_conv``) lane results and bounds, keep ``done``,
        ready and busy equal, and ``done`` comes exactly ``op_cycles`` after
-       the command. The copies of ``rf_ntru_conv`` also share the word count
-       (1 to 3, or 0 to 3 for the twiddle build and a CRT step). Two
-       multipliers give their result exactly ``MONT_LATENCY`` cycles after
-       issue.
+       the command. The NTT operations include the pairings. The copies of
+       ``rf_ntru_conv`` also share the word count (1 to 3, or 0 to 3 for the
+       twiddle build and a CRT step), and a second harness runs them at logn
+       0 with 1 to 12 words (0 to 12 for a CRT step), without the twiddle
+       build. The copies of ``rf_ntru_approx`` share
+       any word count of at least 1 and a free stream ready, keep their
+       stream valid and ``last`` equal, give n beats with ``last`` on the
+       n-th, and take ``op_cycles`` when ready stayed high. The NTT and
+       approximation checks are repeated at logn 1. Two multipliers give
+       their result exactly ``MONT_LATENCY`` cycles after issue.
      - ``formal-ntru``. ``rf_ntru_ntt`` and ``rf_ntru_mont`` unbounded
-       (``prove``, abc pdr) and bounded to 80 cycles (``bmc``).
-       ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``)
+       (``prove``, ``prove1``, abc pdr) and bounded to 80 cycles (``bmc``).
+       ``rf_ntru_approx`` unbounded (``prove_approx``, ``prove_approx1``).
+       ``rf_ntru_conv`` bounded to 130 cycles (``bmc_conv``, ``bmc_small``)
      - passes
    * - F8
      - ``rf_ntru_gcd``
@@ -2591,6 +2864,20 @@ in Known issues.
        coefficient value for a cycle made the proof fail.
      - ``formal-kgen-image``, build of ``MAX_LOGN`` 2, unbounded (``prove``,
        abc pdr)
+     - passes
+   * - F12
+     - ``rf_ntru_msub``
+     - Two copies that share the kind, logn, both word counts (1 to 511 at
+       logn 2, 1 to 4 at logn 0, 1 and 3 to 10), the shift and the timing of
+       their commands, with free addresses,
+       bounds and memory data, keep ``done``, ready, busy and their read and
+       write requests equal, issue at most one memory request a cycle, and
+       ``done`` comes exactly ``op_cycles`` after the command. The harness
+       states the counters, the slot events and the result stage of each
+       copy as functions of the cycles since the command, and proves them
+       too.
+     - ``formal-ntru-msub``, unbounded (k-induction at 3), ``prove`` at
+       logn 2 and ``prove0`` to ``prove10`` at the other logn
      - passes
 
 The covers of each target are listed below with the cycle in which the cover
@@ -2676,7 +2963,7 @@ task reached them.
        and 24 (scale)
    * - F7
      - Each of the four conversions completes at logn 2
-     - ``ntru`` ``cover_conv``, cycles 28 (residues), 36 (a CRT step and
+     - ``ntru`` ``cover_conv``, cycles 28 (residues), 37 (a CRT step and
        the centering) and 124 (twiddle build)
    * - F9
      - A wipe finished, a read answered, a beat of two words and one of one
@@ -2691,6 +2978,14 @@ task reached them.
      - The last beat of an image whose data differ between the copies, a
        wipe finished, and a flush while the solver stream is taken
      - ``kgen_image`` ``cover``, cycles 24, 3 and 14
+   * - F7
+     - The residues, a CRT step and the centering complete at logn 0
+     - ``ntru`` ``cover_small``, cycles 28 (residues) and 37 (a CRT step and
+       the centering)
+   * - F12
+     - ``NTRU_MSUB`` and ``NTRU_SUBSH`` complete at logn 2
+     - ``ntru_msub`` ``cover``, cycles 43 (``NTRU_MSUB``) and 31
+       (``NTRU_SUBSH``)
 
 No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
 reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
@@ -2758,8 +3053,9 @@ Depths of the bounded proofs:
 * F7 for ``rf_ntru_ntt`` at 80 cycles, beyond the longest operation at logn 2
   (the inverse NTT, 60 cycles). The prove task covers it without a bound.
 * F7 for ``rf_ntru_conv`` at 130 cycles, beyond the longest conversion at
-  logn 2 (the twiddle build, 122 cycles), so every conversion started from
-  reset ends inside the bound. abc pdr did not decide the two-copy harness
+  logn 2 (the twiddle build, 122 cycles) and at logn 0 with up to 12 words (a
+  CRT step of 12 words, 123 cycles), so every conversion started from reset
+  ends inside the bound. abc pdr did not decide the two-copy harness
   of ``rf_ntru_conv`` reliably within the 900 s limit (doc/known_issues.rst),
   so it has no prove task. Every control register of ``rf_ntru_conv`` is set
   again when a command is accepted, so each command starts from the state
@@ -2799,8 +3095,14 @@ which also call ``sby -j 1``.
    * - ``formal-sampz``
      - about 5 min (``prove`` 23 s, ``cover`` 59 s, ``full`` 243 s)
    * - ``formal-ntru``
-     - 11 min 0 s at a load near 20 (``prove`` 183 s, ``cover`` 205 s,
-       ``bmc`` 51 s, ``bmc_conv`` 210 s, ``cover_conv`` 191 s)
+     - Not run with the merged task list. Without the tasks at logn 0:
+       21 min 59 s at a load near 10, by call: ``prove`` and ``cover`` 187 s,
+       ``bmc`` 81 s, ``bmc_conv`` 306 s, ``cover_conv`` 225 s,
+       ``prove_approx`` and ``cover_approx`` 355 s, ``prove1``, ``cover1``
+       and ``prove_approx1`` 158 s. Without the approximation and logn 1
+       tasks: 55 min 45 s at a load near 8 (``prove`` 48 s, ``cover`` 80 s,
+       ``bmc`` 47 s, ``bmc_conv`` 1,184 s, ``cover_conv`` 669 s,
+       ``bmc_small`` 1,287 s, ``cover_small`` 73 s)
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
@@ -2810,6 +3112,9 @@ which also call ``sby -j 1``.
      - 11 s for both tasks (``prove`` 6 s, ``cover`` 10 s)
    * - ``formal-kgen-image``
      - 24 s for both tasks at a load near 5 (``prove`` 8 s, ``cover`` 15 s)
+   * - ``formal-ntru-msub``
+     - 9 min 19 s (``prove`` 209 s, ``cover`` 37 s, ``prove0`` to
+       ``prove8`` 9 to 37 s each, ``prove9`` 60 s, ``prove10`` 104 s)
 
 Mutants
 -------
@@ -2841,10 +3146,12 @@ that only the top-level testbench reaches. A new top row runs
 first, and stops at the first failure. Once the row is killed, its test is the
 top-level test that failed.
 
-The table holds 82 rows. The 70 unit rows are five per unit, except rf_keyx,
+The table holds 80 rows. The 68 unit rows are five per unit, except rf_keyx,
 which has four since M28 left the table when the registered tree-stack push of
 rf_keyx rewrote its line, rf_dma, which has four since M59 left it (below),
-and rf_ntru, which has twelve. The 12 top rows are on the paths below. M10 and
+and rf_ntru, which has ten since M82 and M84 left it when the row reads and
+writes of ``rf_ntru_conv`` were rewritten for the conversions below 16
+coefficients. The 12 top rows are on the paths below. M10 and
 M20 left the table before this layout,
 M10 when the per-pipe twiddle copies it mutated were replaced by one shared
 table, and M32 was drawn in its place. Rows whose lines moved into new files
@@ -3072,13 +3379,15 @@ the first four error lines of a failing test, and those held no
 ``TEST FAILED`` line. The script now also counts the testbench's own
 ``ERROR [cycle]`` lines, and judges the saved logs of these rows killed.
 
-The twelve rows of ``rf_ntru`` were drawn in two unit draws of six rows
-each, three in control logic and three in the datapath. M75 to M80 lie in
+The rows of ``rf_ntru`` were drawn in two unit draws of six rows each, three
+in control logic and three in the datapath. M75 to M80 lie in
 ``rf_ntru_ntt``, ``rf_ntru_mont`` and ``rf_ntru_lane``, and M81 to M86 (seed
-2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``. Each row is
-caught by ``test-ntru``. They were run against ``test-ntru`` on the trees
-on which the unit was built, first M75 to M80 and then all twelve after the
-conversions were added, and every row was killed. They are not part of the
+2) in ``rf_ntru_word``, ``rf_ntru_conv`` and ``rf_ntru_ntt``, of which M82
+and M84 have left the table. Each row is caught by ``test-ntru``. They were
+run against ``test-ntru`` on the trees on which the unit was built, first M75
+to M80, then all twelve after the conversions were added, and the ten that
+remain after the conversions below 16 coefficients were reworked, and every
+row was killed each time. They are not part of the
 ``.ci/run`` whose counts the table gives. ``make mutants`` runs them with the
 other unit rows in ``make ci``.
 

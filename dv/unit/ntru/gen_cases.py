@@ -12,6 +12,10 @@ import argparse
 import random
 from pathlib import Path
 
+import cases_approx
+import cases_msub
+import cases_conv
+
 MAX_LOGN = 10
 ROOT_ORDER = 2 << MAX_LOGN
 R = 1 << 32
@@ -396,6 +400,7 @@ def build(seed, logns):
         transform_cases(script, rng, first, logn, kinds)
         transform_cases(script, rng, primes[(index + 3) % len(primes)], logn, ["random"])
     conversion_cases(script, rng, logns)
+    cases_conv.conversion_cases(script, rng, logns, Prime, prime_list)
     # an operation cut off by a flush, then the same operation run whole
     for logn, after in ((logns[-1], 57), (logns[0], 3)):
         prime = primes[1]
@@ -410,6 +415,8 @@ def build(seed, logns):
         script.op("fwd", logn, a=a_at, tw=tw_at)
         script.check(a_at, prime.evaluate(a), f"fwd after flush logn {logn}")
     residue_case(script, rng, Prime(prime_list(1)[0]), logns[-1], 3, flush_after=101)
+    cases_approx.add(script, seed, logns)
+    cases_msub.add_cases(script, random.Random(seed + 100), logns)
     script.lines.append("end")
     return script, lane_vectors(rng, primes, 4000)
 

@@ -1,9 +1,9 @@
-LINT_BUILDS += rtl/ntru.f:rf_ntru_core
-ELAB_TOPS += rtl/ntru.f:rf_ntru_core
+LINT_BUILDS += rtl/ntru_core.f:rf_ntru_core
+ELAB_TOPS += rtl/ntru_core.f:rf_ntru_core
 TEST_TARGETS += test-ntru
 TEST_SLOW_TARGETS += test-ntru-slow
 
-NTRU_TB := -f $(ROOT)/rtl/ntru.f $(ROOT)/dv/unit/ntru/tb_rf_ntru_core.sv
+NTRU_TB := -f $(ROOT)/rtl/ntru_core.f $(ROOT)/dv/unit/ntru/tb_rf_ntru_core.sv
 
 .PHONY: test-ntru test-ntru-slow
 

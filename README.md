@@ -13,10 +13,10 @@ This is version 1.0. Its `ID` register reads `0x52460100`: `NAME` 0x5246
 
 Key generation inside the engine is being built for version 1.1. Its
 algorithm (Arithmetic and operation order, section Key generation), its model,
-the constant page, the shared types, the first units of the NTRU solver
-(`rtl/ntru/`), the key generation passes of rf_fft, and the candidate sampler,
-the candidate checks and the key image unit (`rtl/kgen/`) are in the tree with
-their own tests and proofs. In this version
+the constant page, the shared types, the NTRU solver `rf_ntru` (`rtl/ntru/`,
+file list `rtl/ntru.f`), the key generation passes of rf_fft, and the candidate
+sampler, the candidate checks and the key image unit (`rtl/kgen/`) are in the
+tree with their own tests and proofs. In this version
 the `KEYGEN` opcode (0x06) completes `INVALID` as an unknown opcode does
 (Known issues).
 
@@ -119,7 +119,7 @@ compiles from make's job slots instead.
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
 | `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on six lane and pipe counts, and the 62 top-level tests of `make test-top` at the default build (Test plan) |
-| `make formal` | the SymbiYosys proofs at logn 2 and 3 (and at every logn up to 10 for the latency of the GCD unit of the NTRU solver) and their cover tasks |
+| `make formal` | the SymbiYosys proofs at logn 2 and 3 (also at logn 1 for the NTRU op engine, and at every logn up to 10 for the latency of the GCD unit and of the multiply-subtract sequencer of the NTRU solver) and their cover tasks |
 | `make mutants` | each unit row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its unit test |
 
 `make ci` runs lint, elaboration, the document check and the tests first, then
