@@ -2651,9 +2651,9 @@ make targets, which also call ``sby -j 1``.
    * - ``formal-sampz``
      - about 5 min (``prove`` 23 s, ``cover`` 59 s, ``full`` 243 s)
    * - ``formal-ntru``
-     - 55 min 45 s at a load near 8 (``prove`` 48 s, ``cover`` 80 s,
-       ``bmc`` 47 s, ``bmc_conv`` 1,184 s, ``cover_conv`` 669 s,
-       ``bmc_small`` 1,287 s, ``cover_small`` 73 s)
+     - 53 min 33 s at a load near 6 (``prove`` 436 s, ``cover`` done 33 s
+       later in the same call, ``bmc`` 65 s, ``bmc_conv`` 717 s,
+       ``cover_conv`` 496 s, ``bmc_small`` 1,405 s, ``cover_small`` 59 s)
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
