@@ -3095,14 +3095,7 @@ which also call ``sby -j 1``.
    * - ``formal-sampz``
      - about 5 min (``prove`` 23 s, ``cover`` 59 s, ``full`` 243 s)
    * - ``formal-ntru``
-     - Not run with the merged task list. Without the tasks at logn 0:
-       21 min 59 s at a load near 10, by call: ``prove`` and ``cover`` 187 s,
-       ``bmc`` 81 s, ``bmc_conv`` 306 s, ``cover_conv`` 225 s,
-       ``prove_approx`` and ``cover_approx`` 355 s, ``prove1``, ``cover1``
-       and ``prove_approx1`` 158 s. Without the approximation and logn 1
-       tasks: 55 min 45 s at a load near 8 (``prove`` 48 s, ``cover`` 80 s,
-       ``bmc`` 47 s, ``bmc_conv`` 1,184 s, ``cover_conv`` 669 s,
-       ``bmc_small`` 1,287 s, ``cover_small`` 73 s)
+     - FORMAL_NTRU_TIME
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)
