@@ -49,16 +49,14 @@ formal-sampz:
 	$(call rf_sby,sampz,prove cover)
 	$(call rf_sby,sampz,full)
 
-formal-ntru:
+# the calls of formal-ntru are targets of their own, so that make -j runs them side by side
+FORMAL_NTRU_CALLS := prove-cover bmc bmc_conv cover_conv prove_approx-cover_approx prove1-cover1-prove_approx1 \
+  bmc_small cover_small
+formal-ntru: $(addprefix formal-ntru-call-,$(FORMAL_NTRU_CALLS))
+
+formal-ntru-call-%:
 	mkdir -p $(FORMAL_OUT)
-	$(call rf_sby,ntru,prove cover)
-	$(call rf_sby,ntru,bmc)
-	$(call rf_sby,ntru,bmc_conv)
-	$(call rf_sby,ntru,cover_conv)
-	$(call rf_sby,ntru,prove_approx cover_approx)
-	$(call rf_sby,ntru,prove1 cover1 prove_approx1)
-	$(call rf_sby,ntru,bmc_small)
-	$(call rf_sby,ntru,cover_small)
+	$(call rf_sby,ntru,$(subst -, ,$*))
 
 formal-ntru-msub:
 	mkdir -p $(FORMAL_OUT)
