@@ -503,3 +503,59 @@ current tree. A result of a longer run is given with the RTL it was made on.
        does it.
      - ``lite_read_write_together`` (``make test``) checks the stated
        rule and passes.
+   * - KG-1
+     - With sigma = 1.17 sqrt(q/2n) the expected squared norm of (f, g)
+       sits on its bound, and about one candidate in ten at logn 9 and one
+       in sixteen at logn 10 passes both the norm and the Gram-Schmidt
+       checks. With parity, invertibility and failed gcds a key takes about
+       26 candidates at logn 9 and 42 at logn 10, not 4, and with
+       ``RESTART_LIMIT`` at 16 a ``KEYGEN`` would end ``LIMIT`` about 68 % of
+       the time at logn 10.
+     - Medium
+     - A register of its own, ``KEYGEN_LIMIT``, reset to 1,024. The integer
+       checks run during sampling, so a rejected candidate costs only its
+       sampling, and the budget counts 26 and 42 candidates.
+     - ``test-hostq`` checks the reset value 1,024 and the writes of
+       ``KEYGEN_LIMIT`` and passes. ``test-kgen-sample`` checks the range,
+       parity and norm of every sampled candidate against the model as the
+       coefficients are written and passes. The tests of the job (a
+       ``KEYGEN`` that reaches the limit, a ``SIGN`` that still stops at
+       ``RESTART_LIMIT``, the candidate counts of the performance seeds)
+       wait for the job, which is not built (Known issues).
+   * - KG-2
+     - 20 seeds at logn 9 and 10 are about 300 million simulated cycles,
+       21 to 39 hours at 3,000 to 4,000 cycles a second.
+     - Medium
+     - Every phase of a ``KEYGEN`` has a fixed cycle count on an idle
+       engine. The performance run measures each phase, asserts it in every
+       run, runs at least three whole seeds a degree and computes the
+       20-seed mean from the phase sums of the model's candidate counts.
+     - The fixed counts of the built parts are asserted and checked: a
+       candidate of ``rf_kgen_sample`` (2,055 cycles from its first word,
+       ``test-kgen-sample``, and timing proved independent of the data by
+       ``formal-kgen``), the checks of ``rf_kgen_check``
+       (``test-kgen-check``, ``formal-kgen-check``), and every phase of a
+       solve in ``rf_ntru_ctrl`` (``test-ntru-solve``, whose counts equal
+       Architecture, section Solve cycles). All pass. The performance run of
+       the job is not built.
+   * - KG-3
+     - The expansion absorbs logn and the key image into the F sponges for
+       the ``SIGN_DET`` prefix, so no sponge state of the keygen stream
+       survives it, and taking the next candidate after a failed expansion
+       check would leave the RTL and the model on different streams.
+     - Low
+     - A failed expansion check ends the ``KEYGEN`` ``INVALID`` with its
+       regions wiped, as a ``LOAD_KEY`` whose key fails its checks does
+       (Interface, section Key generation).
+     - Not covered yet. The fault-injection test waits for the job, which
+       is not built (Known issues).
+   * - KG-4
+     - A 31-bit Montgomery product is three dependent 32 x 32 multiplies
+       and a correction, about 10 ns at the slow corner, which four 3 ns
+       stages cannot hold with flop overhead.
+     - Low
+     - ``rf_ntru_mont`` takes six stages, and a lane adds a pre and a post
+       stage (Architecture, section Lanes).
+     - ``make synth BLOCK=rf_ntru`` of the current RTL gives a worst setup slack of +323.6 ps (317,976 cells) at
+       the slow corner before placement. ``rf_ntru`` is not laid out (Known
+       issues).

@@ -188,7 +188,14 @@ Key generation
    * - The new units are synthesized alone but not laid out
      - ``make synth BLOCK=<unit>`` runs one unit at 333 MHz (3.0 ns) at the
        slow corner, without recovery and removal checks, with the paths
-       from the ``rst_n`` port left out. SYNTH_RESULTS_LINE
+       from the ``rst_n`` port left out. On the current RTL ``rf_ntru`` has
+       317,976 cells, 54,633 um2 and twelve macros (eight fakeram_256x128 of
+       the solver memory and four fakeram_256x64 of ``rf_ntru_gcd``) and a
+       worst setup slack of +323.6 ps, ``rf_kgen_check`` 1,683 cells and
+       +1,041.2 ps and ``rf_kgen_image`` 1,989 cells and +1,099.4 ps.
+       ``rf_kgen_sample`` has 8,437 cells (four fakeram7_256x32) and
+       +870.6 ps on the RTL before an always-true condition of its word
+       buffer was removed. TNS is 0 for each.
        None of these units is laid out, and ``make pnr`` does not list
        them. ``rf_ntru`` is more than ten times the size that routes in an
        hour on this machine.

@@ -3095,7 +3095,9 @@ which also call ``sby -j 1``.
    * - ``formal-sampz``
      - about 5 min (``prove`` 23 s, ``cover`` 59 s, ``full`` 243 s)
    * - ``formal-ntru``
-     - FORMAL_NTRU_TIME
+     - 22 min 41 s with ``make -j4 formal-ntru``, which runs its eight
+       calls side by side, at a load near 8, with every task passing
+       (``bmc_small`` the last to finish)
    * - ``formal-ntru-gcd``
      - 2 min 55 s at a load near 20 (``prove2`` 15 s, ``prove10`` 20 s,
        ``latency2`` 78 s, ``latency3`` 152 s)

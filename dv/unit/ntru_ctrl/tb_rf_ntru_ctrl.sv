@@ -373,7 +373,15 @@ module tb_rf_ntru_ctrl #(
       @(negedge clk);
       return;
     end
-    while (!solve_done_valid) @(posedge clk);
+    // a solve that runs past twice its stated length has hung
+    while (!solve_done_valid) begin
+      @(posedge clk);
+      if (cycle - start > 2 * longint'(rf_ntru_solve_pkg::solve_cycles(logn)) +
+          longint'(logn) * (REDUCE_CYCLES + 8) + 1000) begin
+        $display("TEST FAILED by the solve watchdog at logn %0d", logn);
+        $finish;
+      end
+    end
     $fdisplay(log_fd, "DONE %0d %0d", solve_done.result, cycle - start);
     if (solve_done.tag != 8'(logn)) fail("tag of the completion");
     @(negedge clk);

@@ -137,7 +137,7 @@ takes from tens of minutes to hours:
 | `make sweep-lite-rw` | `lite_read_write_together` over `LITE_SWEEP_SEEDS` (100) case and simulator seeds |
 | `make mutants-full` | each row of `dv/mutants/mutants.tsv` on a path between units applied to a copy of the tree and run against the top-level test of its row |
 | `make coverage` | `make test` and `make test-slow` again with line, branch and user coverage, one job of each opcode at logn 9 and 10, and the merged per-unit summary with the hit counts of the functional cover points |
-| `make synth` | synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), timing at the slow corner, cells per unit, macros and the worst paths |
+| `make synth` | synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), timing at the slow corner, cells per unit, macros and the worst paths. With `BLOCK=name` the same for one unit alone, with the paths from its `rst_n` port left out |
 | `make pnr BLOCK=name` | the flow through detailed routing of `rf_fp_mul`, `rf_ntt` or `rf_keyx`, then `make pnr-report`, which gives the slack at WC and BC, the router DRC count and the wire length and fails on any negative slack or DRC violation |
 | `make pnr-boundary BOUNDARY_NETLIST=file` | the arrival and required times at the boundary of the three units in a whole-engine netlist, as `constraint.sdc` lines |
 | `make gls BLOCK=name` | records a unit's ports in its unit test on the RTL and replays the first `GLS_CYCLES` (10,000) cycles from X on its routed netlist in Icarus with the platform's cell models |
@@ -161,10 +161,13 @@ defines them.
 | Wipe of context F after a job | 1,042 cycles at the default build | `make test-top-wipe_after_jobs` | none |
 | Wipe after reset | `STATUS.WIPE_DONE` 2,054 cycles after `rst_n` rises at the default build | `make test-top-reset_wipe` | none |
 | `STATUS.IDLE` after a bus fault | set 1,046 cycles after the timeout count expires at the default build, on every AXI channel, during a job, a descriptor fetch and a completion write | `make test-top-fault_idle_job`, `make test-top-fault_idle_fetch`, `make test-top-fault_idle_completion` | none |
-| Synthesis, default build at full size | 968,553 cells, 248,932 um2, 89 macros, worst setup slack +635.4 ps (TNS 0) at the slow corner before placement, reset synchronizer paths left out | `make synth` | no negative slack at 3.0 ns |
+| Synthesis, default build at full size | 968,553 cells, 248,932 um2, 89 macros, worst setup slack +635.4 ps (TNS 0) at the slow corner before placement, reset synchronizer paths left out, on the RTL before the key generation passes of rf_fft | `make synth` | no negative slack at 3.0 ns |
 | Layout of rf_fp_mul | 22,875 cells, 45.4 % of a 6,357 um2 core, no router DRC violation, 79,843 um of wire. Setup +618.5 ps at WC and +891.0 ps at BC, hold +49.8 and +41.2 ps, TNS 0 (no reset, so no recovery or removal check) | `make pnr-report BLOCK=rf_fp_mul PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
 | Layout of rf_ntt | 42,907 cells and 16 fakeregfile_128x64 macros, 46.9 % of a 20,889 um2 core, no router DRC violation, 214,715 um of wire. Setup +331.9 ps at WC and +1,347.9 ps at BC, hold +51.4 and +10.9 ps, recovery +1,457.8 and +1,803.5 ps, removal +105.2 and +72.0 ps, TNS 0 | `make pnr BLOCK=rf_ntt` | as above |
 | Layout of rf_keyx | 20,277 cells, 15.2 % of a 14,249 um2 core sized for its 4,061 ports, no router DRC violation, 170,338 um of wire. Setup +360.2 ps at WC and +616.3 ps at BC, hold +62.8 and +37.5 ps, recovery +1,492.3 and +1,842.2 ps, removal +65.9 and +63.9 ps, TNS 0 | `make pnr-report BLOCK=rf_keyx PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | as above |
+| NTRU solve logn 9 (rf_ntru alone) | 2,078,134 cycles from the last beat of g to the completion, with every traced value equal to the model's | `make test-ntru-solve-slow` | at most 2,800,000 (solve budget) |
+| NTRU solve logn 10 (rf_ntru alone) | 6,475,749 cycles, as above | `make test-ntru-solve-slow` | at most 7,000,000 (solve budget) |
+| Synthesis of rf_ntru alone | 317,976 cells, 54,633 um2, 12 macros, worst setup slack +323.6 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru` | no negative slack at 3.0 ns |
 | `.ci/run` on a clean clone, empty HOME, eight cores | passed in 27.6 minutes of wall-clock time, 116 processor-minutes, on eight cores shared with a performance run and a synthesis for the first 15 minutes | `.ci/run` (`make ci`) | none |
 
 `make perf PERF_JOBS=5` simulated 349,928,728 cycles in 9,694 s on five
@@ -194,14 +197,14 @@ rf_keyx for 23,000 (`GLS_CYCLES=23000`, 22,996 compared), which take in its
 first busy stretch of the F-context test. `make gls-cells` found no
 difference between the 192 cell models that Yosys builds from the RVT Liberty
 files and the platform's UDP models. `make gls-top-reset` passed on the
-default-build netlist of `make synth` of the current RTL (968,553 cells): all
+default-build netlist of `make synth` of the RTL before the key generation passes of rf_fft (968,553 cells): all
 16 control bits were 0 or 1 in each of the 200 cycles after reset, with an
 Icarus build of 86 s and 7.0 GB and a simulation of 74 s and 2.1 GB.
 
 `make gls-top SYNTH_BUILD=1-1-1-9` passed `degree_2` (six jobs, 55,985
 cycles, every `cycles` field within its bounds and every result equal to the
-model's) on the netlist of `make synth SYNTH_BUILD=1-1-1-9` of the current
-RTL: 695,132 cells, of which the copies of each kept unit with identical
+model's) on the netlist of `make synth SYNTH_BUILD=1-1-1-9` of the RTL before the
+key generation passes of rf_fft: 695,132 cells, of which the copies of each kept unit with identical
 bodies (11 of rf_fp_add, 5 of rf_fp_mul and others) are merged into one
 module, leaving 455,165 combinational and 59,373 sequential cells to
 Verilator. Verilator took 929 s and 6.0 GB, the C++ compile with three jobs
