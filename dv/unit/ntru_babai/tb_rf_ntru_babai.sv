@@ -629,6 +629,7 @@ module tb_rf_ntru_babai;
   int unsigned core_open_cycles = 0;
   int unsigned prologue_core = 0;
   int unsigned aligned_count[string];
+  logic start_parity[string];
   bit core_open = 1'b0;
   bit case_done = 1'b0;
 
@@ -875,6 +876,11 @@ module tb_rf_ntru_babai;
     read_case({dir, "/", name, ".txt"});
     load_case();
     @(negedge clk);
+`ifdef BABAI_UNITS
+    // a run again of a case starts on the other parity of the cycle count
+    if (start_parity.exists(name) && start_parity[name] == now[0]) @(negedge clk);
+    start_parity[name] = now[0];
+`endif
     start = start_cmd;
     start_valid = 1'b1;
     #2;

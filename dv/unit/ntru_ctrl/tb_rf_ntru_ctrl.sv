@@ -169,6 +169,14 @@ module tb_rf_ntru_ctrl #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  longint unsigned deadline = 0;
+  always @(posedge clk) begin
+    if (deadline != 0 && cycle > deadline) begin
+      $display("TEST FAILED by the case watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
   // constant store: prime and schedule two cycles after the request
   rf_pkg::rf_prime_req_t prime_req_q[2];
   logic [3:0] sched_depth_q[2];
@@ -326,6 +334,9 @@ module tb_rf_ntru_ctrl #(
     longint unsigned start;
     n = 1 << logn;
     logn_now = 4'(logn);
+    // every case ends within twice its solve, its intake, two reads and a wipe
+    deadline = cycle + 2 * longint'(rf_ntru_solve_pkg::solve_cycles(logn)) +
+      longint'(logn) * (REDUCE_CYCLES + 8) + 16 * longint'(n) + 20000;
     @(negedge clk);
     solve_valid = 1'b1;
     solve_cmd.logn = 4'(logn);
