@@ -3390,3 +3390,27 @@ M87 to M92 lie in ``rf_ntru_gcd`` and its matrix and multiplier files, drawn
 by one unit draw limited to those files (``--files '^rf_ntru_gcd'``, seed
 ``gcd1``), three in control logic and three in the datapath. Each is caught
 by ``test-ntru-gcd``, and all six were killed when they were first run.
+
+M93 to M111 lie in ``rtl/kgen`` (six rows each on ``rf_kgen_sample``,
+``rf_kgen_check`` and ``rf_kgen_image``, seed ``kgen1``, and M105 on
+``rf_kgen_sample``, seed ``kgen2``), caught by ``test-kgen-sample``,
+``test-kgen-check`` and ``test-kgen-image``. M95 was drawn on a condition of
+the word buffer of ``rf_kgen_sample`` that always held, so the mutant could
+not change its behaviour. The condition and the branch behind it were
+removed, the row left the table with its line, and M105 was drawn in its
+place. M96, M98, M102 and M109 first survived, each a reset or idle value of
+a register that the next cycle overwrites. The assertions
+``a_check_follows_coef``, ``a_check_stage_clear``, ``a_done_of_check`` and
+``a_idle_clear`` now hold those registers at their idle values, and all four
+are killed. M112 to M127 lie in the new parts of the solver: M112 to M119 in
+the multiply-subtract, approximation, clear and conversion sequencers
+(``test-ntru``), M120 to M123 in ``rf_ntru_babai`` and M124 to M127 in the
+controller (``test-ntru-ctrl``). M120 makes the parity toggle of the
+reduction stand still, which only the real ``rf_fft`` shows. It survived
+``test-ntru-babai`` and ``test-ntru-babai-units`` until the second run of
+each case in ``test-ntru-babai-units`` was started on the other cycle
+parity, and its row now names that test. M125 and M127 first ran into the
+wall-clock limit, which is no kill. ``test-ntru-ctrl`` now stops a case
+that runs past twice its solve cycles plus its intake, reads and wipe, and
+kills both. M82 and M84 left the table when the conversion lines they sat on
+were rewritten.

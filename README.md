@@ -165,7 +165,7 @@ defines them.
 | Layout of rf_fp_mul | 22,875 cells, 45.4 % of a 6,357 um2 core, no router DRC violation, 79,843 um of wire. Setup +618.5 ps at WC and +891.0 ps at BC, hold +49.8 and +41.2 ps, TNS 0 (no reset, so no recovery or removal check) | `make pnr-report BLOCK=rf_fp_mul PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
 | Layout of rf_ntt | 42,907 cells and 16 fakeregfile_128x64 macros, 46.9 % of a 20,889 um2 core, no router DRC violation, 214,715 um of wire. Setup +331.9 ps at WC and +1,347.9 ps at BC, hold +51.4 and +10.9 ps, recovery +1,457.8 and +1,803.5 ps, removal +105.2 and +72.0 ps, TNS 0 | `make pnr BLOCK=rf_ntt` | as above |
 | Layout of rf_keyx | 20,277 cells, 15.2 % of a 14,249 um2 core sized for its 4,061 ports, no router DRC violation, 170,338 um of wire. Setup +360.2 ps at WC and +616.3 ps at BC, hold +62.8 and +37.5 ps, recovery +1,492.3 and +1,842.2 ps, removal +65.9 and +63.9 ps, TNS 0 | `make pnr-report BLOCK=rf_keyx PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | as above |
-| NTRU solve logn 9 (rf_ntru alone) | 2,078,134 cycles from the last beat of g to the completion, with every traced value equal to the model's | `make test-ntru-solve-slow` | at most 2,800,000 (solve budget) |
+| NTRU solve logn 9 (rf_ntru alone) | 2,078,134 cycles from the last beat of g to the completion, with every traced value equal to the model's, on the RTL before the last two changes of the conversions (the flush of split residue chains and the write row formed by truncation) | `make test-ntru-solve-slow` | at most 2,800,000 (solve budget) |
 | NTRU solve logn 10 (rf_ntru alone) | 6,475,749 cycles, as above | `make test-ntru-solve-slow` | at most 7,000,000 (solve budget) |
 | Synthesis of rf_ntru alone | 317,976 cells, 54,633 um2, 12 macros, worst setup slack +323.6 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru` | no negative slack at 3.0 ns |
 | `.ci/run` on a clean clone, empty HOME, eight cores | passed in 27.6 minutes of wall-clock time, 116 processor-minutes, on eight cores shared with a performance run and a synthesis for the first 15 minutes | `.ci/run` (`make ci`) | none |
