@@ -168,7 +168,7 @@ defines them.
 | NTRU solve logn 9 (rf_ntru alone) | 2,078,134 cycles from the last beat of g to the completion, with every traced value equal to the model's, on the RTL before the last two changes of the conversions (the flush of split residue chains and the write row formed by truncation) | `make test-ntru-solve-slow` | at most 2,800,000 (solve budget) |
 | NTRU solve logn 10 (rf_ntru alone) | 6,475,749 cycles, as above | `make test-ntru-solve-slow` | at most 7,000,000 (solve budget) |
 | Synthesis of rf_ntru alone | 317,976 cells, 54,633 um2, 12 macros, worst setup slack +323.6 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru` | no negative slack at 3.0 ns |
-| `.ci/run` on a clean clone, empty HOME, eight cores | passed in 27.6 minutes of wall-clock time, 116 processor-minutes, on eight cores shared with a performance run and a synthesis for the first 15 minutes | `.ci/run` (`make ci`) | none |
+| `.ci/run` on a clean clone, empty HOME, eight cores | passed in 31.9 minutes of wall-clock time, 144 processor-minutes | `.ci/run` (`make ci`) | none |
 
 `make perf PERF_JOBS=5` simulated 349,928,728 cycles in 9,694 s on five
 processes, with every job completing as the model expects and none waiting in
@@ -216,8 +216,8 @@ netlist of the default build has not been simulated (Known issues).
 95.5 % of branch points in every `rtl/` folder then in the tree (`rtl/ntru/`
 came later), against the 90 % target, and
 hit all 198 functional bins (Test plan, section Coverage). In `make mutants`
-(`.ci/run` above) every one of the 70 unit rows, M75 to M86 of `rtl/ntru/`
-among them, is killed except M31 and M32, which are waived as equivalent. `make mutants-full` killed all 12 top rows on the RTL before
+(`.ci/run` above) every one of the 108 unit rows, those of `rtl/ntru/` and
+`rtl/kgen/` among them, is killed except M31 and M32, which are waived as equivalent. `make mutants-full` killed all 12 top rows on the RTL before
 the F read buffer of rf_dma was cleared between F jobs.
 
 Cells and area per unit come from the same `make synth`, as hierarchical
