@@ -38,4 +38,17 @@ package rf_kgen_pkg;
   // key source image
   typedef struct packed {logic [KGEN_LOGN_W-1:0] logn;} rf_kgen_image_cmd_t;
 
+  // phase of the KEYGEN flow, seen by the phase-count checks of the testbench
+  typedef enum logic [3:0] {
+    KG_PH_IDLE      = 4'd0,
+    KG_PH_SEED      = 4'd1,
+    KG_PH_SAMPLE    = 4'd2,
+    KG_PH_CHECK     = 4'd3,
+    KG_PH_SOLVE     = 4'd4,
+    KG_PH_EXPAND    = 4'd5,
+    KG_PH_OUT_H     = 4'd6,
+    KG_PH_OUT_IMAGE = 4'd7,
+    KG_PH_FINISH    = 4'd8
+  } rf_kgen_phase_e;
+
 endpackage

@@ -1,0 +1,5 @@
+-f rtl/kgen.f
+-f rtl/ntru.f
+rtl/kgen/rf_kgen_check.sv
+rtl/kgen/rf_kgen_image.sv
+rtl/kgen/rf_kgen.sv
