@@ -274,7 +274,7 @@ write of an offset below ``0x8000`` that is not in the map completes with
    * - ``0x0000``
      - ``ID``
      - RO
-     - ``0x52460100``
+     - ``0x52460101``
      - Block identifier and version.
    * - ``0x0004``
      - ``BUILD``
@@ -421,7 +421,7 @@ Register fields
      - 7:0
      - ``MINOR``
      - RO
-     - Minor version, 0.
+     - Minor version, 1.
    * -
      - 15:8
      - ``MAJOR``
@@ -432,7 +432,7 @@ Register fields
      - ``NAME``
      - RO
      - ``0x5246``, ASCII ``R`` in bits 31:24 and ``F`` in bits 23:16. Version
-       1.0 reads ``0x52460100``.
+       1.1 reads ``0x52460101``.
    * - ``BUILD``
      - 7:0
      - ``LANES``

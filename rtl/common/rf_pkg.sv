@@ -149,15 +149,20 @@ package rf_pkg;
 
   typedef logic [RF_REGION_LIMIT-1:0] rf_region_mask_t;
 
+  // jobs that write a new key into their regions
+  function automatic logic rf_builds_key(rf_opcode_e opcode);
+    return opcode inside {RF_OP_LOAD_KEY, RF_OP_KEYGEN};
+  endfunction
+
   // key regions of a job: the named region, and its partner when the named region
-  // holds a key of logn max_logn or a LOAD_KEY brings one. Index bits above the
+  // holds a key of logn max_logn or the job builds one. Index bits above the
   // build's region count are dropped, as the region tables drop them.
   function automatic rf_region_mask_t rf_job_regions(rf_cfg_t cfg, rf_desc_t desc,
                                                      rf_region_mask_t max_key);
     logic [2:0] named;
     logic pair;
     named = {desc.slot[1:0], desc.half[0]} & 3'((1 << $clog2(rf_regions(cfg))) - 1);
-    pair = max_key[named] || (desc.opcode == RF_OP_LOAD_KEY && desc.logn == 8'(cfg.max_logn));
+    pair = max_key[named] || (rf_builds_key(desc.opcode) && desc.logn == 8'(cfg.max_logn));
     if (pair) return (rf_region_mask_t'(1) << named) | (rf_region_mask_t'(1) << (named ^ 3'd1));
     return rf_region_mask_t'(1) << named;
   endfunction
@@ -221,10 +226,10 @@ package rf_pkg;
   localparam logic [15:0] RF_REG_CPL_TAIL = 16'h020C;
   localparam logic [15:0] RF_REG_CONST_WINDOW = 16'h8000;
 
-  // ID register, "RF" and version 1.0
+  // ID register, "RF" and version 1.1
   localparam logic [15:0] RF_ID_NAME = 16'h5246;
   localparam logic [7:0] RF_ID_MAJOR = 8'd1;
-  localparam logic [7:0] RF_ID_MINOR = 8'd0;
+  localparam logic [7:0] RF_ID_MINOR = 8'd1;
   localparam logic [31:0] RF_ID_VALUE = {RF_ID_NAME, RF_ID_MAJOR, RF_ID_MINOR};
 
   // bit positions

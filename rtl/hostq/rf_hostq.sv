@@ -374,15 +374,17 @@ module rf_hostq #(
     assign in_flight[q] = running[q] && !finishing[q];
   end
 
-  // LOAD_KEY held while a ZEROIZE holds one of the regions it overwrites
+  // LOAD_KEY and KEYGEN held while a ZEROIZE holds one of the regions they overwrite
   typedef logic [REGIONS-1:0] region_mask_t;
 
   logic [QUEUES-1:0] load_held;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_load_hold
     rf_desc_t held_desc;
+    logic held_builds_key;
     assign held_desc = rf_desc_t'(head_desc[q]);
-    assign load_held[q] = held_desc.opcode == RF_OP_LOAD_KEY &&
+    assign held_builds_key = rf_builds_key(held_desc.opcode);
+    assign load_held[q] = held_builds_key &&
       (region_mask_t'(rf_job_regions(CFG, held_desc, rf_region_mask_t'(region_max_key))) &
         zeroize_hold) != '0;
   end

@@ -113,17 +113,22 @@ module rf_seq #(
   function automatic logic static_invalid(rf_desc_t desc, rf_ctx_e ctx);
     logic names_key;
     logic checks_logn;
+    logic builds_key;
+    logic exports;
     logic bad;
-    names_key   = desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_SIGN, RF_OP_SIGN_DET, RF_OP_ZEROIZE};
-    checks_logn = desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_VERIFY};
+    builds_key = rf_builds_key(desc.opcode);
+    names_key = builds_key || desc.opcode inside {RF_OP_SIGN, RF_OP_SIGN_DET, RF_OP_ZEROIZE};
+    checks_logn = builds_key || desc.opcode == RF_OP_VERIFY;
+    exports = desc.opcode == RF_OP_KEYGEN && desc.flags[RF_KG_FLAG_EXPORT];
     unique case (ctx)
-      RF_CTX_F: bad = !(desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_SIGN, RF_OP_SIGN_DET});
+      RF_CTX_F: bad = !(builds_key || desc.opcode inside {RF_OP_SIGN, RF_OP_SIGN_DET});
       default:  bad = desc.opcode != RF_OP_ZEROIZE;
     endcase
     if (checks_logn && (desc.logn < 8'(RF_MIN_LOGN) || desc.logn > 8'(MAX_LOGN))) bad = 1'b1;
     if (names_key && (desc.slot >= 8'(SLOTS) || desc.half > 8'd1)) bad = 1'b1;
-    if (desc.opcode == RF_OP_LOAD_KEY && desc.logn == 8'(MAX_LOGN) && desc.half == 8'd1) bad = 1'b1;
-    if (desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_VERIFY} && desc.key_addr[3:0] != '0) bad = 1'b1;
+    if (builds_key && desc.logn == 8'(MAX_LOGN) && desc.half == 8'd1) bad = 1'b1;
+    if (checks_logn && desc.key_addr[3:0] != '0) bad = 1'b1;
+    if (exports && desc.export_addr[3:0] != '0) bad = 1'b1;
     if (desc.opcode inside {RF_OP_SIGN, RF_OP_SIGN_DET, RF_OP_VERIFY} && desc.sig_addr[3:0] != '0)
       bad = 1'b1;
     return bad;
@@ -263,7 +268,7 @@ module rf_seq #(
 
   always_comb begin
     f_named = named_region(f_job_q.desc);
-    f_load = f_job_q.desc.opcode == RF_OP_LOAD_KEY;
+    f_load = rf_builds_key(f_job_q.desc.opcode);
     f_static_bad = static_invalid(f_job_q.desc, RF_CTX_F);
     f_slot_free = region_free[f_named] && region_free[partner_region(f_named)];
     f_claim = f_state == F_CHECK && !f_static_bad && !f_job_q.aborted && f_slot_free &&
@@ -300,12 +305,15 @@ module rf_seq #(
         region_bit(z_named);
   end
 
-  // a LOAD_KEY offered with a ZEROIZE of one of its regions waits, so it never starts beside it
+  // a LOAD_KEY or KEYGEN offered with a ZEROIZE of one of its regions waits, so it never
+  // starts beside it
+  logic offer_builds_key;
   region_index_t offer_z_named;
   region_mask_t offer_load_mask;
   region_mask_t offer_zeroize_mask;
 
   always_comb begin
+    offer_builds_key = rf_builds_key(job[CTX_F].desc.opcode);
     offer_z_named = named_region(job[CTX_Z].desc);
     offer_load_mask =
         region_mask_t'(rf_job_regions(CFG, job[CTX_F].desc, rf_region_mask_t'(max_key)));
@@ -317,7 +325,7 @@ module rf_seq #(
     end
   end
 
-  assign load_meets_zeroize = take[CTX_Z] && job[CTX_F].desc.opcode == RF_OP_LOAD_KEY &&
+  assign load_meets_zeroize = take[CTX_Z] && offer_builds_key &&
     (offer_load_mask & offer_zeroize_mask) != '0;
 
   // background wipes after reset and constant writes
@@ -390,7 +398,8 @@ module rf_seq #(
   logic [CONTEXTS-1:0] done_pop;
   assign done_pop = done_load ? done_grant : '0;
 
-  // regions a ZEROIZE holds against LOAD_KEY dispatch until its entry leaves the context
+  // regions a ZEROIZE holds against LOAD_KEY and KEYGEN dispatch until its entry leaves the
+  // context
   region_mask_t z_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -481,7 +490,7 @@ module rf_seq #(
 
         F_RUN: begin
           if (f_done_valid) begin
-            f_restarts <= f_load ? '0 : f_done.restarts;
+            f_restarts <= (f_job_q.desc.opcode == RF_OP_LOAD_KEY) ? '0 : f_done.restarts;
             f_status   <= f_cut_now ? RF_ST_ABORTED : f_done.status;
             if (f_load && (f_cut_now || f_done.status != RF_ST_OK)) f_state <= F_POSTWIPE;
             else f_state <= F_DONE;
