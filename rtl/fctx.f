@@ -1,4 +1,5 @@
 -f rtl/fft.f
+-f rtl/kgen_flow.f
 rtl/sampz/rf_sampz_pkg.sv
 rtl/sampz/rf_sampz_fadd.sv
 rtl/sampz/rf_sampz_fmul.sv

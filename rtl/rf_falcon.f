@@ -1,3 +1,4 @@
+-f rtl/kgen_flow.f
 -f rtl/fctx.f
 -f rtl/hostq.f
 -f rtl/dma.f

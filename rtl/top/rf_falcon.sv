@@ -142,13 +142,16 @@ module rf_falcon #(
   /* verilator lint_off UNUSEDSIGNAL */
   // dispatch gating stays inside rf_hostq
   logic dispatch_enable;
-  // no unit of this version runs KEYGEN, so the keygen limit and constants have no reader yet
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [15:0] keygen_limit;
+  logic prime_req_valid;
+  rf_prime_req_t prime_req;
   rf_prime_t prime_data;
+  logic sched_req_valid;
+  rf_sched_req_t sched_req;
   rf_sched_t sched_data;
   rf_kg_scalars_t kg_scalars_f;
   rf_kg_cdt_t kg_cdt;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // constant store
   logic const_wr_valid;
@@ -447,6 +450,7 @@ module rf_falcon #(
       .done_valid(f_done_valid),
       .done(f_done),
       .restart_limit(restart_limit),
+      .keygen_limit(keygen_limit),
       .fault(fault),
       .wipe_request(f_wipe),
       .const_logn(logn_f),
@@ -456,6 +460,14 @@ module rf_falcon #(
       .tw_req_valid(fft_tw_req_valid),
       .tw_index(fft_tw_index),
       .tw_data(fft_tw_data),
+      .kg_scalars(kg_scalars_f),
+      .kg_cdt(kg_cdt),
+      .prime_req_valid(prime_req_valid),
+      .prime_req(prime_req),
+      .prime_data(prime_data),
+      .sched_req_valid(sched_req_valid),
+      .sched_req(sched_req),
+      .sched_data(sched_data),
       .trng_valid(trng_valid),
       .trng_ready(core_trng_ready),
       .trng_data(trng_data),
@@ -493,6 +505,9 @@ module rf_falcon #(
       .tape_valid(tape_valid),
       .tape_ready(tape_ready),
       .tape(tape),
+      .t_out_valid(spg_out_valid[SPG_F]),
+      .t_out_ready(spg_out_ready[SPG_F]),
+      .t_out(spg_out[SPG_F]),
       .s_flush(spg_flush[SPG_SEED]),
       .s_cmd_valid(spg_cmd_valid[SPG_SEED]),
       .s_cmd_ready(spg_cmd_ready[SPG_SEED]),
@@ -526,9 +541,8 @@ module rf_falcon #(
       .region_rsp(region_rsp)
   );
 
-  // sponge ports that no flow uses: the byte squeeze of sponges 0 and 1, the
+  // sponge ports that no flow uses: the byte squeeze of sponge 1, the
   // coefficient squeeze of sponge 2 and the saved states of sponges 0 and 1
-  assign spg_out_ready[SPG_F] = 1'b1;
   assign spg_out_ready[SPG_V] = 1'b1;
   assign spg_coef_ready[SPG_SEED] = 1'b1;
   assign spg_state_in[SPG_F] = '0;
@@ -632,11 +646,11 @@ module rf_falcon #(
       .scalars_v(scalars_v),
       .exp_coefs(exp_coefs),
       .cdt(cdt),
-      .prime_req_valid(1'b0),
-      .prime_req('0),
+      .prime_req_valid(prime_req_valid),
+      .prime_req(prime_req),
       .prime_data(prime_data),
-      .sched_req_valid(1'b0),
-      .sched_req('0),
+      .sched_req_valid(sched_req_valid),
+      .sched_req(sched_req),
       .sched_data(sched_data),
       .kg_scalars_f(kg_scalars_f),
       .kg_cdt(kg_cdt)

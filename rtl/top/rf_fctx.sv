@@ -13,6 +13,10 @@ module rf_fctx #(
     parameter type ntt_done_t = rf_pkg::rf_ntt_done_t,
     parameter type region_req_t = rf_pkg::rf_region_req_t,
     parameter type region_rsp_t = rf_pkg::rf_region_rsp_t,
+    parameter type prime_req_t = rf_pkg::rf_prime_req_t,
+    parameter type prime_t = rf_pkg::rf_prime_t,
+    parameter type sched_req_t = rf_pkg::rf_sched_req_t,
+    parameter type sched_t = rf_pkg::rf_sched_t,
     localparam int unsigned P = CFG.fp_pipes
 ) (
     input logic clk,
@@ -28,6 +32,7 @@ module rf_fctx #(
     output logic done_valid,
     output done_t done,
     input logic [15:0] restart_limit,
+    input logic [15:0] keygen_limit,
     input logic fault,
     input logic wipe_request,
 
@@ -39,6 +44,14 @@ module rf_fctx #(
     output logic [P-1:0] tw_req_valid,
     output logic [P-1:0][10:0] tw_index,
     input rf_pkg::rf_cplx_t [P-1:0] tw_data,
+    input rf_pkg::rf_kg_scalars_t kg_scalars,
+    input rf_pkg::rf_kg_cdt_t kg_cdt,
+    output logic prime_req_valid,
+    output prime_req_t prime_req,
+    input prime_t prime_data,
+    output logic sched_req_valid,
+    output sched_req_t sched_req,
+    input sched_t sched_data,
 
     // TRNG, closed while rf_dma warns of a bus fault
     input logic trng_valid,
@@ -67,7 +80,7 @@ module rf_fctx #(
     input logic rd_idle,
     input logic wr_idle,
 
-    // sponge 0, target and tape
+    // sponge 0, target, tape and keygen stream
     output logic t_flush,
     output logic t_cmd_valid,
     input logic t_cmd_ready,
@@ -82,6 +95,9 @@ module rf_fctx #(
     input logic tape_valid,
     output logic tape_ready,
     input rec_t tape,
+    input logic t_out_valid,
+    output logic t_out_ready,
+    input byte_beat_t t_out,
 
     // sponge 2, key prefix and seed
     output logic s_flush,
@@ -131,15 +147,25 @@ module rf_fctx #(
   job_t job_q;
   logic keyx_start;
   logic sign_start;
+  logic kgen_start;
+  logic kgen_keyx_start;
   logic tw_first;
   rf_f64_t invsqrt2;
   logic job_flush;
   logic keyx_busy;
   logic sign_busy;
+  logic kgen_busy;
   logic keyx_done_valid;
   logic sign_done_valid;
+  logic kgen_done_valid;
   done_t keyx_done;
   done_t sign_done;
+  done_t kgen_done;
+  logic kgen_wipe;
+  logic kgen_wipe_done;
+  logic kgen_expands;
+  logic kgen_flow;
+  logic flow_kill;
   logic flows_on;
   logic flow_abort;
   logic halting;
@@ -166,6 +192,11 @@ module rf_fctx #(
   assign rd_cancel = flow_abort || !flows_on;
   assign wr_cancel = flow_abort || !flows_on;
   assign ntt_flush = unit_flush;
+  assign flow_kill = fault || datapath_clear;
+
+  // rf_keyx runs inside a KEYGEN while it expands, and rf_kgen holds the shared ports otherwise
+  assign kgen_expands = kgen_busy && keyx_busy;
+  assign kgen_flow = kgen_busy && !keyx_busy;
 
   rf_fctx_job #(
       .CFG(CFG),
@@ -189,10 +220,13 @@ module rf_fctx #(
       .invsqrt2(invsqrt2),
       .keyx_start(keyx_start),
       .sign_start(sign_start),
-      .keyx_done_valid(keyx_done_valid),
+      .kgen_start(kgen_start),
+      .keyx_done_valid(keyx_done_valid && !kgen_busy),
       .keyx_done(keyx_done),
       .sign_done_valid(sign_done_valid),
       .sign_done(sign_done),
+      .kgen_done_valid(kgen_done_valid),
+      .kgen_done(kgen_done),
       .flows_on(flows_on),
       .flow_abort(flow_abort),
       .halting(halting),
@@ -210,6 +244,8 @@ module rf_fctx #(
       .ntt_done(ntt_done_valid),
       .tape_full(!sampz_tape_ready),
       .rd_clean(rd_clean),
+      .kgen_wipe(kgen_wipe),
+      .kgen_wipe_done(kgen_wipe_done),
       .rd_idle(rd_idle),
       .wr_idle(wr_idle)
   );
@@ -225,8 +261,10 @@ module rf_fctx #(
   rf_pass_cmd_t sign_pass_cmd;
   logic tree_pass_valid;
   rf_pass_cmd_t tree_pass_cmd;
-  logic [3:0] pass_owner;
-  logic [3:0] pass_pick;
+  logic kgen_pass_valid;
+  rf_pass_cmd_t kgen_pass_cmd;
+  logic [4:0] pass_owner;
+  logic [4:0] pass_pick;
   logic owner_room;
   logic owner_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -243,23 +281,24 @@ module rf_fctx #(
 
   always_comb begin
     pass_pick = '0;
-    if (wipe_pass_valid) pass_pick = 4'b1000;
+    if (wipe_pass_valid) pass_pick = 5'b01000;
     else if (!flows_on) pass_pick = '0;
-    else if (tree_pass_valid) pass_pick = 4'b0100;
-    else if (sign_pass_valid) pass_pick = 4'b0010;
-    else if (keyx_pass_valid) pass_pick = 4'b0001;
+    else if (tree_pass_valid) pass_pick = 5'b00100;
+    else if (sign_pass_valid) pass_pick = 5'b00010;
+    else if (keyx_pass_valid) pass_pick = 5'b00001;
+    else if (kgen_pass_valid) pass_pick = 5'b10000;
     fft_cmd_valid = |pass_pick;
     if (!owner_room) begin
       pass_pick = '0;
       fft_cmd_valid = 1'b0;
     end
-    fft_cmd = pass_pick[3] ? wipe_pass_cmd : pass_pick[2] ? tree_pass_cmd :
-        pass_pick[1] ? sign_pass_cmd : keyx_pass_cmd;
+    fft_cmd = pass_pick[4] ? kgen_pass_cmd : pass_pick[3] ? wipe_pass_cmd :
+        pass_pick[2] ? tree_pass_cmd : pass_pick[1] ? sign_pass_cmd : keyx_pass_cmd;
   end
 
   // passes may overlap in rf_fft and finish in issue order, so their issuers queue here
   rf_fifo #(
-      .data_t(logic [3:0]),
+      .data_t(logic [4:0]),
       .DEPTH (PASS_DEPTH)
   ) u_pass_owner (
       .clk(clk),
@@ -337,6 +376,8 @@ module rf_fctx #(
   region_req_t keyx_region_req;
   logic sign_region_valid;
   region_req_t sign_region_req;
+  logic kgen_region_valid;
+  region_req_t kgen_region_req;
   logic read_push;
   logic read_owner;
   logic read_owner_valid;
@@ -344,8 +385,19 @@ module rf_fctx #(
   logic [2:0] read_count;
   logic read_room;
 
-  assign own_region_valid = (keyx_busy ? keyx_region_valid : sign_region_valid) && flows_on;
-  assign own_region_req = keyx_busy ? keyx_region_req : sign_region_req;
+  always_comb begin
+    own_region_valid = sign_region_valid;
+    own_region_req   = sign_region_req;
+    if (keyx_busy) begin
+      own_region_valid = keyx_region_valid;
+      own_region_req   = keyx_region_req;
+    end else if (kgen_busy) begin
+      own_region_valid = kgen_region_valid;
+      own_region_req   = kgen_region_req;
+    end
+    own_region_valid = own_region_valid && flows_on;
+  end
+
   assign fft_region_ready = !own_region_valid;
   assign region_valid = own_region_valid || fft_region_valid;
   assign region_req = own_region_valid ? own_region_req : fft_region_req;
@@ -392,17 +444,32 @@ module rf_fctx #(
   logic fft_coef_out_valid;
   logic fft_coef_out_ready;
   rf_coef_beat_t fft_coef_out;
-  // no flow issues RF_PASS_LOAD_F64 yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic fft_f64_valid;
   logic fft_f64_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  rf_f64_beat_t fft_f64;
   logic keyx_coef_valid;
   rf_coef_beat_t keyx_coef;
   logic sign_coef_valid;
   rf_coef_beat_t sign_coef;
+  logic kgen_coef_valid;
+  rf_coef_beat_t kgen_coef;
+  logic sign_coef_out_ready;
+  logic kgen_k_ready;
 
-  assign fft_coef_in_valid = (keyx_busy ? keyx_coef_valid : sign_coef_valid) && flows_on;
-  assign fft_coef_in = keyx_busy ? keyx_coef : sign_coef;
+  always_comb begin
+    fft_coef_in_valid = sign_coef_valid;
+    fft_coef_in = sign_coef;
+    if (keyx_busy) begin
+      fft_coef_in_valid = keyx_coef_valid;
+      fft_coef_in = keyx_coef;
+    end else if (kgen_busy) begin
+      fft_coef_in_valid = kgen_coef_valid;
+      fft_coef_in = kgen_coef;
+    end
+    fft_coef_in_valid = fft_coef_in_valid && flows_on;
+  end
+
+  assign fft_coef_out_ready = kgen_busy ? kgen_k_ready : sign_coef_out_ready;
 
   rf_fft #(
       .CFG(CFG)
@@ -445,9 +512,9 @@ module rf_fctx #(
       .coef_out_valid(fft_coef_out_valid),
       .coef_out_ready(fft_coef_out_ready),
       .coef_out(fft_coef_out),
-      .f64_in_valid(1'b0),
+      .f64_in_valid(fft_f64_valid && kgen_flow && flows_on),
       .f64_in_ready(fft_f64_ready),
-      .f64_in('0)
+      .f64_in(fft_f64)
   );
 
   // ffSampling walker and the samplers
@@ -520,13 +587,18 @@ module rf_fctx #(
       .cdt(cdt)
   );
 
-  // key expansion and signing
+  // key expansion, signing and key generation
   logic keyx_rd_cmd_valid;
   dma_cmd_t keyx_rd_cmd;
   logic keyx_rd_beat_ready;
   logic sign_rd_cmd_valid;
   dma_cmd_t sign_rd_cmd;
   logic sign_rd_beat_ready;
+  dma_cmd_t sign_wr_cmd;
+  dma_wbeat_t sign_wr_beat;
+  spg_cmd_t sign_t_cmd;
+  byte_beat_t sign_t_absorb;
+  logic keyx_store_ready;
   logic keyx_spg_flush;
   logic keyx_spg_cmd_valid;
   spg_cmd_t keyx_spg_cmd;
@@ -553,6 +625,32 @@ module rf_fctx #(
   logic sign_load_valid;
   logic [15:0] sign_load;
 
+  logic kgen_trng_ready;
+  logic kgen_rd_cmd_valid;
+  dma_cmd_t kgen_rd_cmd;
+  logic kgen_rd_beat_ready;
+  logic kgen_wr_cmd_valid;
+  dma_cmd_t kgen_wr_cmd;
+  logic kgen_wr_beat_valid;
+  dma_wbeat_t kgen_wr_beat;
+  logic kgen_t_flush;
+  logic kgen_t_cmd_valid;
+  spg_cmd_t kgen_t_cmd;
+  logic kgen_t_absorb_valid;
+  byte_beat_t kgen_t_absorb;
+  logic kgen_t_out_ready;
+  logic kgen_ntt_valid;
+  ntt_cmd_t kgen_ntt_cmd;
+  logic kgen_load_valid;
+  logic [15:0] kgen_load;
+  logic kgen_store_ready;
+  logic kgen_image_valid;
+  rf_kg_key_beat_t kgen_image;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the phase is watched by the testbench and the assertions only
+  rf_kgen_pkg::rf_kgen_phase_e kgen_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rf_keyx #(
       .CFG(CFG),
       .job_t(job_t),
@@ -567,20 +665,20 @@ module rf_fctx #(
   ) u_keyx (
       .clk(clk),
       .rst_n(rst_n),
-      .start(keyx_start),
+      .start(keyx_start || kgen_keyx_start),
       .job(job_q),
       .job_abort(flow_abort),
-      .kill(fault || datapath_clear),
+      .kill(flow_kill),
       .busy(keyx_busy),
       .done_valid(keyx_done_valid),
       .done(keyx_done),
       .scalars(scalars),
       .dma_cmd_valid(keyx_rd_cmd_valid),
-      .dma_cmd_ready(rd_cmd_ready),
+      .dma_cmd_ready(rd_cmd_ready || kgen_busy),
       .dma_cmd(keyx_rd_cmd),
-      .dma_beat_valid(rd_beat_valid && keyx_busy),
+      .dma_beat_valid((kgen_busy ? kgen_image_valid : rd_beat_valid) && keyx_busy),
       .dma_beat_ready(keyx_rd_beat_ready),
-      .dma_beat(rd_beat),
+      .dma_beat(kgen_busy ? kgen_image : rd_beat),
       .dma_idle(rd_idle),
       .spg_flush(keyx_spg_flush),
       .spg_cmd_valid(keyx_spg_cmd_valid),
@@ -617,7 +715,7 @@ module rf_fctx #(
       .ntt_load_ready(ntt_load_ready && keyx_busy && flows_on),
       .ntt_load(keyx_load),
       .ntt_store_valid(ntt_store_valid && keyx_busy),
-      .ntt_store_ready(ntt_store_ready),
+      .ntt_store_ready(keyx_store_ready),
       .ntt_store(ntt_store)
   );
 
@@ -641,7 +739,7 @@ module rf_fctx #(
       .start(sign_start),
       .job(job_q),
       .job_abort(flow_abort),
-      .kill(fault || datapath_clear),
+      .kill(flow_kill),
       .busy(sign_busy),
       .done_valid(sign_done_valid),
       .done(sign_done),
@@ -657,23 +755,23 @@ module rf_fctx #(
       .rd_beat_ready(sign_rd_beat_ready),
       .rd_beat(rd_beat),
       .wr_cmd_valid(sign_wr_cmd_valid),
-      .wr_cmd_ready(wr_cmd_ready),
-      .wr_cmd(wr_cmd),
+      .wr_cmd_ready(wr_cmd_ready && !kgen_busy),
+      .wr_cmd(sign_wr_cmd),
       .wr_beat_valid(sign_wr_beat_valid),
-      .wr_beat_ready(wr_beat_ready),
-      .wr_beat(wr_beat),
-      .wr_resp_valid(wr_resp_valid),
+      .wr_beat_ready(wr_beat_ready && !kgen_busy),
+      .wr_beat(sign_wr_beat),
+      .wr_resp_valid(wr_resp_valid && !kgen_busy),
       .wr_resp(wr_resp),
       .rd_idle(rd_idle),
       .wr_idle(wr_idle),
       .t_flush(sign_t_flush),
       .t_cmd_valid(sign_t_cmd_valid),
-      .t_cmd_ready(t_cmd_ready),
-      .t_cmd(t_cmd),
-      .t_cmd_done(t_cmd_done),
+      .t_cmd_ready(t_cmd_ready && !kgen_busy),
+      .t_cmd(sign_t_cmd),
+      .t_cmd_done(t_cmd_done && !kgen_busy),
       .t_absorb_valid(sign_t_absorb_valid),
-      .t_absorb_ready(t_absorb_ready),
-      .t_absorb(t_absorb),
+      .t_absorb_ready(t_absorb_ready && !kgen_busy),
+      .t_absorb(sign_t_absorb),
       .t_coef_valid(t_coef_valid),
       .t_coef_ready(t_coef_ready),
       .t_coef(t_coef),
@@ -695,14 +793,14 @@ module rf_fctx #(
       .pass_done(fft_done_valid && pass_owner[1]),
       .pass_done_tag(fft_done.tag),
       .coef_in_valid(sign_coef_valid),
-      .coef_in_ready(fft_coef_in_ready && !keyx_busy),
+      .coef_in_ready(fft_coef_in_ready && !keyx_busy && !kgen_busy),
       .coef_in(sign_coef),
-      .coef_out_valid(fft_coef_out_valid),
-      .coef_out_ready(fft_coef_out_ready),
+      .coef_out_valid(fft_coef_out_valid && !kgen_busy),
+      .coef_out_ready(sign_coef_out_ready),
       .coef_out(fft_coef_out),
       .region_valid(sign_region_valid),
       .region_req(sign_region_req),
-      .region_rsp_valid(own_region_rsp_valid && !keyx_busy),
+      .region_rsp_valid(own_region_rsp_valid && !keyx_busy && !kgen_busy),
       .region_rsp(region_rsp),
       .tree_valid(tree_cmd_valid),
       .tree_ready(tree_cmd_ready),
@@ -710,13 +808,121 @@ module rf_fctx #(
       .tree_done_valid(tree_done_valid),
       .tree_done(tree_done),
       .ntt_cmd_valid(sign_ntt_valid),
-      .ntt_cmd_ready(ntt_cmd_ready && !keyx_busy && flows_on),
+      .ntt_cmd_ready(ntt_cmd_ready && !keyx_busy && !kgen_busy && flows_on),
       .ntt_cmd(sign_ntt_cmd),
-      .ntt_done_valid(ntt_done_valid && !keyx_busy),
+      .ntt_done_valid(ntt_done_valid && !keyx_busy && !kgen_busy),
       .ntt_done(ntt_done),
       .ntt_load_valid(sign_load_valid),
-      .ntt_load_ready(ntt_load_ready && !keyx_busy && flows_on),
+      .ntt_load_ready(ntt_load_ready && !keyx_busy && !kgen_busy && flows_on),
       .ntt_load(sign_load)
+  );
+
+  // key generation
+  rf_kgen #(
+      .CFG(CFG),
+      .job_t(job_t),
+      .done_t(done_t),
+      .dma_cmd_t(dma_cmd_t),
+      .dma_rbeat_t(dma_rbeat_t),
+      .dma_wbeat_t(dma_wbeat_t),
+      .dma_wresp_t(dma_wresp_t),
+      .spg_cmd_t(spg_cmd_t),
+      .byte_beat_t(byte_beat_t),
+      .ntt_cmd_t(ntt_cmd_t),
+      .ntt_done_t(ntt_done_t),
+      .region_req_t(region_req_t),
+      .region_rsp_t(region_rsp_t),
+      .prime_req_t(prime_req_t),
+      .prime_t(prime_t),
+      .sched_req_t(sched_req_t),
+      .sched_t(sched_t)
+  ) u_kgen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(kgen_start),
+      .job(job_q),
+      .job_abort(flow_abort),
+      .kill(flow_kill),
+      .busy(kgen_busy),
+      .done_valid(kgen_done_valid),
+      .done(kgen_done),
+      .keygen_limit(keygen_limit),
+      .phase(kgen_phase),
+      .wipe(kgen_wipe),
+      .wipe_done(kgen_wipe_done),
+      .kg_scalars(kg_scalars),
+      .kg_cdt(kg_cdt),
+      .prime_req_valid(prime_req_valid),
+      .prime_req(prime_req),
+      .prime(prime_data),
+      .sched_req_valid(sched_req_valid),
+      .sched_req(sched_req),
+      .sched(sched_data),
+      .trng_valid(trng_valid && trng_open),
+      .trng_ready(kgen_trng_ready),
+      .trng_data(trng_data),
+      .rd_cmd_valid(kgen_rd_cmd_valid),
+      .rd_cmd_ready(rd_cmd_ready && kgen_flow),
+      .rd_cmd(kgen_rd_cmd),
+      .rd_beat_valid(rd_beat_valid && kgen_busy),
+      .rd_beat_ready(kgen_rd_beat_ready),
+      .rd_beat(rd_beat),
+      .wr_cmd_valid(kgen_wr_cmd_valid),
+      .wr_cmd_ready(wr_cmd_ready && kgen_busy),
+      .wr_cmd(kgen_wr_cmd),
+      .wr_beat_valid(kgen_wr_beat_valid),
+      .wr_beat_ready(wr_beat_ready && kgen_busy),
+      .wr_beat(kgen_wr_beat),
+      .wr_resp_valid(wr_resp_valid && kgen_busy),
+      .wr_resp(wr_resp),
+      .rd_idle(rd_idle),
+      .wr_idle(wr_idle),
+      .t_flush(kgen_t_flush),
+      .t_cmd_valid(kgen_t_cmd_valid),
+      .t_cmd_ready(t_cmd_ready && kgen_busy),
+      .t_cmd(kgen_t_cmd),
+      .t_cmd_done(t_cmd_done && kgen_busy),
+      .t_absorb_valid(kgen_t_absorb_valid),
+      .t_absorb_ready(t_absorb_ready && kgen_busy),
+      .t_absorb(kgen_t_absorb),
+      .t_out_valid(t_out_valid && kgen_busy),
+      .t_out_ready(kgen_t_out_ready),
+      .t_out(t_out),
+      .pass_valid(kgen_pass_valid),
+      .pass_ready(fft_cmd_ready && pass_pick[4]),
+      .pass_cmd(kgen_pass_cmd),
+      .pass_done_valid(fft_done_valid && pass_owner[4]),
+      .pass_done(fft_done),
+      .coef_valid(kgen_coef_valid),
+      .coef_ready(fft_coef_in_ready && kgen_flow),
+      .coef(kgen_coef),
+      .f64_valid(fft_f64_valid),
+      .f64_ready(fft_f64_ready && kgen_flow && flows_on),
+      .f64(fft_f64),
+      .k_valid(fft_coef_out_valid && kgen_busy),
+      .k_ready(kgen_k_ready),
+      .k(fft_coef_out),
+      .ntt_cmd_valid(kgen_ntt_valid),
+      .ntt_cmd_ready(ntt_cmd_ready && kgen_flow && flows_on),
+      .ntt_cmd(kgen_ntt_cmd),
+      .ntt_done_valid(ntt_done_valid && kgen_flow),
+      .ntt_done(ntt_done),
+      .ntt_load_valid(kgen_load_valid),
+      .ntt_load_ready(ntt_load_ready && kgen_flow && flows_on),
+      .ntt_load(kgen_load),
+      .ntt_store_valid(ntt_store_valid && kgen_flow),
+      .ntt_store_ready(kgen_store_ready),
+      .ntt_store(ntt_store),
+      .keyx_start(kgen_keyx_start),
+      .image_valid(kgen_image_valid),
+      .image_ready(keyx_rd_beat_ready && kgen_expands),
+      .image(kgen_image),
+      .keyx_done_valid(keyx_done_valid && kgen_busy),
+      .keyx_done(keyx_done),
+      .region_valid(kgen_region_valid),
+      .region_req(kgen_region_req),
+      .region_rsp_valid(own_region_rsp_valid && kgen_flow),
+      .region_rsp(region_rsp)
   );
 
   // shared ports, steered by the flow that holds the job and closed outside it
@@ -733,32 +939,77 @@ module rf_fctx #(
   // sees no word in that cycle
   assign trng_open = flows_on && !flow_abort && !fault_due;
 
-  assign rd_cmd_valid = (keyx_busy ? keyx_rd_cmd_valid : sign_rd_cmd_valid) && flows_on;
-  assign rd_cmd = keyx_busy ? keyx_rd_cmd : sign_rd_cmd;
-  assign rd_beat_ready = (keyx_busy ? keyx_rd_beat_ready : sign_rd_beat_ready) || !flows_on;
-  assign wr_cmd_valid = sign_wr_cmd_valid && flows_on;
-  assign wr_beat_valid = sign_wr_beat_valid && flows_on;
-  assign trng_ready = sign_trng_ready && trng_open;
-  assign t_flush = sign_t_flush || unit_flush;
-  assign t_cmd_valid = sign_t_cmd_valid && flows_on;
-  assign t_absorb_valid = sign_t_absorb_valid && flows_on;
+  // DMA read and write clients
+  always_comb begin
+    rd_cmd_valid = sign_rd_cmd_valid;
+    rd_cmd = sign_rd_cmd;
+    rd_beat_ready = sign_rd_beat_ready;
+    if (kgen_busy) begin
+      rd_cmd_valid = kgen_rd_cmd_valid && !keyx_busy;
+      rd_cmd = kgen_rd_cmd;
+      rd_beat_ready = kgen_rd_beat_ready;
+    end else if (keyx_busy) begin
+      rd_cmd_valid = keyx_rd_cmd_valid;
+      rd_cmd = keyx_rd_cmd;
+      rd_beat_ready = keyx_rd_beat_ready;
+    end
+    rd_cmd_valid  = rd_cmd_valid && flows_on;
+    rd_beat_ready = rd_beat_ready || !flows_on;
+  end
+
+  assign wr_cmd_valid = (kgen_busy ? kgen_wr_cmd_valid : sign_wr_cmd_valid) && flows_on;
+  assign wr_cmd = kgen_busy ? kgen_wr_cmd : sign_wr_cmd;
+  assign wr_beat_valid = (kgen_busy ? kgen_wr_beat_valid : sign_wr_beat_valid) && flows_on;
+  assign wr_beat = kgen_busy ? kgen_wr_beat : sign_wr_beat;
+  assign trng_ready = (sign_trng_ready || kgen_trng_ready) && trng_open;
+
+  // sponges
+  assign t_flush = sign_t_flush || kgen_t_flush || unit_flush;
+  assign t_cmd_valid = (kgen_busy ? kgen_t_cmd_valid : sign_t_cmd_valid) && flows_on;
+  assign t_cmd = kgen_busy ? kgen_t_cmd : sign_t_cmd;
+  assign t_absorb_valid = (kgen_busy ? kgen_t_absorb_valid : sign_t_absorb_valid) && flows_on;
+  assign t_absorb = kgen_busy ? kgen_t_absorb : sign_t_absorb;
+  // only a KEYGEN squeezes bytes from sponge 0, so the port drains outside one
+  assign t_out_ready = kgen_busy ? kgen_t_out_ready : 1'b1;
   assign s_flush = keyx_spg_flush || sign_s_flush || unit_flush;
   assign s_cmd_valid = (keyx_busy ? keyx_spg_cmd_valid : sign_s_cmd_valid) && flows_on;
   assign s_cmd = keyx_busy ? keyx_spg_cmd : sign_s_cmd;
   assign s_absorb_valid = (keyx_busy ? keyx_absorb_valid : sign_s_absorb_valid) && flows_on;
   assign s_absorb = keyx_busy ? keyx_absorb : sign_s_absorb;
-  assign ntt_cmd_valid = wipe_ntt_valid ||
-    ((keyx_busy ? keyx_ntt_valid : sign_ntt_valid) && flows_on);
-  assign ntt_cmd = wipe_ntt_valid ? wipe_ntt_cmd : keyx_busy ? keyx_ntt_cmd : sign_ntt_cmd;
-  assign ntt_load_valid = (keyx_busy ? keyx_load_valid : sign_load_valid) && flows_on;
-  assign ntt_load = keyx_busy ? keyx_load : sign_load;
+
+  // F partition of rf_ntt
+  logic flow_ntt_valid;
+  ntt_cmd_t flow_ntt_cmd;
+
+  always_comb begin
+    flow_ntt_valid = sign_ntt_valid;
+    flow_ntt_cmd = sign_ntt_cmd;
+    ntt_load_valid = sign_load_valid;
+    ntt_load = sign_load;
+    if (keyx_busy) begin
+      flow_ntt_valid = keyx_ntt_valid;
+      flow_ntt_cmd = keyx_ntt_cmd;
+      ntt_load_valid = keyx_load_valid;
+      ntt_load = keyx_load;
+    end else if (kgen_busy) begin
+      flow_ntt_valid = kgen_ntt_valid;
+      flow_ntt_cmd = kgen_ntt_cmd;
+      ntt_load_valid = kgen_load_valid;
+      ntt_load = kgen_load;
+    end
+    ntt_load_valid = ntt_load_valid && flows_on;
+  end
+
+  assign ntt_cmd_valid = wipe_ntt_valid || (flow_ntt_valid && flows_on);
+  assign ntt_cmd = wipe_ntt_valid ? wipe_ntt_cmd : flow_ntt_cmd;
+  assign ntt_store_ready = kgen_flow ? kgen_store_ready : keyx_store_ready;
 
 `ifndef SYNTHESIS
   a_one_flow :
   assert property (@(posedge clk) disable iff (!rst_n) !(keyx_busy && sign_busy));
   a_one_pass_issuer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {tree_pass_valid, sign_pass_valid, keyx_pass_valid}
+      {tree_pass_valid, sign_pass_valid, keyx_pass_valid, kgen_pass_valid}
   ));
   a_read_order_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -770,7 +1021,27 @@ module rf_fctx #(
   a_job_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |=> busy);
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(keyx_done_valid && sign_done_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {keyx_done_valid, sign_done_valid, kgen_done_valid}
+  ));
+
+  // key generation beside the other flows
+  a_kgen_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(kgen_busy && sign_busy));
+  a_kgen_quiet_in_expand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kgen_expands |-> !kgen_pass_valid && !kgen_coef_valid && !fft_f64_valid && !kgen_ntt_valid &&
+      !kgen_load_valid && !kgen_rd_cmd_valid && !kgen_region_valid);
+  a_kgen_starts_keyx_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kgen_keyx_start |-> kgen_busy && !keyx_busy && !keyx_start);
+  a_keyx_command_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kgen_busy && rd_cmd_valid |-> !keyx_busy && rd_cmd == kgen_rd_cmd);
+  a_one_trng_taker :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sign_trng_ready && kgen_trng_ready));
+  a_kgen_wipe_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) kgen_wipe |-> !kgen_busy && wiping);
 
   a_wipe_owns_ports :
   assert property (@(posedge clk) disable iff (!rst_n)

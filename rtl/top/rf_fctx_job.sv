@@ -24,10 +24,13 @@ module rf_fctx_job #(
     output rf_pkg::rf_f64_t invsqrt2,
     output logic keyx_start,
     output logic sign_start,
+    output logic kgen_start,
     input logic keyx_done_valid,
     input done_t keyx_done,
     input logic sign_done_valid,
     input done_t sign_done,
+    input logic kgen_done_valid,
+    input done_t kgen_done,
     output logic flows_on,
     output logic flow_abort,
     output logic halting,
@@ -47,6 +50,8 @@ module rf_fctx_job #(
     input logic ntt_done,
     input logic tape_full,
     input logic rd_clean,
+    output logic kgen_wipe,
+    input logic kgen_wipe_done,
 
     // DMA clients of the context, for the abort bound
     input logic rd_idle,
@@ -58,6 +63,8 @@ module rf_fctx_job #(
   localparam int unsigned MAX_N = rf_max_n(CFG);
   localparam int unsigned WIPE_LIMIT = 2 * MAX_N;
   localparam int unsigned STOP_LIMIT = 64;
+  // a KEYGEN stops at the end of a solver step, 2^(MAX_LOGN+2) cycles at most
+  localparam int unsigned KGEN_STOP_LIMIT = (1 << (CFG.max_logn + 3)) + 192;
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -70,6 +77,7 @@ module rf_fctx_job #(
 
   job_state_e job_state;
   logic key_job;
+  logic kgen_job;
   logic [RF_TW_LATENCY:0] tw_pipe;
   logic abort_seen;
   done_t stop_done;
@@ -78,13 +86,24 @@ module rf_fctx_job #(
   logic wipe_ntt_sent;
   logic wipe_ntt_done;
   logic wipe_tape_full;
+  logic wipe_kgen_done;
+  logic wipe_finished;
   logic wipe_end;
   logic post_wipe;
   logic wipe_request_q;
 
   rf_status_e flow_status;
+  logic flow_done_valid;
+  done_t flow_done;
 
-  assign flow_status = keyx_done_valid ? keyx_done.status : sign_done.status;
+  always_comb begin
+    flow_done_valid = keyx_done_valid || sign_done_valid || kgen_done_valid;
+    flow_done = sign_done;
+    if (keyx_done_valid) flow_done = keyx_done;
+    if (kgen_done_valid) flow_done = kgen_done;
+    flow_status = flow_done.status;
+  end
+
   assign job_ready = job_state == JOB_IDLE && !fault && !wipe_request_q;
   assign busy = job_state != JOB_IDLE;
   assign tw_first = tw_pipe[0];
@@ -98,6 +117,8 @@ module rf_fctx_job #(
   // the datapath registers are held at zero whenever no flow runs, wipes included,
   // so they read zero from the first cycle of any wipe
   assign datapath_clear = !flows_on;
+  assign wipe_finished = wipe_pass_done && wipe_ntt_done && wipe_tape_full && wipe_kgen_done &&
+    rd_clean;
   assign wipe_pass_valid = wiping && !wipe_pass_sent;
   assign wipe_ntt_valid = wiping && !wipe_ntt_sent && !wipe_ntt_done;
 
@@ -106,8 +127,11 @@ module rf_fctx_job #(
       job_state <= JOB_IDLE;
       job_q <= '0;
       key_job <= 1'b0;
+      kgen_job <= 1'b0;
       keyx_start <= 1'b0;
       sign_start <= 1'b0;
+      kgen_start <= 1'b0;
+      kgen_wipe <= 1'b0;
       tw_pipe <= '0;
       invsqrt2 <= '0;
       job_flush <= 1'b0;
@@ -122,6 +146,7 @@ module rf_fctx_job #(
       wipe_part <= '0;
       wipe_ntt_done <= 1'b0;
       wipe_tape_full <= 1'b0;
+      wipe_kgen_done <= 1'b0;
       wipe_end <= 1'b0;
       post_wipe <= 1'b0;
       wipe_request_q <= 1'b0;
@@ -130,6 +155,8 @@ module rf_fctx_job #(
       wipe_end <= 1'b0;
       keyx_start <= 1'b0;
       sign_start <= 1'b0;
+      kgen_start <= 1'b0;
+      kgen_wipe <= 1'b0;
       job_flush <= 1'b0;
       done_valid <= 1'b0;
       tw_pipe <= {tw_pipe[RF_TW_LATENCY-1:0], 1'b0};
@@ -145,6 +172,7 @@ module rf_fctx_job #(
           end else if (job_valid && !fault) begin
             job_q <= job;
             key_job <= job.desc.opcode == RF_OP_LOAD_KEY;
+            kgen_job <= job.desc.opcode == RF_OP_KEYGEN;
             tw_pipe <= {{RF_TW_LATENCY{1'b0}}, 1'b1};
             job_flush <= 1'b1;
             abort_seen <= 1'b0;
@@ -157,22 +185,23 @@ module rf_fctx_job #(
           if (tw_pipe[RF_TW_LATENCY]) begin
             invsqrt2   <= tw_re;
             keyx_start <= key_job;
-            sign_start <= !key_job;
+            kgen_start <= kgen_job;
+            sign_start <= !key_job && !kgen_job;
             job_state  <= JOB_RUN;
           end
         end
 
         JOB_RUN: begin
-          if (keyx_done_valid || sign_done_valid) begin
+          if (flow_done_valid) begin
             // an aborted job and one ended by a slave error leave through the context wipe
             if (abort_seen || flow_abort || flow_status == RF_ST_DMA_ERROR) begin
-              stop_done <= keyx_done_valid ? keyx_done : sign_done;
+              stop_done <= flow_done;
               if (flow_status != RF_ST_DMA_ERROR) stop_done.status <= RF_ST_ABORTED;
               job_state <= JOB_FLUSH;
             end else begin
               // the entry leaves now and the context wipes before it takes the next job
               done_valid <= 1'b1;
-              done <= keyx_done_valid ? keyx_done : sign_done;
+              done <= flow_done;
               post_wipe <= 1'b1;
               job_state <= JOB_FLUSH;
             end
@@ -186,6 +215,8 @@ module rf_fctx_job #(
           wipe_part <= '0;
           wipe_ntt_done <= 1'b0;
           wipe_tape_full <= 1'b0;
+          wipe_kgen_done <= 1'b0;
+          kgen_wipe <= 1'b1;
           job_state <= JOB_WIPE;
         end
 
@@ -200,7 +231,8 @@ module rf_fctx_job #(
             if (wipe_part == 2'd3) wipe_ntt_done <= 1'b1;
           end
           if (tape_full) wipe_tape_full <= 1'b1;
-          if (wipe_pass_done && wipe_ntt_done && wipe_tape_full && rd_clean) begin
+          if (kgen_wipe_done) wipe_kgen_done <= 1'b1;
+          if (wipe_finished) begin
             job_flush <= 1'b1;
             wipe_end <= 1'b1;
             if (halting) begin
@@ -230,7 +262,7 @@ module rf_fctx_job #(
 `ifndef SYNTHESIS
   // abort and wipe bounds
   logic [$clog2(WIPE_LIMIT+2)-1:0] wipe_cycles;
-  logic [7:0] stop_cycles;
+  logic [$clog2(KGEN_STOP_LIMIT+2)-1:0] stop_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,15 +279,24 @@ module rf_fctx_job #(
   a_wipe_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(wipe_cycles) <= WIPE_LIMIT);
   a_abort_stop_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(stop_cycles) <= STOP_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(stop_cycles) <= (kgen_job ? KGEN_STOP_LIMIT : STOP_LIMIT));
   a_aborted_never_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && rd_clean && !halting &&
-      !post_wipe && !fault |=> done_valid && done.status != RF_ST_OK);
+    wiping && wipe_finished && !halting && !post_wipe && !fault |=>
+      done_valid && done.status != RF_ST_OK);
   a_one_done_per_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wiping && wipe_pass_done && wipe_ntt_done && wipe_tape_full && rd_clean && post_wipe |=>
-      !done_valid);
+    wiping && wipe_finished && post_wipe |=> !done_valid);
+  a_kgen_wipe_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wiping && !wipe_kgen_done |-> 32'(wipe_cycles) <= MAX_N + 10);
+  a_kgen_wipe_in_wipe :
+  assert property (@(posedge clk) disable iff (!rst_n) kgen_wipe |-> wiping);
+  a_one_flow_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {keyx_start, sign_start, kgen_start}
+  ));
   a_wipe_request_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     wipe_request_q |-> job_state == JOB_IDLE || halting);
