@@ -166,6 +166,7 @@ module rf_fctx #(
   logic kgen_expands;
   logic kgen_flow;
   logic flow_kill;
+  logic kgen_kill;
   logic flows_on;
   logic flow_abort;
   logic halting;
@@ -193,6 +194,9 @@ module rf_fctx #(
   assign wr_cancel = flow_abort || !flows_on;
   assign ntt_flush = unit_flush;
   assign flow_kill = fault || datapath_clear;
+  // rf_kgen is killed in the flush cycle ahead of the wipe and released during it, because its
+  // own wipe stops under a kill. A fault in the wipe passes through the flush cycle again.
+  assign kgen_kill = flow_kill && !wiping;
 
   // rf_keyx runs inside a KEYGEN while it expands, and rf_kgen holds the shared ports otherwise
   assign kgen_expands = kgen_busy && keyx_busy;
@@ -842,7 +846,7 @@ module rf_fctx #(
       .start(kgen_start),
       .job(job_q),
       .job_abort(flow_abort),
-      .kill(flow_kill),
+      .kill(kgen_kill),
       .busy(kgen_busy),
       .done_valid(kgen_done_valid),
       .done(kgen_done),

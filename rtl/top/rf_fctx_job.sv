@@ -86,6 +86,7 @@ module rf_fctx_job #(
   logic wipe_ntt_sent;
   logic wipe_ntt_done;
   logic wipe_tape_full;
+  logic kgen_wipe_sent;
   logic wipe_kgen_done;
   logic wipe_finished;
   logic wipe_end;
@@ -117,6 +118,7 @@ module rf_fctx_job #(
   // the datapath registers are held at zero whenever no flow runs, wipes included,
   // so they read zero from the first cycle of any wipe
   assign datapath_clear = !flows_on;
+  assign kgen_wipe = wiping && !kgen_wipe_sent;
   assign wipe_finished = wipe_pass_done && wipe_ntt_done && wipe_tape_full && wipe_kgen_done &&
     rd_clean;
   assign wipe_pass_valid = wiping && !wipe_pass_sent;
@@ -131,7 +133,7 @@ module rf_fctx_job #(
       keyx_start <= 1'b0;
       sign_start <= 1'b0;
       kgen_start <= 1'b0;
-      kgen_wipe <= 1'b0;
+      kgen_wipe_sent <= 1'b0;
       tw_pipe <= '0;
       invsqrt2 <= '0;
       job_flush <= 1'b0;
@@ -156,7 +158,6 @@ module rf_fctx_job #(
       keyx_start <= 1'b0;
       sign_start <= 1'b0;
       kgen_start <= 1'b0;
-      kgen_wipe <= 1'b0;
       job_flush <= 1'b0;
       done_valid <= 1'b0;
       tw_pipe <= {tw_pipe[RF_TW_LATENCY-1:0], 1'b0};
@@ -216,7 +217,7 @@ module rf_fctx_job #(
           wipe_ntt_done <= 1'b0;
           wipe_tape_full <= 1'b0;
           wipe_kgen_done <= 1'b0;
-          kgen_wipe <= 1'b1;
+          kgen_wipe_sent <= 1'b0;
           job_state <= JOB_WIPE;
         end
 
@@ -231,6 +232,7 @@ module rf_fctx_job #(
             if (wipe_part == 2'd3) wipe_ntt_done <= 1'b1;
           end
           if (tape_full) wipe_tape_full <= 1'b1;
+          kgen_wipe_sent <= 1'b1;
           if (kgen_wipe_done) wipe_kgen_done <= 1'b1;
           if (wipe_finished) begin
             job_flush <= 1'b1;
@@ -291,8 +293,6 @@ module rf_fctx_job #(
   a_kgen_wipe_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     wiping && !wipe_kgen_done |-> 32'(wipe_cycles) <= MAX_N + 10);
-  a_kgen_wipe_in_wipe :
-  assert property (@(posedge clk) disable iff (!rst_n) kgen_wipe |-> wiping);
   a_one_flow_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {keyx_start, sign_start, kgen_start}
