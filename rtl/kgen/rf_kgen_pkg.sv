@@ -51,4 +51,22 @@ package rf_kgen_pkg;
     KG_PH_FINISH    = 4'd8
   } rf_kgen_phase_e;
 
+  // cycles of a SAMPLE phase, from the sampler start to the end of the phase
+  localparam int unsigned KGEN_SAMPLE_CYCLES = 3600;
+
+  // cycles of a CHECK phase by FP_PIPES and logn: the count of rf_kgen_check for a candidate
+  // that reaches the NTT, started on an odd cycle of rf_fft
+  localparam int unsigned KGEN_CHECK_CYCLES[2][11] = '{
+      '{0, 0, 318, 461, 697, 1134, 1950, 3629, 7105, 14233, 28850},
+      '{0, 0, 317, 455, 682, 1084, 1857, 3355, 6440, 12764, 25652}
+  };
+
+  function automatic int unsigned kgen_check_cycles(int unsigned pipes,
+                                                    logic [KGEN_LOGN_W-1:0] logn);
+    return KGEN_CHECK_CYCLES[pipes-1][logn];
+  endfunction
+
+  // candidate words of the keygen stream, squeezed as bytes
+  localparam int unsigned KGEN_CANDIDATE_BYTES = 2048 * 8;
+
 endpackage
