@@ -34,6 +34,9 @@ module rf_wipe_probe #(
   localparam int unsigned WORK_ROWS = rf_work_bank_rows(CFG);
   localparam int unsigned NTT_ROWS = rf_ntt_part_coefs(CFG) / 4;
   localparam int unsigned FRAMES = rf_stack_frames(CFG);
+  localparam int unsigned CANDIDATE_ROWS = 1 << CFG.max_logn;
+  localparam int unsigned SOLVER_BANKS = rf_ntru_pkg::BANKS;
+  localparam int unsigned SOLVER_BANK_ROWS = (2 << CFG.max_logn) / SOLVER_BANKS;
 
   // the flags follow the stores while sample is set, one cycle behind
   bit sample = 1'b0;
@@ -52,8 +55,10 @@ module rf_wipe_probe #(
   logic fft_registers_zero;
   logic norm_zero = 1'b0;
   logic sampler_lanes_zero;
-  logic flow_registers_zero = 1'b0;
+  logic flow_registers_zero;
   logic dma_read_buffer_zero = 1'b0;
+  logic candidate_store_zero = 1'b0;
+  logic solver_memory_zero;
   logic all_zero;
 
   assign all_zero = work_memory_zero && ntt_f_zero && ntt_v_zero && sponge0_zero &&
@@ -360,15 +365,49 @@ module rf_wipe_probe #(
 
   assign sampler_lanes_zero = &lane_zero;
 
-  // key and seed words held by rf_keyx and rf_sign
+  // f and g of the last candidate, with the read register of the store
   always @(posedge clk) begin
     if (sample) begin
-      flow_registers_zero <= u_fctx.u_keyx.pk_data == '0 && u_fctx.u_keyx.u_load.gear_data == '0 &&
+      automatic logic zero = u_fctx.u_kgen.u_sample.u_store.rdata == '0;
+      for (int r = 0; r < CANDIDATE_ROWS; r++) begin
+        if (u_fctx.u_kgen.u_sample.u_store.g_flops.array[r] != '0) zero = 1'b0;
+      end
+      candidate_store_zero <= zero;
+    end
+  end
+
+  // solver memory banks with their write and read registers
+  logic [SOLVER_BANKS-1:0] solver_bank_zero;
+
+  for (genvar k = 0; k < SOLVER_BANKS; k++) begin : g_solver_bank
+    always @(posedge clk) begin
+      if (sample) begin
+        automatic logic zero = u_fctx.u_kgen.u_ntru.u_core.u_mem.g_bank[k].wdata_q == '0 &&
+          u_fctx.u_kgen.u_ntru.u_core.u_mem.bank_rdata[k] == '0;
+        for (int r = 0; r < SOLVER_BANK_ROWS; r++) begin
+          if (u_fctx.u_kgen.u_ntru.u_core.u_mem.g_bank[k].u_bank.g_flops.array[r] != '0) zero = 1'b0;
+        end
+        solver_bank_zero[k] <= zero;
+      end
+    end
+  end
+
+  assign solver_memory_zero = &solver_bank_zero;
+
+  // key and seed words held by rf_keyx and rf_sign
+  logic flow_words_zero = 1'b0;
+
+  always @(posedge clk) begin
+    if (sample) begin
+      flow_words_zero <= u_fctx.u_keyx.pk_data == '0 && u_fctx.u_keyx.u_load.gear_data == '0 &&
         u_fctx.u_keyx.u_tree.leaf_g0 == '0 && u_fctx.u_keyx.u_tree.leaf_pair == '0 &&
         u_fctx.u_keyx.u_tree.leaf_l10 == '0 && u_fctx.u_keyx.u_tree.leaf_min == '0 &&
         u_fctx.u_sign.u_front.s_state_q == '0;
     end
   end
+
+  // the key generation stores count among the flow registers, which the F wipe clears
+  assign flow_registers_zero = flow_words_zero && candidate_store_zero && solver_memory_zero;
 
   // F client read buffer of rf_dma and the R skid register in front of it. Only the
   // data fields count, because an idle output register still carries the last flag.
