@@ -52,18 +52,21 @@ package rf_kgen_pkg;
   } rf_kgen_phase_e;
 
   // cycles of a SAMPLE phase, from the sampler start to the end of the phase
-  localparam int unsigned KGEN_SAMPLE_CYCLES = 3600;
+  localparam int unsigned KGEN_SAMPLE_CYCLES = 4500;
 
-  // cycles of a CHECK phase by FP_PIPES and logn: the count of rf_kgen_check for a candidate
-  // that reaches the NTT, started on an odd cycle of rf_fft
+  // cycles of rf_kgen_check from its start handshake to done_valid by FP_PIPES and logn, for a
+  // candidate that reaches the NTT and a start on an even cycle of rf_fft
   localparam int unsigned KGEN_CHECK_CYCLES[2][11] = '{
-      '{0, 0, 318, 461, 697, 1134, 1950, 3629, 7105, 14233, 28850},
-      '{0, 0, 317, 455, 682, 1084, 1857, 3355, 6440, 12764, 25652}
+      '{0, 0, 317, 460, 696, 1133, 1949, 3628, 7104, 14232, 28849},
+      '{0, 0, 316, 454, 681, 1083, 1856, 3354, 6439, 12763, 25651}
   };
 
+  // The CHECK phase ends on this count of its timer, which reads zero in the cycle of the start
+  // handshake. One cycle is added for a start on an odd cycle of rf_fft and one because done_valid
+  // is seen in the cycle after the one that the count above ends on.
   function automatic int unsigned kgen_check_cycles(int unsigned pipes,
                                                     logic [KGEN_LOGN_W-1:0] logn);
-    return KGEN_CHECK_CYCLES[pipes-1][logn];
+    return KGEN_CHECK_CYCLES[pipes-1][logn] + 2;
   endfunction
 
   // candidate words of the keygen stream, squeezed as bytes

@@ -68,7 +68,7 @@ module rf_kgen_seed #(
   logic rd_sent;
   logic read_last;
   logic t_sent;
-  logic [1:0] absorb_count;
+  logic [2:0] absorb_count;
   logic [PREFIX_BITS-1:0] prefix;
 
   assign prefix = PREFIX_BITS'({seed, 4'd0, logn, DOMAIN});
@@ -115,7 +115,7 @@ module rf_kgen_seed #(
 
   always_comb begin
     t_absorb = '0;
-    t_absorb_valid = state == SEED_ABSORB && t_sent && !clear;
+    t_absorb_valid = state == SEED_ABSORB && t_sent && 32'(absorb_count) < PREFIX_BEATS && !clear;
     if (t_absorb_valid) begin
       t_absorb.data  = prefix[BEAT_BITS*absorb_count+:BEAT_BITS];
       t_absorb.last  = 32'(absorb_count) == PREFIX_BEATS - 1;
