@@ -51,7 +51,10 @@ package rf_kgen_pkg;
     KG_PH_FINISH    = 4'd8
   } rf_kgen_phase_e;
 
-  // cycles of a SAMPLE phase, from the sampler start to the end of the phase
+  // Cycles of a SAMPLE phase from the sampler start. Sponge 0 alone squeezes a 136-byte block
+  // about every 36 cycles, as it extracts a block only between permutations, so the 2,048 words
+  // of a candidate take about 4,340 cycles by where the candidate starts in a block. The phase is
+  // held to this count so that its length depends on neither.
   localparam int unsigned KGEN_SAMPLE_CYCLES = 4500;
 
   // cycles of rf_kgen_check from its start handshake to done_valid by FP_PIPES and logn, for a

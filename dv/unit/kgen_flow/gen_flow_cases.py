@@ -33,7 +33,7 @@ def solver_constants():
 
 
 # rf_status_e
-STATUS = {"OK": 0, "DMA_ERROR": 2, "ABORTED": 3, "INVALID": 4, "LIMIT": 5}
+STATUS = {"OK": 0, "DMA_ERROR": 2, "ABORTED": 3, "INVALID": 4, "LIMIT": 5, None: 15}
 # rf_kgen_phase_e of the phase that ends a candidate, 0 for the accepted one
 PHASE_OF = {"range": 2, "parity": 2, "norm": 2, "gram-schmidt": 3, "invertible": 3,
             "gcd": 4, "size": 4, "reduction": 4, "FG range": 4, "accepted": 0}
@@ -44,7 +44,8 @@ FLAG_EXPORT = 2
 BEAT_BYTES = 16
 
 # label, logn, seed number, flags, KEYGEN_LIMIT, expected status, abort phase and the cycles
-# into its first instance, slave error of the seed read, of the h write, rf_keyx INVALID
+# into its first instance, slave error of the seed read, of the h write, rf_keyx INVALID. A
+# status of None is a kill in place of the abort, which ends the job without a done.
 CASES = [
     ("memory_export", 2, 1, FLAG_MEMORY | FLAG_EXPORT, 1024, "OK", "none", 0, 0, 0, 0),
     ("trng", 2, 3, 0, 1024, "OK", "none", 0, 0, 0, 0),
@@ -61,6 +62,8 @@ CASES = [
     ("seed_read_error", 2, 2, FLAG_MEMORY, 1024, "DMA_ERROR", "none", 0, 1, 0, 0),
     ("h_write_error", 2, 2, FLAG_MEMORY | FLAG_EXPORT, 1024, "DMA_ERROR", "none", 0, 0, 1, 0),
     ("keyx_invalid", 2, 2, FLAG_MEMORY | FLAG_EXPORT, 1024, "INVALID", "none", 0, 0, 0, 1),
+    ("kill_solve", 3, 3, FLAG_MEMORY, 1024, None, "solve", 200, 0, 0, 0),
+    ("kill_expand", 2, 2, FLAG_MEMORY, 1024, None, "expand", 4, 0, 0, 0),
 ]
 
 

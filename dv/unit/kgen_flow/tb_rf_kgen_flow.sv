@@ -29,6 +29,7 @@ module tb_rf_kgen_flow
   localparam int unsigned KEYX_CYCLES = 40;
   localparam int unsigned KEYX_ABORT_CYCLES = 4;
   localparam int unsigned PHASES = 9;
+  localparam int unsigned KILL_STATUS = 15;
   localparam longint unsigned MSG_ADDR = 64'h0000_0001_0000_0023;
   localparam longint unsigned KEY_ADDR = 64'h0000_0002_0000_0000;
   localparam longint unsigned EXPORT_ADDR = 64'h0000_0003_0000_0100;
@@ -1039,6 +1040,30 @@ module tb_rf_kgen_flow
       repeat (case_abort_delay) @(negedge clk);
       check(phase == rf_kgen_phase_e'(case_abort_phase), $sformatf(
             "%s: phase %0d when the abort is raised", case_label, phase));
+      // a kill returns every part to idle at once and gives no done
+      if (case_status == KILL_STATUS) begin
+        kill = 1'b1;
+        context_flush = 1'b1;
+        abort_seen = 1'b1;
+        @(negedge clk);
+        kill = 1'b0;
+        context_flush = 1'b0;
+        check(!busy && phase == KG_PH_IDLE, $sformatf("%s: busy after the kill", case_label));
+        check(
+            !dut.u_ntru.busy && !dut.u_check.busy && !dut.u_image.busy && !dut.u_feed.busy &&
+              !dut.u_out.busy && dut.u_seed.state == 0,
+            $sformatf("%s: a unit is busy after the kill", case_label));
+        repeat (200) @(negedge clk);
+        check(done_count == 0 && !busy, $sformatf("%s: done after the kill", case_label));
+        // rf_keyx is killed by the context too
+        kx_state = KX_IDLE;
+        while (!rd_idle || !wr_idle) @(negedge clk);
+        $display("%s: killed in phase %0d", case_label, case_abort_phase);
+        abort_seen = 1'b0;
+        repeat (80) @(negedge clk);
+        run_wipe();
+        return;
+      end
       job_abort = 1'b1;
       context_flush = 1'b1;
       abort_seen = 1'b1;
