@@ -163,6 +163,7 @@ module rf_fctx #(
   done_t kgen_done;
   logic kgen_wipe;
   logic kgen_wipe_done;
+  logic kgen_wiping;
   logic kgen_expands;
   logic kgen_flow;
   logic flow_kill;
@@ -195,8 +196,9 @@ module rf_fctx #(
   assign ntt_flush = unit_flush;
   assign flow_kill = fault || datapath_clear;
   // rf_kgen is killed in the flush cycle ahead of the wipe and released during it, because its
-  // own wipe stops under a kill. A fault in the wipe passes through the flush cycle again.
-  assign kgen_kill = flow_kill && !wiping;
+  // own wipe stops under a kill. A fault in the wipe passes through the flush cycle again, so
+  // the kill is also held off until a wipe of rf_kgen that has started ends.
+  assign kgen_kill = flow_kill && !wiping && !kgen_wiping;
 
   // rf_keyx runs inside a KEYGEN while it expands, and rf_kgen holds the shared ports otherwise
   assign kgen_expands = kgen_busy && keyx_busy;
@@ -250,6 +252,7 @@ module rf_fctx #(
       .rd_clean(rd_clean),
       .kgen_wipe(kgen_wipe),
       .kgen_wipe_done(kgen_wipe_done),
+      .kgen_wiping(kgen_wiping),
       .rd_idle(rd_idle),
       .wr_idle(wr_idle)
   );
@@ -1046,6 +1049,8 @@ module rf_fctx #(
   assert property (@(posedge clk) disable iff (!rst_n) !(sign_trng_ready && kgen_trng_ready));
   a_kgen_wipe_idle :
   assert property (@(posedge clk) disable iff (!rst_n) kgen_wipe |-> !kgen_busy && wiping);
+  a_kgen_wipe_unkilled :
+  assert property (@(posedge clk) disable iff (!rst_n) kgen_wiping |-> !kgen_kill);
 
   a_wipe_owns_ports :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -52,6 +52,7 @@ module rf_fctx_job #(
     input logic rd_clean,
     output logic kgen_wipe,
     input logic kgen_wipe_done,
+    output logic kgen_wiping,
 
     // DMA clients of the context, for the abort bound
     input logic rd_idle,
@@ -134,6 +135,7 @@ module rf_fctx_job #(
       sign_start <= 1'b0;
       kgen_start <= 1'b0;
       kgen_wipe_sent <= 1'b0;
+      kgen_wiping <= 1'b0;
       tw_pipe <= '0;
       invsqrt2 <= '0;
       job_flush <= 1'b0;
@@ -162,6 +164,8 @@ module rf_fctx_job #(
       done_valid <= 1'b0;
       tw_pipe <= {tw_pipe[RF_TW_LATENCY-1:0], 1'b0};
       if (flow_abort) abort_seen <= 1'b1;
+      if (kgen_wipe) kgen_wiping <= 1'b1;
+      else if (kgen_wipe_done) kgen_wiping <= 1'b0;
 
       unique case (job_state)
         // the wipe after reset leaves like the wipe after a completed job, without an entry
@@ -217,7 +221,8 @@ module rf_fctx_job #(
           wipe_ntt_done <= 1'b0;
           wipe_tape_full <= 1'b0;
           wipe_kgen_done <= 1'b0;
-          kgen_wipe_sent <= 1'b0;
+          // a wipe of rf_kgen cut by a fault runs on unkilled and is waited for, not restarted
+          kgen_wipe_sent <= kgen_wiping && !kgen_wipe_done;
           job_state <= JOB_WIPE;
         end
 
@@ -293,6 +298,10 @@ module rf_fctx_job #(
   a_kgen_wipe_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     wiping && !wipe_kgen_done |-> 32'(wipe_cycles) <= MAX_N + 10);
+  a_kgen_wipe_once :
+  assert property (@(posedge clk) disable iff (!rst_n) kgen_wipe |-> !kgen_wiping);
+  a_kgen_wipe_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) kgen_wipe_done |-> kgen_wiping);
   a_one_flow_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {keyx_start, sign_start, kgen_start}
