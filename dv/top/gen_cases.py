@@ -7,15 +7,21 @@ unless noted:
 
   M addr bytes         memory preload, bytes as one hex string, byte 0 first
   J id queue opcode logn slot half tag msg_addr msg_len key_addr sig_addr
-    sig_len status alt restarts flags
+    sig_len status alt restarts flags key_logn desc_flags export_addr
                        one descriptor and its expected completion (alt is a
                        second accepted status or ff, flags bit 0 marks the
                        signature buffer as free to hold undefined data,
                        bit 1 expects a zero tag in the completion,
                        key_logn is the logn a job works at, for the cycle
-                       summary only)
+                       summary only; desc_flags and export_addr fill the
+                       descriptor's flags byte and export_addr of a KEYGEN,
+                       and the other opcodes carry a pattern there)
   O id bytes           expected signature buffer contents of job id when it
                        completes OK, padded to 16 bytes
+  E id addr bytes      expected bytes at addr when job id completes OK (the
+                       public key and key source image of a KEYGEN)
+  K id addr bytes      bytes that addr must still hold when the entry of job
+                       id is read, whatever its status
   A id restarts bytes  a second accepted outcome of job id, OK with this
                        restart count and these buffer contents
   S id name            job id is a SIGN_DET whose signature bytes the
@@ -44,6 +50,7 @@ sys.modules.setdefault("gen_cases", sys.modules[__name__])
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from rfmodel import consts, engine, ntru, ntt  # noqa: E402
+from rfmodel import keygen as keygen_model  # noqa: E402
 
 OP_NONE = 0x00
 OP_LOAD_KEY = 0x01
@@ -51,6 +58,7 @@ OP_SIGN = 0x02
 OP_SIGN_DET = 0x03
 OP_VERIFY = 0x04
 OP_ZEROIZE = 0x05
+OP_KEYGEN = 0x06
 
 OK = engine.OK
 VERIFY_FAIL = engine.VERIFY_FAIL
@@ -65,6 +73,10 @@ FLAG_ZERO_TAG = 2
 
 DATA_BASE = 0x0000_0001_8000_0000
 TRNG_WORDS = engine.TRNG_BYTES // 8
+KEYGEN_TRNG_WORDS = keygen_model.SEED_BYTES // 8
+KEYGEN_MEMORY_SEED = 1
+KEYGEN_EXPORT = 2
+KEYGEN_LIMIT_RESET = 0x400
 CFG = dict(engine.DEFAULT_CFG)
 BUILD_FIELDS = ("sampler_lanes", "fp_pipes", "key_slots", "max_logn")
 
@@ -124,6 +136,8 @@ class Case:
         self.next_tag = 0x7A000001
         self.jobs = 0
         self.keys = {}
+        self.keygen_limit = KEYGEN_LIMIT_RESET
+        self.info = {}
 
     # memory
 
@@ -164,17 +178,24 @@ class Case:
 
     def job(self, queue, opcode, status, logn=0, slot=0, half=0, msg_addr=0, msg_len=0, key_addr=0,
             sig_addr=0, sig_len=0, alt=NO_ALT, restarts=0, flags=0, out=None, reads=(), writes=(),
-            tag=None, key_logn=None):
+            tag=None, key_logn=None, desc_flags=0, export_addr=0, expect=(), keep=()):
         ident = self.jobs
         self.jobs += 1
         if tag is None:
             tag = self.next_tag
             self.next_tag += 0x10101
-        self.lines.append("J %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x" % (
+        self.lines.append("J %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x" % (
             ident, queue, opcode, logn, slot, half, tag & 0xFFFFFFFF, msg_addr, msg_len, key_addr,
-            sig_addr, sig_len, status, alt, restarts, flags, logn if key_logn is None else key_logn))
+            sig_addr, sig_len, status, alt, restarts, flags, logn if key_logn is None else key_logn,
+            desc_flags, export_addr))
+        self.info[ident] = {"logn": logn, "key_addr": key_addr, "sig_addr": sig_addr, "export_addr": export_addr,
+                            "msg_addr": msg_addr, "out": out, "expect": list(expect)}
         if out is not None:
             self.lines.append("O %x %s" % (ident, out.hex()))
+        for addr, data in expect:
+            self.lines.append("E %x %x %s" % (ident, addr, bytes(data).hex()))
+        for addr, data in keep:
+            self.lines.append("K %x %x %s" % (ident, addr, bytes(data).hex()))
         for addr, length in reads:
             first, size = blocks(addr, length)
             if size:
@@ -270,6 +291,68 @@ class Case:
         return self.job(queue, OP_VERIFY, status, logn=logn, msg_addr=msg_addr, msg_len=len(msg),
                         key_addr=pk_addr, sig_addr=sig_addr, sig_len=len(sig),
                         reads=[(msg_addr, len(msg)), (pk_addr, 2 << logn), (sig_addr, len(sig))])
+
+    def keygen_words(self):
+        words = [self.rng.getrandbits(64) for _ in range(KEYGEN_TRNG_WORDS)]
+        for word in words:
+            self.lines.append("T %016x" % word)
+        return b"".join(word.to_bytes(8, "little") for word in words)
+
+    def pattern(self, length):
+        return bytes(self.rng.getrandbits(8) for _ in range(length))
+
+    def keygen(self, queue, slot, half, logn, seed=None, trng=False, export=True, flags_high=0, key_offset=0,
+               export_offset=0, seed_offset=None, stopped=None, forced=None):
+        # stopped names the status of a job cut off by the test (ABORTED or DMA_ERROR), whose buffers are then
+        # undefined and whose regions end empty; forced is the restart count of a job whose expansion checks
+        # the test makes fail
+        # buffers of a logn the descriptor rejects take the size of logn 2
+        n = 1 << (logn if consts.MIN_LOGN <= logn <= CFG["max_logn"] else consts.MIN_LOGN)
+        desc_flags = (0 if trng else KEYGEN_MEMORY_SEED) | (KEYGEN_EXPORT if export else 0) | flags_high << 2
+        pk_len = padded_len(2 * n)
+        pk_fill = self.pattern(pk_len)
+        key_addr = self.buffer(pk_fill) + key_offset
+        image_fill = self.pattern(8 * n)
+        export_addr = self.buffer(image_fill) + export_offset
+        msg_addr = 0
+        if not trng:
+            if seed is None:
+                seed = self.pattern(keygen_model.SEED_BYTES)
+            msg_addr = self.buffer(seed, self.rng.randrange(16) if seed_offset is None else seed_offset)
+        desc_ok = (consts.MIN_LOGN <= logn <= CFG["max_logn"] and slot < CFG["key_slots"] and half < 2
+                   and not (logn == CFG["max_logn"] and half == 1) and key_offset % 16 == 0
+                   and not (export and export_offset % 16))
+        keep = [(key_addr - key_offset, pk_fill), (export_addr - export_offset, image_fill)]
+        if not desc_ok:
+            return self.job(queue, OP_KEYGEN, INVALID, logn=logn, slot=slot, half=half, msg_addr=msg_addr,
+                            key_addr=key_addr, desc_flags=desc_flags, export_addr=export_addr, keep=keep)
+
+        if trng:
+            seed = self.keygen_words()
+        reads = [] if trng else [(msg_addr, keygen_model.SEED_BYTES)]
+        writes = [(key_addr, pk_len)] + ([(export_addr, 8 * n)] if export else [])
+        if stopped is not None:
+            self.model.wipe_named(slot, half, logn)
+            return self.job(queue, OP_KEYGEN, stopped, logn=logn, slot=slot, half=half, msg_addr=msg_addr,
+                            key_addr=key_addr, flags=FLAG_UNDEFINED, reads=reads, writes=writes,
+                            desc_flags=desc_flags, export_addr=export_addr)
+
+        if forced is not None:
+            self.model.wipe_named(slot, half, logn)
+            return self.job(queue, OP_KEYGEN, INVALID, logn=logn, slot=slot, half=half, msg_addr=msg_addr,
+                            key_addr=key_addr, restarts=forced, reads=reads, desc_flags=desc_flags,
+                            export_addr=export_addr, keep=keep)
+        done, out = self.model.keygen(slot, half, logn, seed, export, max(self.keygen_limit, 1))
+        if done.status != OK:
+            return self.job(queue, OP_KEYGEN, done.status, logn=logn, slot=slot, half=half, msg_addr=msg_addr,
+                            key_addr=key_addr, restarts=done.restarts, reads=reads, desc_flags=desc_flags,
+                            export_addr=export_addr, keep=keep)
+        expect = [(key_addr, out[:2 * n] + bytes(pk_len - 2 * n))]
+        if export:
+            expect.append((export_addr, out[2 * n:]))
+        return self.job(queue, OP_KEYGEN, OK, logn=logn, slot=slot, half=half, msg_addr=msg_addr,
+                        key_addr=key_addr, restarts=done.restarts, reads=reads, writes=writes,
+                        desc_flags=desc_flags, export_addr=export_addr, expect=expect)
 
     def zeroize(self, queue, slot, half):
         done, _ = self.model.zeroize(slot, half)
@@ -389,7 +472,8 @@ def invalid_descriptors(case):
     msg, msg_addr = case.message()
     sig_addr, _ = case.sig_buffer(3)
     key_addr = case.buffer(bytes(64))
-    for opcode in (0x00, 0x06, 0x80, 0xFF):
+    # 0x06 is KEYGEN, so 0x07 stands for the codes above it
+    for opcode in (0x00, 0x07, 0x80, 0xFF):
         case.raw(0, opcode, logn=2, msg_addr=msg_addr, msg_len=48, key_addr=key_addr, sig_addr=sig_addr)
     for logn in (0, 1, 11, 15):
         case.raw(0, OP_LOAD_KEY, logn=logn, key_addr=key_addr)

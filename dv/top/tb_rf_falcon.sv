@@ -18,6 +18,8 @@ module tb_rf_falcon #(
   localparam logic [31:0] BUILD_VALUE = {8'(MAX_LOGN), 8'(KEY_SLOTS), 8'(FP_PIPES), 8'(SAMPLER_LANES)};
   localparam int FLAG_UNDEFINED = 1;
   localparam int FLAG_ZERO_TAG = 2;
+  localparam int OP_KEYGEN = 6;
+  localparam int KEYGEN_MEMORY_SEED = 1;
   localparam int DESC_OWNER = 32'h0001_0000;
   localparam int NO_OWNER = -1;
 
@@ -275,6 +277,8 @@ module tb_rf_falcon #(
   int j_restarts[MAX_JOBS];
   int j_flags[MAX_JOBS];
   int j_key_logn[MAX_JOBS];
+  logic [7:0] j_desc_flags[MAX_JOBS];
+  addr_t j_export_addr[MAX_JOBS];
   int j_out_first[MAX_JOBS];
   int j_out_len[MAX_JOBS];
   int j_alt_first[MAX_JOBS];
@@ -282,6 +286,13 @@ module tb_rf_falcon #(
   int j_alt_restarts[MAX_JOBS];
   string j_compare[MAX_JOBS];
   logic [7:0] out_bytes[$];
+
+  // bytes expected in memory when a job completes OK (E), or whatever its status (K)
+  int image_job[$];
+  addr_t image_addr[$];
+  int image_first[$];
+  int image_len[$];
+  bit image_always[$];
   addr_t range_lo[$];
   int range_len[$];
   int range_job[$];
@@ -358,6 +369,10 @@ module tb_rf_falcon #(
     return 0;
   endfunction
 
+  function automatic bit takes_trng(int id);
+    return j_op[id] == 2 || (j_op[id] == OP_KEYGEN && (j_desc_flags[id] & KEYGEN_MEMORY_SEED) == 0);
+  endfunction
+
   function automatic string op_name(int op);
     case (op)
       1: return "LOAD_KEY";
@@ -365,6 +380,7 @@ module tb_rf_falcon #(
       3: return "SIGN_DET";
       4: return "VERIFY";
       5: return "ZEROIZE";
+      6: return "KEYGEN";
       default: return $sformatf("OP%02x", op);
     endcase
   endfunction
@@ -424,8 +440,8 @@ module tb_rf_falcon #(
         hex_bytes(text, data);
         foreach (data[k]) u_mem.write_byte(addr + addr_t'(k), data[k]);
       end else if (kind == "J") begin
-        longint wide[17];
-        for (int k = 0; k < 17; k++) void'($fscanf(fd, "%h", wide[k]));
+        longint wide[19];
+        for (int k = 0; k < 19; k++) void'($fscanf(fd, "%h", wide[k]));
         id = int'(wide[0]);
         if (id != job_count || id >= MAX_JOBS) $fatal(1, "job records out of order");
         j_queue[id] = int'(wide[1]);
@@ -444,6 +460,8 @@ module tb_rf_falcon #(
         j_restarts[id] = int'(wide[14]);
         j_flags[id] = int'(wide[15]);
         j_key_logn[id] = int'(wide[16]);
+        j_desc_flags[id] = wide[17][7:0];
+        j_export_addr[id] = wide[18];
         j_out_first[id] = 0;
         j_out_len[id] = 0;
         j_alt_first[id] = 0;
@@ -463,6 +481,15 @@ module tb_rf_falcon #(
         j_alt_restarts[id] = int'(value);
         j_alt_first[id] = out_bytes.size();
         j_alt_len[id] = data.size();
+        foreach (data[k]) out_bytes.push_back(data[k]);
+      end else if (kind == "E" || kind == "K") begin
+        void'($fscanf(fd, "%h %h %s", id, addr, text));
+        hex_bytes(text, data);
+        image_job.push_back(id);
+        image_addr.push_back(addr);
+        image_first.push_back(out_bytes.size());
+        image_len.push_back(data.size());
+        image_always.push_back(kind == "K");
         foreach (data[k]) out_bytes.push_back(data[k]);
       end else if (kind == "S") begin
         void'($fscanf(fd, "%h %s", id, text));
@@ -885,7 +912,9 @@ module tb_rf_falcon #(
   always @(posedge clk) begin
     since_reset <= rst_n ? since_reset + 1 : 0;
     if (rst_n && since_reset > 8 && !m_axi_rready) fail("m_axi_rready low outside reset");
-    if (rst_n && since_reset > 8 && trng_ready && signs_live == 0) fail("trng_ready high with no SIGN posted");
+    if (rst_n && since_reset > 8 && trng_ready && signs_live == 0) begin
+      fail("trng_ready high with no SIGN or TRNG-seeded KEYGEN posted");
+    end
     if (!rst_n) begin
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid || m_axi_arvalid ||
           m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready || trng_ready || irq) begin
@@ -1176,9 +1205,14 @@ module tb_rf_falcon #(
     desc[191:128] = j_key_addr[id];
     desc[255:192] = j_sig_addr[id];
     desc[319:288] = j_msg_len[id];
-    // reserved bytes carry a pattern, which the engine must ignore
+    // reserved bytes carry a pattern, which the engine must ignore, and so do the KEYGEN fields of the other
+    // opcodes
     desc[287:256] = 32'hC0DE_0000 | 32'(id);
     desc[511:320] = {6{32'h5A5A_0000 | 32'(id)}};
+    if (j_op[id] == OP_KEYGEN) begin
+      desc[263:256] = j_desc_flags[id];
+      desc[511:448] = j_export_addr[id];
+    end
     at = RING_BASE + RING_STRIDE * j_queue[id] + addr_t'(64 * q_tail[j_queue[id]]);
     for (int k = 0; k < 64; k++) u_mem.write_byte(at + addr_t'(k), desc[8*k+:8]);
   endfunction
@@ -1207,7 +1241,7 @@ module tb_rf_falcon #(
       q_open[q]++;
       q_busy[q]++;
       ctx_busy[context_of(j_op[id])]++;
-      if (j_op[id] == 2) signs_live++;
+      if (takes_trng(id)) signs_live++;
       pending[q] = 1'b1;
     end
     for (int q = 0; q < QUEUES; q++) if (pending[q]) reg_write(qreg(q, RF_REG_Q_TAIL), 32'(q_tail[q]));
@@ -1336,6 +1370,28 @@ module tb_rf_falcon #(
     return 1'b1;
   endfunction
 
+  // the E records of a job, or with kept set its K records
+  function automatic bit images_match(int id, bit kept, output string detail);
+    bit found;
+    detail = "";
+    found = 1'b0;
+    foreach (image_job[r]) begin
+      if (image_job[r] != id || image_always[r] != kept) continue;
+      found = 1'b1;
+      for (int k = 0; k < image_len[r]; k++) begin
+        logic [7:0] seen;
+        seen = u_mem.read_byte(image_addr[r] + addr_t'(k));
+        if (seen !== out_bytes[image_first[r] + k]) begin
+          detail = $sformatf("byte %0d of the buffer at %h is %h, expected %h%s", k, image_addr[r], seen,
+                             out_bytes[image_first[r] + k], kept ? " as preloaded" : "");
+          return 1'b0;
+        end
+      end
+    end
+    if (!found && !kept) detail = "the model gives no output for it";
+    return found || kept;
+  endfunction
+
   function automatic bit buffer_matches(int id, output string detail);
     return bytes_match(id, j_out_first[id], j_out_len[id], detail);
   endfunction
@@ -1349,6 +1405,11 @@ module tb_rf_falcon #(
     line = $sformatf("%s slot %0d half %0d queue %0d ", j_compare[id], j_slot[id], j_half[id], j_queue[id]);
     for (int k = 0; k < j_out_len[id]; k++) begin
       line = {line, $sformatf("%h", u_mem.read_byte(j_sig_addr[id] + addr_t'(k)))};
+    end
+    // a KEYGEN gives its public key and key source image
+    foreach (image_job[r]) begin
+      if (image_job[r] != id || image_always[r]) continue;
+      for (int k = 0; k < image_len[r]; k++) line = {line, $sformatf("%h", u_mem.read_byte(image_addr[r] + addr_t'(k)))};
     end
     signature_lines.push_back(line);
   endfunction
@@ -1408,7 +1469,7 @@ module tb_rf_falcon #(
     j_status_seen[id] = status;
     j_cycles_seen[id] = seen_cycles;
     j_cpl_slot[id] = slot;
-    if (j_op[id] == 2) signs_live--;
+    if (takes_trng(id)) signs_live--;
 
     if (status != j_status[id] && status != j_alt[id] && !(status == 0 && j_alt_len[id] != 0)) begin
       fail($sformatf("job %0d (%s): status %s, expected %s", id, op_name(j_op[id]), status_name(status),
@@ -1435,6 +1496,11 @@ module tb_rf_falcon #(
         fail($sformatf("job %0d: restarts %0d, expected %0d", id, entry[47:32], j_restarts[id]));
       end
       if (status == 4 && entry[47:32] != 0) fail($sformatf("job %0d: INVALID with restarts %0d", id, entry[47:32]));
+    end else if (j_op[id] == OP_KEYGEN) begin
+      // rejected candidates, which a stopped job leaves undefined
+      if ((status == 0 || status == 4 || status == 5) && int'(entry[47:32]) != j_restarts[id]) begin
+        fail($sformatf("job %0d (KEYGEN): restarts %0d, expected %0d", id, entry[47:32], j_restarts[id]));
+      end
     end else if (entry[47:32] != 0) begin
       fail($sformatf("job %0d (%s): restarts %0d, expected 0", id, op_name(j_op[id]), entry[47:32]));
     end
@@ -1458,10 +1524,16 @@ module tb_rf_falcon #(
         fail($sformatf("job %0d: read %0d message beats, the message spans %0d blocks", id, j_msg_beats[id],
                        blocks));
       end
+    end else if (j_op[id] == OP_KEYGEN && status == 0) begin
+      if (!images_match(id, 1'b0, detail)) fail($sformatf("job %0d (KEYGEN): %s", id, detail));
+      if (j_compare[id] != "") dump_signature(id);
     end else if (status != 2 && status != 3 && (j_flags[id] & FLAG_UNDEFINED) == 0 && j_wrote[id]) begin
       fail($sformatf("job %0d (%s) wrote its output buffer and completed %s", id, op_name(j_op[id]),
                      status_name(status)));
     end
+
+    if (!images_match(id, 1'b1, detail)) fail($sformatf("job %0d (%s) completed %s: %s", id, op_name(j_op[id]),
+                                                       status_name(status), detail));
 
     // cycle count against the ports
     if (!j_fetched[id]) begin
@@ -1512,6 +1584,9 @@ module tb_rf_falcon #(
 
   `include "group_tests.svh"
   `include "top_tests.svh"
+`ifndef RF_GATE_LEVEL
+  `include "keygen_tests.svh"
+`endif
 
   task automatic finish_test();
     string line;
@@ -1565,9 +1640,18 @@ module tb_rf_falcon #(
     u_mem.set_traffic(75, 2, 40);
     u_lite.delay_max = 2;
     boot();
+`ifndef RF_GATE_LEVEL
+    if (keygen_test_known(test_name)) run_keygen_test();
+    else run_test();
+`else
     run_test();
+`endif
     finish_test();
   end
+
+`ifdef RF_KGEN_FLOW
+  // KEYGEN phase monitor: the instance of rf_kgen_phases goes here, on u_dut.u_fctx.u_kgen.phase
+`endif
 
 endmodule
 

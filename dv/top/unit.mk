@@ -9,6 +9,9 @@ TOP_TESTS += verify_good_and_tampered zeroize_then_sign_invalid invalid_descript
 TOP_TESTS += build_sign_det degree_2 degree_3 degree_4 degree_5 degree_6 degree_7 degree_8 restart_during_verify \
   leaf_out_of_range fetch_and_completion_errors lite_read_write_together load_key_queued_sign weighted_dispatch \
   strict_dispatch reset_first_cycle message_shapes sign_limit zeroize_every_degree read_slave_errors
+TOP_TESTS += keygen_memory_seed keygen_trng_seed keygen_abort keygen_zeroize_during_solve keygen_slave_errors \
+  keygen_bus_timeout keygen_limit keygen_invalid_descriptors keygen_slots keygen_beside_verify keygen_expansion_fail \
+  keygen_build
 TOP_JOBS ?= 2
 
 # builds as lanes-pipes-slots-max_logn, the default build first
@@ -16,11 +19,11 @@ TOP_DEFAULT := 2-2-2-10
 TOP_VARIANTS := 1-1-1-9 4-2-3-10 4-1-4-9
 
 # test sets of the corner builds in make test-slow, and of make test-full
-TOP_MATRIX_TESTS := build_sign_det degree_2 degree_3 tape_flush_between_jobs
+TOP_MATRIX_TESTS := build_sign_det degree_2 degree_3 tape_flush_between_jobs keygen_build
 TOP_MATRIX_TESTS_9 := max_logn_half_one
 # the wipe lengths differ by build, so these run on every corner build but stay out of the comparison
 TOP_MATRIX_OWN := wipe_after_jobs reset_wipe
-TOP_FULL_TESTS += degree_9 degree_10 max_logn_half_one verify_during_f_jobs
+TOP_FULL_TESTS += degree_9 degree_10 max_logn_half_one verify_during_f_jobs keygen_logn9 keygen_logn10
 TOP_FULL_MATRIX_TESTS := degree_4 degree_5 degree_6 degree_7 degree_8 degree_9
 TOP_FULL_MATRIX_TESTS_10 := degree_10
 
@@ -28,7 +31,9 @@ TOP_FULL_MATRIX_TESTS_10 := degree_10
 TOP_SVA := $(foreach u,common dma hostq seq tree sampz,$(filter-out %/rf_formal_fifo.sv %/rf_formal_skid.sv \
   %/rf_formal_dma.sv %/rf_formal_hostq.sv %/rf_formal_lite.sv %/rf_formal_seq.sv %/rf_formal_tree.sv %/rf_formal_sampz.sv,\
   $(wildcard $(ROOT)/formal/$(u)/*.sv)))
-TOP_TB := -f $(ROOT)/rtl/rf_falcon.f $(ROOT)/dv/common_tb/rf_tb_axi_mem.sv $(ROOT)/dv/common_tb/rf_tb_axil_master.sv \
+# the KEYGEN tests wait on the phase of rf_kgen once rf_falcon.f builds it
+TOP_KGEN := $(if $(shell grep -s kgen_flow $(ROOT)/rtl/rf_falcon.f),+define+RF_KGEN_FLOW)
+TOP_TB := $(TOP_KGEN) -f $(ROOT)/rtl/rf_falcon.f $(ROOT)/dv/common_tb/rf_tb_axi_mem.sv $(ROOT)/dv/common_tb/rf_tb_axil_master.sv \
   $(TOP_SVA) $(ROOT)/dv/top/rf_wipe_probe.sv +incdir+$(ROOT)/dv/top $(ROOT)/dv/top/tb_rf_falcon.sv
 TOP_KNOWN := $(ROOT)/dv/top/known_failures.txt
 

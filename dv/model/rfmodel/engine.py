@@ -148,6 +148,14 @@ class Engine:
         else:
             self.regions.pop((slot, half), None)
 
+    def wipe_named(self, slot, half, logn):
+        # the regions a LOAD_KEY or KEYGEN of this logn overwrites
+        if logn == self.cfg["max_logn"]:
+            self._wipe(slot, 0)
+            self._wipe(slot, 1)
+        else:
+            self._wipe(slot, half)
+
     def region_valid(self, slot, half):
         return self._named_key(slot, half) is not None
 
@@ -187,11 +195,7 @@ class Engine:
         if logn == max_logn and half == 1:
             return Completion(INVALID), b""
 
-        if logn == max_logn:
-            self._wipe(slot, 0)
-            self._wipe(slot, 1)
-        else:
-            self._wipe(slot, half)
+        self.wipe_named(slot, half, logn)
 
         result = keygen.generate(logn, seed, limit)
         self.last_keygen = result
