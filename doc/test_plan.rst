@@ -1128,6 +1128,115 @@ and 3, through ``make test-top``. DR numbers refer to Design review.
      - passed alone (9 jobs, 507,150 cycles) on the RTL before the NTT
        memory request registers, not run on the current RTL
 
+Key generation tests
+~~~~~~~~~~~~~~~~~~~~
+
+The ``KEYGEN`` tests take their expected keys, public keys, images and
+rejected-candidate counts from ``rfmodel.engine.keygen``, which runs
+``rfmodel.keygen.generate``. A ``KEYGEN`` descriptor carries its own
+``flags`` byte and ``export_addr``, and the output buffers are preloaded with
+a pattern, so a write that should not happen is seen. Every stopped job is
+also checked against the stop bounds of Interface, section Stopping a job,
+with the completion bound of a ``KEYGEN`` (2^(MAX_LOGN+3) + 192 cycles). The
+tests that stop a job in a given phase read the phase of ``rf_kgen``
+(``u_fctx.u_kgen.phase``), which the testbench sees only when
+``rtl/rf_falcon.f`` builds ``rf_kgen``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 60 12
+
+   * - Test
+     - Checks
+     - Status
+   * - ``keygen_memory_seed``
+     - A ``KEYGEN`` at logn 2 and 3 from a seed in memory at a random offset,
+       with random bits in ``flags`` 7:2, whose stream rejects 1 to 12
+       candidates. The public key and the exported image must equal the
+       model's and ``restarts`` its rejected count. A SIGN_DET and a SIGN
+       with the new key match the model, a VERIFY reads the public key and
+       the signature that the engine wrote, and a LOAD_KEY of the exported
+       image into another region signs the message exactly as the generated
+       key. A ``KEYGEN`` without the export flag ignores a misaligned
+       ``export_addr``.
+     - see Results
+   * - ``keygen_trng_seed``
+     - A ``KEYGEN`` at logn 2 and 3 seeded from the TRNG takes exactly 6
+       words and a SIGN after it the next 13. A ``KEYGEN`` from memory takes
+       none.
+     - see Results
+   * - ``keygen_abort``
+     - An abort of a ``KEYGEN`` at logn 3 and 2 during the sampling, the
+       solve, the expansion and, with slow write responses, once its first
+       output write is on the bus. Each completes ``ABORTED`` within the
+       bounds, takes no TRNG word after the stop, leaves its region empty
+       (a SIGN_DET after it returns INVALID), every F store is zero at its
+       entry and every probed store reads zero after it.
+     - see Results
+   * - ``keygen_zeroize_during_solve``
+     - A ZEROIZE of the region of a running ``KEYGEN``, posted once the
+       solve runs, cuts it off. The ``KEYGEN`` completes ``ABORTED`` before
+       the ZEROIZE and every F store is zero at the ZEROIZE's entry. A
+       ZEROIZE of another region during the solve stops nothing.
+     - see Results
+   * - ``keygen_slave_errors``
+     - SLVERR and DECERR on the seed read, the public key write and the
+       image write complete ``DMA_ERROR``, leave the region empty and the F
+       stores zero.
+     - see Results
+   * - ``keygen_bus_timeout``
+     - A descriptor fetch refused on AR while a logn 3 ``KEYGEN`` solves,
+       with ``DMA_TIMEOUT`` 16. The count must expire in the solve, the
+       fault is recorded with the channel, queue, index and address, the
+       ``KEYGEN`` writes no entry, and every probed store, the solver
+       memory among them, reads zero after the fault wipe. After reset every
+       region is empty and a ``KEYGEN`` runs again.
+     - see Results
+   * - ``keygen_limit``
+     - ``KEYGEN_LIMIT`` reads 0x400 after reset. Limits of 2, 0 (as 1) and 2
+       end ``KEYGEN`` jobs ``LIMIT`` with ``restarts`` equal to the limit,
+       nothing written and the region empty, a limit above the stream's
+       count lets the key through. ``RESTART_LIMIT`` 1 then stops a SIGN_DET
+       at one restart while ``KEYGEN_LIMIT`` is 1, and does not stop a
+       ``KEYGEN``.
+     - see Results
+   * - ``keygen_invalid_descriptors``
+     - Every INVALID rule of the ``KEYGEN`` descriptor: logn 0, 1,
+       MAX_LOGN + 1, 15 and 255, slot ``SLOTS`` and 255, half 2 and 255,
+       half 1 at MAX_LOGN, ``key_addr`` off by 8 and 1, and ``export_addr``
+       off by 4 and 8 with the export flag. No memory access, no TRNG word,
+       and the keys in the regions still sign.
+     - see Results
+   * - ``keygen_slots``
+     - A ``KEYGEN`` at MAX_LOGN into a slot holding two smaller keys, ended
+       after one rejected candidate by ``KEYGEN_LIMIT`` 1, leaves both
+       halves empty. A ``KEYGEN`` at MAX_LOGN naming half 1 returns INVALID
+       and names no region. A SIGN_DET from a second queue, posted once a
+       ``KEYGEN`` of its region has read its seed, completes after it and
+       signs with the new key.
+     - see Results
+   * - ``keygen_beside_verify``
+     - VERIFY jobs at logn 9 and 10 from a second queue while a logn 3
+       ``KEYGEN`` runs. Each must stay within its target (9,000 cycles at
+       logn 9, 18,000 at logn 10) by its ``cycles`` field and at the ports.
+     - see Results
+   * - ``keygen_expansion_fail``
+     - KG-3. A ``KEYGEN`` whose expansion sees a leaf forced out of range
+       (``+keygen_leaf=<hex>``, zero by default, on the register that the
+       macro ``RF_KG_LEAF`` names) completes INVALID with the model's count,
+       writes nothing and leaves the region empty.
+     - listed known failure (no leaf path)
+   * - ``keygen_build``
+     - One memory seed at logn 2 and one at logn 3. Their public keys and
+       images are written to the signature file and compared across the
+       builds by ``make test-slow``.
+     - see Results
+   * - ``keygen_logn9``, ``keygen_logn10``
+     - A memory-seed ``KEYGEN`` at logn 9 and 10 on the default build, a
+       SIGN_DET with the key, and a LOAD_KEY of the exported image signing
+       the same. Run in ``make test-full``.
+     - not run
+
 Fault injection and combined events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,7 +1,7 @@
 import random
 
 import gen_cases
-from rfmodel import engine, ntru, ntt
+from rfmodel import engine, keygen, ntru, ntt
 from rfmodel.consts import Q
 
 OP_LOAD_KEY = 0x01
@@ -9,9 +9,11 @@ OP_SIGN = 0x02
 OP_SIGN_DET = 0x03
 OP_VERIFY = 0x04
 OP_ZEROIZE = 0x05
+OP_KEYGEN = 0x06
 
 CANDIDATE_BASE = 0x0000_0002_0000_0000
 REGIONS = [(slot, half) for slot in (0, 1) for half in (0, 1)]
+VERSIONS = (1, 2, 3)
 TRNG_WORDS = engine.TRNG_BYTES // 8
 
 ABORT_AFTER_POST = 0
@@ -31,6 +33,11 @@ SEEDS = {**QUICK_SEEDS, **FULL_SEEDS}
 
 # a VERIFY of the full seeds takes its public key from a set of every logn 2 to MAX_LOGN this often
 WIDE_VERIFY = 0.3
+
+# a KEYGEN from a memory seed replaces the drawn job this often, and its key is version 3 of its region; the
+# choice has a generator of its own, so the other jobs draw as before
+KEYGEN_SHARE = 0.03
+KEYGEN_VERSION = 3
 
 
 def padded(length):
@@ -53,12 +60,26 @@ class KeyPool:
                 assert done.status == engine.OK
                 self.keys[(region, version)] = (logn, key)
                 self.signers[(region, version)] = signer
+        # version 3 of each region is the key a KEYGEN of its seed generates
+        self.seeds = {}
+        for region in REGIONS:
+            logn = self.rng.choice((2, 3))
+            for _ in range(100):
+                seed = bytes(self.rng.getrandbits(8) for _ in range(keygen.SEED_BYTES))
+                result = keygen.generate(logn, seed)
+                if result.rejected <= 6:
+                    break
+            signer = engine.Engine()
+            assert signer.load_key(0, 0, logn, *result.key)[0].status == engine.OK
+            self.keys[(region, KEYGEN_VERSION)] = (logn, result.key)
+            self.signers[(region, KEYGEN_VERSION)] = signer
+            self.seeds[region] = (seed, result.rejected)
 
     def logn(self, region, version):
         return self.keys[(region, version)][0]
 
     def widest(self, region):
-        return max(self.logn(region, version) for version in (1, 2))
+        return max(self.logn(region, version) for version in VERSIONS)
 
     def public_key(self, region, version):
         f, g, _, _ = self.keys[(region, version)][1]
@@ -79,6 +100,7 @@ class Traffic:
                 assert signer.load_key(0, 0, logn, f, g, F, G)[0].status == engine.OK
                 self.wide[logn] = (ntt.public_key(f, g), signer)
         self.next_candidate = CANDIDATE_BASE
+        self.choice = random.Random("random-keygen-%d" % seed)
         self.block = [self.rng.getrandbits(64) for _ in range(TRNG_WORDS)]
         self.signs = 0
 
@@ -118,7 +140,7 @@ class Traffic:
         msg, msg_addr = self.message()
         sig_addr, sig_len = self.case.sig_buffer(self.pool.widest(region))
         found = []
-        for version in (1, 2):
+        for version in VERSIONS:
             signer = self.pool.signers[(region, version)]
             if opcode == OP_SIGN_DET:
                 done, sig = signer.sign_det(0, 0, msg)
@@ -155,6 +177,26 @@ class Traffic:
         ident = self.case.job(queue, OP_LOAD_KEY, status, logn=logn, slot=region[0], half=region[1],
                               key_addr=addr, reads=[(addr, len(image))])
         self.case.param("v%x" % ident, version)
+        return ident
+
+    # P v<id> as for a LOAD_KEY, and the public key and image it writes as E records
+    def keygen(self, queue, region):
+        logn, (f, g, F, G) = self.pool.keys[(region, KEYGEN_VERSION)]
+        seed, rejected = self.pool.seeds[region]
+        n = 1 << logn
+        seed_addr = self.case.buffer(seed, self.choice.randrange(16))
+        h = engine.encode_coefs(ntt.public_key(f, g), signed=False)
+        pk_len = padded(2 * n)
+        key_addr = self.case.buffer(bytes(self.choice.getrandbits(8) for _ in range(pk_len)))
+        export_addr = self.case.buffer(bytes(self.choice.getrandbits(8) for _ in range(8 * n)))
+        ident = self.case.job(queue, OP_KEYGEN, engine.OK, logn=logn, slot=region[0], half=region[1],
+                              msg_addr=seed_addr, key_addr=key_addr, restarts=rejected,
+                              reads=[(seed_addr, keygen.SEED_BYTES)], writes=[(key_addr, pk_len), (export_addr, 8 * n)],
+                              desc_flags=gen_cases.KEYGEN_MEMORY_SEED | gen_cases.KEYGEN_EXPORT,
+                              export_addr=export_addr,
+                              expect=[(key_addr, h + bytes(pk_len - len(h))),
+                                      (export_addr, engine.key_image(f, g, F, G))])
+        self.case.param("v%x" % ident, KEYGEN_VERSION)
         return ident
 
     def verify(self, queue):
@@ -203,7 +245,7 @@ class Traffic:
         msg, msg_addr = self.message()
         sig_addr, _ = self.case.sig_buffer(3)
         if kind == 0:
-            return self.case.raw(queue, self.rng.choice((0x00, 0x06, 0x80, 0xFF)), logn=3, msg_addr=msg_addr,
+            return self.case.raw(queue, self.rng.choice((0x00, 0x07, 0x80, 0xFF)), logn=3, msg_addr=msg_addr,
                                  msg_len=len(msg), sig_addr=sig_addr)
         if kind == 1:
             return self.case.raw(queue, self.rng.choice((OP_SIGN, OP_SIGN_DET)), slot=2, msg_addr=msg_addr,
@@ -260,7 +302,9 @@ class Traffic:
             queue = self.rng.choice((0, 0, 1, 1, 2, 3))
             kind = self.rng.choice(kinds)
             region = self.rng.choice(REGIONS)
-            if kind == "sign_det":
+            if self.choice.random() < KEYGEN_SHARE:
+                ident = self.keygen(queue, region)
+            elif kind == "sign_det":
                 ident = self.sign(queue, region, OP_SIGN_DET)
             elif kind == "sign":
                 ident = self.sign(queue, region, OP_SIGN)

@@ -312,7 +312,7 @@ endfunction
 // a job that cannot reach its normal status without a burst, so one with no burst by t0 + 2 formed no entry by then
 function automatic bit random_needs_bus(int id, int slot);
   case (j_op[id])
-    1: return params.exists($sformatf("v%0x", id));
+    1, 6: return params.exists($sformatf("v%0x", id));
     2, 3: return params.exists($sformatf("n%0x", id)) && j_msg_len[id] != 0 && !random_region[j_slot[id]][j_half[id]][0] &&
                  random_zeroize_near(id, slot) < 0;
     4: return j_status[id] != RANDOM_INVALID;
@@ -537,7 +537,7 @@ function automatic int random_resolve(int slot);
     if (status == RANDOM_OK) random_region[j_slot[id]][j_half[id]] = 1;
   end else if ((j_op[id] == 2 || j_op[id] == 3) && params.exists($sformatf("n%0x", id))) begin
     accepted = random_resolve_sign(id, slot, status, int'(entry[47:32]));
-  end else if (j_op[id] == 1 && params.exists($sformatf("v%0x", id))) begin
+  end else if (j_op[id] inside {1, 6} && params.exists($sformatf("v%0x", id))) begin
     accepted = random_resolve_load(id, slot, status);
   end else begin
     case (random_abort_effect(id, slot))
@@ -607,10 +607,11 @@ function automatic void random_check_stop(int id, int slot);
   longint limit;
   longint ahead;
   t0 = random_abort_t0[id];
-  if (t0 == 0 || random_abort_strict[id] || j_status_seen[id] != RANDOM_ABORTED || j_op[id] < 1 || j_op[id] > 4) return;
+  if (t0 == 0 || random_abort_strict[id] || j_status_seen[id] != RANDOM_ABORTED || !(j_op[id] inside {1, 2, 3, 4, 6})) return;
   from = t0 + 96;
   if (random_last_response[id] > from) from = random_last_response[id];
   limit = j_op[id] == 1 ? (longint'(1) << (MAX_LOGN + 2)) + 192 : (longint'(1) << (MAX_LOGN + 1)) + 192;
+  if (j_op[id] == 6) limit = (longint'(1) << (MAX_LOGN + 3)) + 192;
   ahead = cpl_ahead_time(slot, from);
   random_bounds_checked++;
   if (longint'(cpl_aw_cycle[slot]) - from > limit + ahead) begin
