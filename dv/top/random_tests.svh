@@ -894,6 +894,10 @@ endtask
 localparam longint RANDOM_LOAD_KEY_TARGET = 600_000;
 localparam longint RANDOM_SIGN_TARGET = 320_000;
 localparam longint RANDOM_VERIFY_TARGET = 18_000;
+
+// a KEYGEN is given the logn 10 mean target scaled down, and each candidate a sampling of its 2,048 words
+localparam longint RANDOM_KEYGEN_TARGET = 10_000_000;
+localparam longint RANDOM_KEYGEN_CANDIDATE = 8_192;
 localparam longint RANDOM_JOB_OVERHEAD = (longint'(1) << (MAX_LOGN + 2)) + 192;
 
 function automatic longint random_scaled(longint target, int logn);
@@ -919,6 +923,7 @@ function automatic longint random_job_bound(int id);
       bound += run;
     end
     4: bound += random_scaled(RANDOM_VERIFY_TARGET, j_logn[id]);
+    6: bound += random_scaled(RANDOM_KEYGEN_TARGET, j_logn[id]) + RANDOM_KEYGEN_CANDIDATE * (1 + longint'(j_restarts[id]));
     default: ;
   endcase
   return bound;
