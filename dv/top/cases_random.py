@@ -27,6 +27,7 @@ QUICK_SEEDS = {
     1: (200, 4),
     2: (200, 4),
     3: (200, 0),
+    24: (200, 0),
 }
 FULL_SEEDS = {seed: (120, 4 + (seed - 4) % 6) for seed in range(4, 24)}
 SEEDS = {**QUICK_SEEDS, **FULL_SEEDS}
@@ -34,8 +35,9 @@ SEEDS = {**QUICK_SEEDS, **FULL_SEEDS}
 # a VERIFY of the full seeds takes its public key from a set of every logn 2 to MAX_LOGN this often
 WIDE_VERIFY = 0.3
 
-# a KEYGEN from a memory seed replaces the drawn job this often, and its key is version 3 of its region; the
-# choice has a generator of its own, so the other jobs draw as before
+# in these seeds a KEYGEN from a memory seed replaces the drawn job this often, and its key is version 3 of its
+# region; the choice has a generator of its own, so the other jobs draw as they do in the seeds without KEYGEN
+KEYGEN_SEEDS = {24} | {seed for seed in FULL_SEEDS if seed % 2 == 0}
 KEYGEN_SHARE = 0.03
 KEYGEN_VERSION = 3
 
@@ -101,6 +103,7 @@ class Traffic:
                 self.wide[logn] = (ntt.public_key(f, g), signer)
         self.next_candidate = CANDIDATE_BASE
         self.choice = random.Random("random-keygen-%d" % seed)
+        self.keygen_share = KEYGEN_SHARE if seed in KEYGEN_SEEDS else 0.0
         self.block = [self.rng.getrandbits(64) for _ in range(TRNG_WORDS)]
         self.signs = 0
 
@@ -302,7 +305,7 @@ class Traffic:
             queue = self.rng.choice((0, 0, 1, 1, 2, 3))
             kind = self.rng.choice(kinds)
             region = self.rng.choice(REGIONS)
-            if self.choice.random() < KEYGEN_SHARE:
+            if self.choice.random() < self.keygen_share:
                 ident = self.keygen(queue, region)
             elif kind == "sign_det":
                 ident = self.sign(queue, region, OP_SIGN_DET)

@@ -1,4 +1,4 @@
-TOP_TESTS += random_s1 random_s2 random_s3
+TOP_TESTS += random_s1 random_s2 random_s3 random_s24
 
 # the seeds of make test-full, with cases of their own because they take minutes to generate; unit.mk,
 # included later, defines the build folder and binary
