@@ -1,23 +1,28 @@
 #!/usr/bin/env python3
-"""Phase counts and cycle sums of KEYGEN on an idle engine.
+"""Phase counts and cycle sums of KEYGEN on an idle engine (make perf-keygen).
 
 The candidate lists of the fixed seeds come from rfmodel and are cached in
 dv/tests/cases/keygen_candidates.txt (--candidates writes it). The phase
-counts of each logn are in dv/tests/cases/keygen_phase_counts.txt, filled
-from the logs of make perf-keygen. From the two this script writes the
-expected phase list of a run, checks the phase logs of a run against it and
-computes the mean cycles over the TRNG seeds.
+counts of each logn are in dv/tests/cases/keygen_phase_counts.txt, which
+--measure writes from the phase logs of whole-engine runs. --run posts one
+KEYGEN per run on the top-level testbench, gives rf_kgen_phases the list of
+phases that the model's candidates imply, and checks that the job's cycles
+equal their sum. --mean computes the mean over the TRNG seeds.
 """
 
 import argparse
 import concurrent.futures
 import hashlib
 import os
+import re
+import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+sys.path.insert(0, HERE)
 
 from rfmodel import keygen  # noqa: E402
 
@@ -26,9 +31,17 @@ CANDIDATES = os.path.join(CASES, "keygen_candidates.txt")
 COUNTS = os.path.join(CASES, "keygen_phase_counts.txt")
 
 DEGREES = (9, 10)
-SMALL_DEGREES = (2, 3)
 TRNG_SEEDS = 20
-MEMORY_SEEDS = 3
+
+# whole-engine runs per logn, as (seed kind, index). Besides seed 0, each logn runs
+# the first seeds found whose solves end at the gcd and, where the TRNG seeds
+# need it, at their reduction point, so that those solve counts are measured.
+RUNS = {
+    2: (("memory", 0), ("memory", 51), ("memory", 57)),
+    3: (("memory", 0), ("memory", 1), ("memory", 7)),
+    9: (("memory", 0), ("memory", 733), ("trng", 9)),
+    10: (("memory", 0), ("memory", 334), ("memory", 150)),
+}
 
 # requirement targets, mean cycles of a KEYGEN over the TRNG seeds
 TARGETS = {9: 4_000_000, 10: 10_000_000}
@@ -42,11 +55,6 @@ def trng_seed(index):
 
 def memory_seed(logn, index):
     return hashlib.shake_256(b"rf-keygen-memory-seed-%d-%d" % (logn, index)).digest(keygen.SEED_BYTES)
-
-
-def trng_words(seed):
-    # byte k of the seed is byte k mod 8 of word k / 8
-    return [int.from_bytes(seed[k:k + 8], "little") for k in range(0, len(seed), 8)]
 
 
 # candidate lists
@@ -115,8 +123,8 @@ def seed_sets():
     sets = []
     for logn in DEGREES:
         sets += [("trng", logn, index, trng_seed(index)) for index in range(TRNG_SEEDS)]
-    for logn in SMALL_DEGREES + DEGREES:
-        sets += [("memory", logn, index, memory_seed(logn, index)) for index in range(MEMORY_SEEDS)]
+    for logn, runs in RUNS.items():
+        sets += [(kind, logn, index, memory_seed(logn, index)) for kind, index in runs if kind == "memory"]
     return sets
 
 
@@ -193,17 +201,29 @@ def phase_cycles(logn, outcomes, counts, image=True):
     return total, sorted(missing)
 
 
-def write_expected(path, logn, outcomes, counts, image=True):
-    # the list the checker reads with +kgen_phases, one completed phase a line
+def segments(logn, outcomes, counts=None, image=True):
+    # the checker sees a phase end only where the phase value changes, so equal neighbours merge
+    merged = []
+    for phase, variant in phase_list(logn, outcomes):
+        if phase == "OUT_IMAGE" and not image:
+            continue
+        cycles = counts[(logn, phase, variant)] if counts is not None else 0
+        if merged and merged[-1][0] == phase:
+            merged[-1][1].append(variant)
+            merged[-1][2] += cycles
+        else:
+            merged.append([phase, [variant], cycles])
+    return merged
+
+
+def job_cycles(logn, outcomes, counts, image=True):
+    # the cycles field of the completion entry: the phases and the job's cycles outside them
     total, missing = phase_cycles(logn, outcomes, counts, image)
-    if missing:
-        raise ValueError("no measured count for %s" % ", ".join("%d %s %s" % key for key in missing))
-    with open(path, "w") as out:
-        for phase, variant in phase_list(logn, outcomes):
-            if phase == "OUT_IMAGE" and not image:
-                continue
-            out.write("%d %d %d\n" % (logn, PHASES.index(phase), counts[(logn, phase, variant)]))
-    return total
+    if (logn, "JOB", "-") not in counts:
+        missing.append((logn, "JOB", "-"))
+    else:
+        total += counts[(logn, "JOB", "-")]
+    return total, missing
 
 
 def mean_report(counts, candidates):
@@ -214,7 +234,7 @@ def mean_report(counts, candidates):
         missing = set()
         for index in range(TRNG_SEEDS):
             _, outcomes = candidates[("trng", logn, index)]
-            total, lack = phase_cycles(logn, outcomes, counts)
+            total, lack = job_cycles(logn, outcomes, counts)
             sums.append(total)
             missing.update(lack)
         if missing:
@@ -230,19 +250,198 @@ def mean_report(counts, candidates):
     return ok, lines
 
 
+# whole-engine runs
+
+PHASE_LINE = re.compile(r"^KGEN_PHASE (\d+) logn=(\d+) phase=KG_PH_(\w+) cycles=(\d+) end=(\d+)")
+CHECKED_LINE = re.compile(r"^KGEN_PHASES checked (\d+) of (\d+)")
+JOB_LINE = re.compile(r"^PERF KEYGEN (\d+) count=(\d+) sum=(\d+)")
+
+
+def run_name(logn, kind, index):
+    return "perf_keygen_%d_%s_%d" % (logn, kind, index)
+
+
+def write_case(directory, logn, kind, seed):
+    # the ordinary case format of the top-level testbench, one KEYGEN on an idle engine
+    import gen_cases
+    from rfmodel import consts
+    os.makedirs(directory, exist_ok=True)
+    image = consts.image(gen_cases.CFG)
+    with open(os.path.join(directory, "const.txt"), "w") as out:
+        for word in sorted(image):
+            out.write("%x %08x\n" % (word, image[word]))
+    case = gen_cases.Case("perf_keygen", 1)
+    if not hasattr(case, "keygen"):
+        raise RuntimeError("the case writer of the top-level tests has no KEYGEN job (gen_cases.Case.keygen)")
+    case.keygen(0, 0, 0, logn, seed=seed, from_trng=kind == "trng", export=True)
+    case.write(directory)
+
+
+def run_one(binary, directory, expected):
+    log_path = os.path.join(directory, "run.log")
+    args = [os.path.abspath(binary), "+test=perf_keygen", "+cases=" + os.path.abspath(directory)]
+    if expected:
+        args.append("+kgen_phases=" + os.path.abspath(expected))
+    with open(log_path, "w") as log:
+        result = subprocess.run(args, stdout=log, stderr=subprocess.STDOUT, cwd=directory)
+    with open(log_path, errors="replace") as log:
+        text = log.read().splitlines()
+    return result.returncode, text, log_path
+
+
+def parse_log(text):
+    phases = []
+    checked = None
+    job = None
+    for line in text:
+        found = PHASE_LINE.match(line)
+        if found:
+            phases.append((int(found.group(2)), found.group(3), int(found.group(4))))
+        found = CHECKED_LINE.match(line)
+        if found:
+            checked = (int(found.group(1)), int(found.group(2)))
+        found = JOB_LINE.match(line)
+        if found:
+            job = (int(found.group(1)), int(found.group(2)), int(found.group(3)))
+    passed = any(line.startswith("TEST PASSED") for line in text)
+    return passed, phases, checked, job
+
+
+def judge(name, logn, outcomes, counts, code, text, log_path):
+    # every fault of the run, none when it passed
+    passed, phases, checked, job = parse_log(text)
+    faults = []
+    if code != 0 or not passed:
+        faults.append("the simulation did not pass (exit %d)" % code)
+    expected = segments(logn, outcomes, counts)
+    if checked is None:
+        faults.append("no KGEN_PHASES line, so the phase checker did not report")
+    elif checked != (len(expected), len(expected)):
+        faults.append("the phase checker checked %d of %d phases, the model lists %d" % (
+            checked[0], checked[1], len(expected)))
+    seen = [(phase, cycles) for _, phase, cycles in phases]
+    if seen != [(phase, cycles) for phase, _, cycles in expected]:
+        faults.append("the logged phases differ from the model's list")
+    total, missing = job_cycles(logn, outcomes, counts)
+    if job is None:
+        faults.append("no PERF KEYGEN line with the job's cycles")
+    elif job[:2] != (logn, 1) or missing or job[2] != total:
+        faults.append("the job reported %d cycles, the phase counts of its candidates sum to %d" % (job[2], total))
+    return ["%s: %s (%s)" % (name, fault, log_path) for fault in faults], job
+
+
+def measure(name, logn, outcomes, code, text, log_path):
+    # counts of one run, keyed as in the table, and its faults
+    passed, phases, _, job = parse_log(text)
+    faults = []
+    found = {}
+    if code != 0 or not passed:
+        faults.append("the simulation did not pass (exit %d)" % code)
+    expected = segments(logn, outcomes)
+    if [phase for _, phase, _ in phases] != [phase for phase, _, _ in expected]:
+        faults.append("the logged phases are not the model's list: %s" % " ".join(p for _, p, _ in phases))
+    elif any(entry_logn != logn for entry_logn, _, _ in phases):
+        faults.append("a phase was logged with another logn")
+    else:
+        for (phase, variants, _), (_, _, cycles) in zip(expected, phases):
+            # a merged run of equal phases is split evenly, and must then be whole
+            if len(set(variants)) != 1 or cycles % len(variants):
+                faults.append("%s cycles of %d merged %s phases cannot be split" % (cycles, len(variants), phase))
+                continue
+            found.setdefault((logn, phase, variants[0]), set()).add(cycles // len(variants))
+        if job is None:
+            faults.append("no PERF KEYGEN line with the job's cycles")
+        else:
+            found[(logn, "JOB", "-")] = {job[2] - sum(cycles for _, _, cycles in phases)}
+    return found, ["%s: %s (%s)" % (name, fault, log_path) for fault in faults]
+
+
+def write_counts(path, counts):
+    with open(path, "w") as out:
+        out.write("# generated by dv/top/keygen_phases.py --measure from the phase logs of make perf-keygen-measure\n")
+        out.write("# logn phase variant cycles, on an idle engine with the memory model at a fixed latency\n")
+        for logn, phase, variant in sorted(counts, key=lambda key: (key[0], PHASES.index(key[1])
+                                                                     if key[1] in PHASES else 99, key[2])):
+            out.write("%d %s %s %d\n" % (logn, phase, variant, counts[(logn, phase, variant)]))
+
+
+def run_all(binary, out_dir, degrees, jobs, measuring):
+    candidates = read_candidates()
+    if not measuring and not os.path.exists(COUNTS):
+        print("FAIL no phase counts at %s, so no run can be checked" % COUNTS)
+        return False
+    counts = {} if measuring else read_counts()
+    plan = []
+    for logn in degrees:
+        for kind, index in RUNS[logn]:
+            name = run_name(logn, kind, index)
+            directory = os.path.join(out_dir, name)
+            _, outcomes = candidates[(kind, logn, index)]
+            write_case(directory, logn, kind, candidates[(kind, logn, index)][0])
+            expected = None
+            if not measuring:
+                expected = os.path.join(directory, "phases.txt")
+                with open(expected, "w") as out:
+                    for phase, _, cycles in segments(logn, outcomes, counts):
+                        out.write("%d %d %d\n" % (logn, PHASES.index(phase), cycles))
+            plan.append((name, logn, outcomes, directory, expected))
+    faults = []
+    measured = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [(entry, pool.submit(run_one, binary, entry[3], entry[4])) for entry in plan]
+        for (name, logn, outcomes, _, _), future in futures:
+            code, text, log_path = future.result()
+            if measuring:
+                found, lack = measure(name, logn, outcomes, code, text, log_path)
+                for key, values in found.items():
+                    measured.setdefault(key, set()).update(values)
+                faults += lack
+                print("%s: measured %s" % (name, "with faults" if lack else "%d phases" % len(found)))
+            else:
+                lack, job = judge(name, logn, outcomes, counts, code, text, log_path)
+                faults += lack
+                print("%s: %s, %s cycles over %d candidates" % (name, "FAIL" if lack else "pass",
+                                                               job[2] if job else "no", len(outcomes)))
+    if measuring:
+        for key, values in sorted(measured.items()):
+            if len(values) != 1:
+                faults.append("logn %d %s %s took %s cycles in different runs" % (key + (sorted(values),)))
+        if not faults:
+            table = read_counts() if os.path.exists(COUNTS) else {}
+            table.update({key: values.pop() for key, values in measured.items()})
+            write_counts(COUNTS, table)
+    for fault in faults:
+        print("FAIL " + fault)
+    return not faults
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--candidates", action="store_true", help="write the candidate lists from the model")
+    parser.add_argument("--run", action="store_true", help="run the whole-engine KEYGENs and check every phase")
+    parser.add_argument("--measure", action="store_true", help="run them unchecked and write the phase counts")
+    parser.add_argument("--mean", action="store_true", help="mean cycles over the TRNG seeds against the targets")
+    parser.add_argument("--binary")
+    parser.add_argument("--out", default="perf_keygen")
+    parser.add_argument("--degrees", type=int, nargs="+", default=sorted(RUNS))
     parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--mean", action="store_true")
     args = parser.parse_args()
+    ok = True
     if args.candidates:
         write_candidates(CANDIDATES, args.jobs)
+    if args.run or args.measure:
+        if not args.binary or not os.path.exists(args.binary):
+            print("FAIL no testbench binary at %s" % args.binary)
+            return 1
+        ok = run_all(args.binary, args.out, args.degrees, args.jobs, args.measure) and ok
     if args.mean:
-        ok, lines = mean_report(read_counts(), read_candidates())
+        if not os.path.exists(COUNTS):
+            print("FAIL no phase counts at %s, so no mean" % COUNTS)
+            return 1
+        mean_ok, lines = mean_report(read_counts(), read_candidates())
         print("\n".join(lines))
-        return 0 if ok else 1
-    return 0
+        ok = ok and mean_ok
+    return 0 if ok else 1
 
 
 if __name__ == "__main__":
