@@ -92,7 +92,7 @@ module rf_kgen_phases #(
       && cycles_q == expected_cycles[segment_q])
   else
     $error(
-        "KGEN_PHASE_MISMATCH segment %0d: logn %0d %s took %0d cycles, expected logn %0d phase %0d for %0d",
+        "KGEN_PHASE_MISMATCH %0d: logn %0d %s took %0d cycles, listed logn %0d phase %0d %0d",
         segment_q,
         logn_q,
         phase_q.name(),
