@@ -14,6 +14,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
+import random
 import re
 import subprocess
 import sys
@@ -40,7 +41,7 @@ RUNS = {
     2: (("memory", 0), ("memory", 51), ("memory", 57)),
     3: (("memory", 0), ("memory", 1), ("memory", 7)),
     9: (("memory", 0), ("memory", 733), ("trng", 9)),
-    10: (("memory", 0), ("memory", 334), ("memory", 150)),
+    10: (("memory", 0), ("memory", 334), ("memory", 150), ("trng", 14)),
 }
 
 # requirement targets, mean cycles of a KEYGEN over the TRNG seeds
@@ -172,9 +173,9 @@ def read_counts(path=COUNTS):
     return counts
 
 
-def phase_list(logn, outcomes):
+def phase_list(logn, outcomes, seed_kind):
     # the phases of one KEYGEN, each with its variant
-    phases = [("SEED", "-")]
+    phases = [("SEED", seed_kind)]
     for outcome in outcomes:
         stage, _, detail = outcome.partition("-")
         phases.append(("SAMPLE", "-"))
@@ -187,10 +188,10 @@ def phase_list(logn, outcomes):
     return phases
 
 
-def phase_cycles(logn, outcomes, counts, image=True):
+def phase_cycles(logn, outcomes, seed_kind, counts, image=True):
     total = 0
     missing = set()
-    for phase, variant in phase_list(logn, outcomes):
+    for phase, variant in phase_list(logn, outcomes, seed_kind):
         if phase == "OUT_IMAGE" and not image:
             continue
         key = (logn, phase, variant)
@@ -201,10 +202,10 @@ def phase_cycles(logn, outcomes, counts, image=True):
     return total, sorted(missing)
 
 
-def segments(logn, outcomes, counts=None, image=True):
+def segments(logn, outcomes, seed_kind, counts=None, image=True):
     # the checker sees a phase end only where the phase value changes, so equal neighbours merge
     merged = []
-    for phase, variant in phase_list(logn, outcomes):
+    for phase, variant in phase_list(logn, outcomes, seed_kind):
         if phase == "OUT_IMAGE" and not image:
             continue
         cycles = counts[(logn, phase, variant)] if counts is not None else 0
@@ -216,9 +217,9 @@ def segments(logn, outcomes, counts=None, image=True):
     return merged
 
 
-def job_cycles(logn, outcomes, counts, image=True):
+def job_cycles(logn, outcomes, seed_kind, counts, image=True):
     # the cycles field of the completion entry: the phases and the job's cycles outside them
-    total, missing = phase_cycles(logn, outcomes, counts, image)
+    total, missing = phase_cycles(logn, outcomes, seed_kind, counts, image)
     if (logn, "JOB", "-") not in counts:
         missing.append((logn, "JOB", "-"))
     else:
@@ -234,7 +235,7 @@ def mean_report(counts, candidates):
         missing = set()
         for index in range(TRNG_SEEDS):
             _, outcomes = candidates[("trng", logn, index)]
-            total, lack = job_cycles(logn, outcomes, counts)
+            total, lack = job_cycles(logn, outcomes, "trng", counts)
             sums.append(total)
             missing.update(lack)
         if missing:
@@ -261,19 +262,42 @@ def run_name(logn, kind, index):
     return "perf_keygen_%d_%s_%d" % (logn, kind, index)
 
 
+class TrngWords(random.Random):
+    # hands the fixed seed words to the case writer where it draws the TRNG words of a KEYGEN
+    def __init__(self, name, words):
+        random.Random.__init__(self, name)
+        self.words = list(words)
+
+    def getrandbits(self, bits):
+        if bits == 64 and self.words:
+            return self.words.pop(0)
+        return random.Random.getrandbits(self, bits)
+
+
 def write_case(directory, logn, kind, seed):
     # the ordinary case format of the top-level testbench, one KEYGEN on an idle engine
     import gen_cases
     from rfmodel import consts
     os.makedirs(directory, exist_ok=True)
     image = consts.image(gen_cases.CFG)
+    keygen_page = consts.keygen_image(consts.keygen_tables(gen_cases.CFG["max_logn"]), gen_cases.CFG)
     with open(os.path.join(directory, "const.txt"), "w") as out:
         for word in sorted(image):
             out.write("%x %08x\n" % (word, image[word]))
+        # page 1 as word page * 8192 + index, as in the image of the constant store test
+        for word in sorted(keygen_page):
+            out.write("%x %08x\n" % (consts.CW_KG_PAGE * consts.CONST_PAGE_WORDS + word, keygen_page[word]))
     case = gen_cases.Case("perf_keygen", 1)
     if not hasattr(case, "keygen"):
         raise RuntimeError("the case writer of the top-level tests has no KEYGEN job (gen_cases.Case.keygen)")
-    case.keygen(0, 0, 0, logn, seed=seed, from_trng=kind == "trng", export=True)
+    if kind == "trng":
+        words = [int.from_bytes(seed[k:k + 8], "little") for k in range(0, len(seed), 8)]
+        case.rng = TrngWords("perf_keygen", words)
+        case.keygen(0, 0, 0, logn, trng=True, export=True)
+        if case.rng.words:
+            raise RuntimeError("the case writer took %d of the 6 seed words" % (6 - len(case.rng.words)))
+    else:
+        case.keygen(0, 0, 0, logn, seed=seed, trng=False, export=True)
     case.write(directory)
 
 
@@ -307,13 +331,13 @@ def parse_log(text):
     return passed, phases, checked, job
 
 
-def judge(name, logn, outcomes, counts, code, text, log_path):
+def judge(name, logn, kind, outcomes, counts, code, text, log_path):
     # every fault of the run, none when it passed
     passed, phases, checked, job = parse_log(text)
     faults = []
     if code != 0 or not passed:
         faults.append("the simulation did not pass (exit %d)" % code)
-    expected = segments(logn, outcomes, counts)
+    expected = segments(logn, outcomes, kind, counts)
     if checked is None:
         faults.append("no KGEN_PHASES line, so the phase checker did not report")
     elif checked != (len(expected), len(expected)):
@@ -322,7 +346,7 @@ def judge(name, logn, outcomes, counts, code, text, log_path):
     seen = [(phase, cycles) for _, phase, cycles in phases]
     if seen != [(phase, cycles) for phase, _, cycles in expected]:
         faults.append("the logged phases differ from the model's list")
-    total, missing = job_cycles(logn, outcomes, counts)
+    total, missing = job_cycles(logn, outcomes, kind, counts)
     if job is None:
         faults.append("no PERF KEYGEN line with the job's cycles")
     elif job[:2] != (logn, 1) or missing or job[2] != total:
@@ -330,14 +354,14 @@ def judge(name, logn, outcomes, counts, code, text, log_path):
     return ["%s: %s (%s)" % (name, fault, log_path) for fault in faults], job
 
 
-def measure(name, logn, outcomes, code, text, log_path):
+def measure(name, logn, kind, outcomes, code, text, log_path):
     # counts of one run, keyed as in the table, and its faults
     passed, phases, _, job = parse_log(text)
     faults = []
     found = {}
     if code != 0 or not passed:
         faults.append("the simulation did not pass (exit %d)" % code)
-    expected = segments(logn, outcomes)
+    expected = segments(logn, outcomes, kind)
     if [phase for _, phase, _ in phases] != [phase for phase, _, _ in expected]:
         faults.append("the logged phases are not the model's list: %s" % " ".join(p for _, p, _ in phases))
     elif any(entry_logn != logn for entry_logn, _, _ in phases):
@@ -382,23 +406,23 @@ def run_all(binary, out_dir, degrees, jobs, measuring):
             if not measuring:
                 expected = os.path.join(directory, "phases.txt")
                 with open(expected, "w") as out:
-                    for phase, _, cycles in segments(logn, outcomes, counts):
+                    for phase, _, cycles in segments(logn, outcomes, kind, counts):
                         out.write("%d %d %d\n" % (logn, PHASES.index(phase), cycles))
-            plan.append((name, logn, outcomes, directory, expected))
+            plan.append((name, logn, kind, outcomes, directory, expected))
     faults = []
     measured = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [(entry, pool.submit(run_one, binary, entry[3], entry[4])) for entry in plan]
-        for (name, logn, outcomes, _, _), future in futures:
+        futures = [(entry, pool.submit(run_one, binary, entry[4], entry[5])) for entry in plan]
+        for (name, logn, kind, outcomes, _, _), future in futures:
             code, text, log_path = future.result()
             if measuring:
-                found, lack = measure(name, logn, outcomes, code, text, log_path)
+                found, lack = measure(name, logn, kind, outcomes, code, text, log_path)
                 for key, values in found.items():
                     measured.setdefault(key, set()).update(values)
                 faults += lack
                 print("%s: measured %s" % (name, "with faults" if lack else "%d phases" % len(found)))
             else:
-                lack, job = judge(name, logn, outcomes, counts, code, text, log_path)
+                lack, job = judge(name, logn, kind, outcomes, counts, code, text, log_path)
                 faults += lack
                 print("%s: %s, %s cycles over %d candidates" % (name, "FAIL" if lack else "pass",
                                                                job[2] if job else "no", len(outcomes)))
