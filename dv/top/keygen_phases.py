@@ -159,7 +159,8 @@ def read_candidates(path=CANDIDATES):
 # phase counts
 
 def read_counts(path=COUNTS):
-    # logn phase variant cycles; the variant of a phase that has one count is "-"
+    # logn phase variant cycles; the variant of a phase that has one count is "-", and cycles
+    # written low-high are a count that differed between runs, held as the pair
     counts = {}
     with open(path) as source:
         for line in source:
@@ -169,7 +170,8 @@ def read_counts(path=COUNTS):
             if len(words) != 4:
                 raise ValueError("%s: unparsed line %r" % (path, line))
             logn, phase, variant, cycles = words
-            counts[(int(logn), phase, variant)] = int(cycles)
+            low, _, high = cycles.partition("-")
+            counts[(int(logn), phase, variant)] = (int(low), int(high or low))
     return counts
 
 
@@ -189,7 +191,8 @@ def phase_list(logn, outcomes, seed_kind):
 
 
 def phase_cycles(logn, outcomes, seed_kind, counts, image=True):
-    total = 0
+    # the least and the greatest sum
+    total = [0, 0]
     missing = set()
     for phase, variant in phase_list(logn, outcomes, seed_kind):
         if phase == "OUT_IMAGE" and not image:
@@ -198,7 +201,7 @@ def phase_cycles(logn, outcomes, seed_kind, counts, image=True):
         if key not in counts:
             missing.add(key)
             continue
-        total += counts[key]
+        total = [total[0] + counts[key][0], total[1] + counts[key][1]]
     return total, sorted(missing)
 
 
@@ -208,7 +211,13 @@ def segments(logn, outcomes, seed_kind, counts=None, image=True):
     for phase, variant in phase_list(logn, outcomes, seed_kind):
         if phase == "OUT_IMAGE" and not image:
             continue
-        cycles = counts[(logn, phase, variant)] if counts is not None else 0
+        cycles = 0
+        if counts is not None:
+            low, high = counts[(logn, phase, variant)]
+            if low != high:
+                raise ValueError("logn %d %s %s has no fixed count (%d to %d cycles)" % (
+                    logn, phase, variant, low, high))
+            cycles = low
         if merged and merged[-1][0] == phase:
             merged[-1][1].append(variant)
             merged[-1][2] += cycles
@@ -223,7 +232,7 @@ def job_cycles(logn, outcomes, seed_kind, counts, image=True):
     if (logn, "JOB", "-") not in counts:
         missing.append((logn, "JOB", "-"))
     else:
-        total += counts[(logn, "JOB", "-")]
+        total = [total[0] + counts[(logn, "JOB", "-")][0], total[1] + counts[(logn, "JOB", "-")][1]]
     return total, missing
 
 
@@ -243,11 +252,14 @@ def mean_report(counts, candidates):
             lines.append("logn %d: no mean, no measured count for %s" % (
                 logn, ", ".join("%s %s" % key[1:] for key in sorted(missing))))
             continue
-        mean = sum(sums) / len(sums)
-        verdict = "meets" if mean <= TARGETS[logn] else "MISSES"
-        ok = ok and mean <= TARGETS[logn]
-        lines.append("logn %d: mean %.0f cycles over %d TRNG seeds (min %d, max %d), %s the target of %d" % (
-            logn, mean, len(sums), min(sums), max(sums), verdict, TARGETS[logn]))
+        low = sum(total[0] for total in sums) / len(sums)
+        high = sum(total[1] for total in sums) / len(sums)
+        verdict = "meets" if high <= TARGETS[logn] else "MISSES"
+        ok = ok and high <= TARGETS[logn]
+        mean = "%.0f" % high if low == high else "%.0f to %.0f (counts that differed between runs)" % (low, high)
+        lines.append("logn %d: mean %s cycles over %d TRNG seeds (seeds from %d to %d), %s the target of %d" % (
+            logn, mean, len(sums), min(total[0] for total in sums), max(total[1] for total in sums), verdict,
+            TARGETS[logn]))
     return ok, lines
 
 
@@ -349,8 +361,9 @@ def judge(name, logn, kind, outcomes, counts, code, text, log_path):
     total, missing = job_cycles(logn, outcomes, kind, counts)
     if job is None:
         faults.append("no PERF KEYGEN line with the job's cycles")
-    elif job[:2] != (logn, 1) or missing or job[2] != total:
-        faults.append("the job reported %d cycles, the phase counts of its candidates sum to %d" % (job[2], total))
+    elif job[:2] != (logn, 1) or missing or total[0] != total[1] or job[2] != total[0]:
+        faults.append("the job reported %d cycles, the phase counts of its candidates sum to %s" % (
+            job[2], "%d" % total[0] if total[0] == total[1] else "%d to %d" % tuple(total)))
     return ["%s: %s (%s)" % (name, fault, log_path) for fault in faults], job
 
 
@@ -386,7 +399,9 @@ def write_counts(path, counts):
         out.write("# logn phase variant cycles, on an idle engine with the memory model at a fixed latency\n")
         for logn, phase, variant in sorted(counts, key=lambda key: (key[0], PHASES.index(key[1])
                                                                      if key[1] in PHASES else 99, key[2])):
-            out.write("%d %s %s %d\n" % (logn, phase, variant, counts[(logn, phase, variant)]))
+            low, high = counts[(logn, phase, variant)]
+            cycles = "%d" % low if low == high else "%d-%d" % (low, high)
+            out.write("%d %s %s %s\n" % (logn, phase, variant, cycles))
 
 
 def run_all(binary, out_dir, degrees, jobs, measuring):
@@ -396,6 +411,7 @@ def run_all(binary, out_dir, degrees, jobs, measuring):
         return False
     counts = {} if measuring else read_counts()
     plan = []
+    faults = []
     for logn in degrees:
         for kind, index in RUNS[logn]:
             name = run_name(logn, kind, index)
@@ -404,12 +420,16 @@ def run_all(binary, out_dir, degrees, jobs, measuring):
             write_case(directory, logn, kind, candidates[(kind, logn, index)][0])
             expected = None
             if not measuring:
+                try:
+                    listed = segments(logn, outcomes, kind, counts)
+                except (KeyError, ValueError) as error:
+                    faults.append("%s: not run, %s" % (name, error))
+                    continue
                 expected = os.path.join(directory, "phases.txt")
                 with open(expected, "w") as out:
-                    for phase, _, cycles in segments(logn, outcomes, kind, counts):
+                    for phase, _, cycles in listed:
                         out.write("%d %d %d\n" % (logn, PHASES.index(phase), cycles))
             plan.append((name, logn, kind, outcomes, directory, expected))
-    faults = []
     measured = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [(entry, pool.submit(run_one, binary, entry[4], entry[5])) for entry in plan]
@@ -427,13 +447,13 @@ def run_all(binary, out_dir, degrees, jobs, measuring):
                 print("%s: %s, %s cycles over %d candidates" % (name, "FAIL" if lack else "pass",
                                                                job[2] if job else "no", len(outcomes)))
     if measuring:
+        # a count that differs between runs is kept as its range, and fails the measure
         for key, values in sorted(measured.items()):
             if len(values) != 1:
                 faults.append("logn %d %s %s took %s cycles in different runs" % (key + (sorted(values),)))
-        if not faults:
-            table = read_counts() if os.path.exists(COUNTS) else {}
-            table.update({key: values.pop() for key, values in measured.items()})
-            write_counts(COUNTS, table)
+        table = read_counts() if os.path.exists(COUNTS) else {}
+        table.update({key: (min(values), max(values)) for key, values in measured.items()})
+        write_counts(COUNTS, table)
     for fault in faults:
         print("FAIL " + fault)
     return not faults
