@@ -1284,6 +1284,87 @@ targets. A ``ZEROIZE`` of other regions runs at once.
      - The order of the writes is free and the overlapping bytes are
        undefined.
 
+Phase counts
+~~~~~~~~~~~~
+
+On an idle engine, with the memory answering at a fixed latency, every phase
+of a ``KEYGEN`` takes a fixed number of cycles. The phases are the values of
+``rf_kgen_phase_e`` on the ``phase`` output of ``rf_kgen``. A candidate takes
+one SAMPLE phase, which covers its 2,048 words and the range, parity and norm
+checks. A candidate that passes them takes one CHECK phase for the
+Gram-Schmidt and invertibility checks, whose count does not depend on the
+result, and a candidate that passes those takes one SOLVE phase. A solve that
+rejects the candidate ends at the step that rejects it, so its count depends
+on that step.
+
+The ``cycles`` field of the completion entry is the sum of the counts of the
+phases that the job ran, plus the cycles outside the phases. The cycles of a
+``KEYGEN`` therefore follow from the model's list of its candidates with
+their reasons. The counts below were measured by ``make
+perf-keygen-measure`` with the memory always ready at a read latency of 2
+cycles, on the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Phase
+     - logn 2
+     - logn 3
+     - logn 9
+   * - SEED, seed from memory
+     - 51
+     - 51
+     - 51
+   * - SEED, seed from the TRNG
+     - not measured
+     - not measured
+     - 49
+   * - SAMPLE, per candidate
+     - 4,500
+     - 4,500
+     - 4,500
+   * - CHECK
+     - 319
+     - 457
+     - 12,766
+   * - SOLVE, whole solve
+     - 8,530 or 8,531
+     - 17,856 or 17,857
+     - 2,079,417 or 2,079,418
+   * - SOLVE, rejected at the gcd
+     - 1,968
+     - 3,733
+     - 291,420
+   * - SOLVE, rejected by the reduction at depth 7, step 15
+     - not measured
+     - not measured
+     - 849,615
+   * - EXPAND
+     - 2,249
+     - 3,600
+     - 212,576
+   * - OUT_H
+     - 70
+     - 95
+     - 2,567
+   * - OUT_IMAGE
+     - 26
+     - 48
+     - 2,820
+   * - FINISH
+     - 8
+     - 8
+     - 8
+   * - Cycles outside the phases
+     - 2,077
+     - 2,077
+     - 2,077
+
+A whole solve measured two counts one cycle apart in different runs, so the
+rule of a fixed count does not yet hold for it. A solve whose final F or G
+coefficient fails the range check took the count of a whole solve at logn 2.
+
 Constant store
 --------------
 
