@@ -1292,8 +1292,9 @@ of a ``KEYGEN`` takes a fixed number of cycles. The phases are the values of
 ``rf_kgen_phase_e`` on the ``phase`` output of ``rf_kgen``. A candidate takes
 one SAMPLE phase, which covers its 2,048 words and the range, parity and norm
 checks. A candidate that passes them takes one CHECK phase for the
-Gram-Schmidt and invertibility checks, whose count does not depend on the
-result, and a candidate that passes those takes one SOLVE phase. A solve that
+Gram-Schmidt and invertibility checks, and a candidate that passes those
+takes one SOLVE phase. CHECK measured the same count for a candidate that
+passed and for one that the Gram-Schmidt check rejected. A solve that
 rejects the candidate ends at the step that rejects it, so its count depends
 on that step.
 
@@ -1306,13 +1307,15 @@ cycles, on the default build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 36 16 16 16 16
 
    * - Phase
      - logn 2
      - logn 3
      - logn 9
+     - logn 10
    * - SEED, seed from memory
+     - 51
      - 51
      - 51
      - 51
@@ -1320,7 +1323,9 @@ cycles, on the default build.
      - not measured
      - not measured
      - 49
+     - not measured
    * - SAMPLE, per candidate
+     - 4,500
      - 4,500
      - 4,500
      - 4,500
@@ -1328,31 +1333,39 @@ cycles, on the default build.
      - 319
      - 457
      - 12,766
+     - 25,654
    * - SOLVE, whole solve
      - 8,530 or 8,531
      - 17,856 or 17,857
      - 2,079,417 or 2,079,418
+     - 6,478,313
    * - SOLVE, rejected at the gcd
      - 1,968
      - 3,733
      - 291,420
+     - not measured
    * - SOLVE, rejected by the reduction at depth 7, step 15
      - not measured
      - not measured
      - 849,615
+     - not measured
    * - EXPAND
      - 2,249
      - 3,600
      - 212,576
+     - 444,700
    * - OUT_H
      - 70
      - 95
      - 2,567
+     - 5,277
    * - OUT_IMAGE
      - 26
      - 48
      - 2,820
+     - 5,636
    * - FINISH
+     - 8
      - 8
      - 8
      - 8
@@ -1360,10 +1373,12 @@ cycles, on the default build.
      - 2,077
      - 2,077
      - 2,077
+     - 2,077
 
-A whole solve measured two counts one cycle apart in different runs, so the
-rule of a fixed count does not yet hold for it. A solve whose final F or G
-coefficient fails the range check took the count of a whole solve at logn 2.
+A whole solve measured two counts one cycle apart in different runs at logn
+2, 3 and 9, so the rule of a fixed count does not yet hold for it. One run was
+measured at logn 10. A solve whose final F or G coefficient fails the range
+check took the count of a whole solve at logn 2.
 
 Constant store
 --------------
