@@ -213,6 +213,8 @@ def segments(logn, outcomes, seed_kind, counts=None, image=True):
             continue
         cycles = 0
         if counts is not None:
+            if (logn, phase, variant) not in counts:
+                raise ValueError("logn %d %s %s has no measured count" % (logn, phase, variant))
             low, high = counts[(logn, phase, variant)]
             if low != high:
                 raise ValueError("logn %d %s %s has no fixed count (%d to %d cycles)" % (
@@ -433,7 +435,7 @@ def run_all(binary, out_dir, degrees, jobs, measuring, logs_only=False):
             if not measuring:
                 try:
                     listed = segments(logn, outcomes, kind, counts)
-                except (KeyError, ValueError) as error:
+                except ValueError as error:
                     faults.append("%s: not run, %s" % (name, error))
                     continue
                 expected = os.path.join(directory, "phases.txt")
