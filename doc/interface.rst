@@ -1338,12 +1338,12 @@ cycles, on the default build.
      - 8,530 or 8,531
      - 17,856 or 17,857
      - 2,079,417 or 2,079,418
-     - 6,478,313
+     - 6,478,313 or 6,478,314
    * - SOLVE, rejected at the gcd
      - 1,968
      - 3,733
      - 291,420
-     - not measured
+     - 832,005
    * - SOLVE, rejected by the reduction at depth 7, step 15
      - not measured
      - not measured
@@ -1375,9 +1375,8 @@ cycles, on the default build.
      - 2,077
      - 2,077
 
-A whole solve measured two counts one cycle apart in different runs at logn
-2, 3 and 9, so the rule of a fixed count does not yet hold for it. One run was
-measured at logn 10. A solve whose final F or G coefficient fails the range
+A whole solve measured two counts one cycle apart in different runs at every
+logn, so the rule of a fixed count does not yet hold for it. A solve whose final F or G coefficient fails the range
 check took the count of a whole solve at logn 2.
 
 Constant store
