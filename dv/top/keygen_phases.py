@@ -1,0 +1,507 @@
+#!/usr/bin/env python3
+"""Phase counts and cycle sums of KEYGEN on an idle engine (make perf-keygen).
+
+The candidate lists of the fixed seeds come from rfmodel and are cached in
+dv/tests/cases/keygen_candidates.txt (--candidates writes it). The phase
+counts of each logn are in dv/tests/cases/keygen_phase_counts.txt, which
+--measure writes from the phase logs of whole-engine runs. --run posts one
+KEYGEN per run on the top-level testbench, gives rf_kgen_phases the list of
+phases that the model's candidates imply, and checks that the job's cycles
+equal their sum. --mean computes the mean over the TRNG seeds.
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import random
+import re
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+sys.path.insert(0, HERE)
+
+from rfmodel import keygen  # noqa: E402
+
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+CANDIDATES = os.path.join(CASES, "keygen_candidates.txt")
+COUNTS = os.path.join(CASES, "keygen_phase_counts.txt")
+
+DEGREES = (9, 10)
+TRNG_SEEDS = 20
+
+# whole-engine runs per logn, as (seed kind, index). Besides seed 0, each logn runs
+# the first seeds found whose solves end at the gcd and, where the TRNG seeds
+# need it, at their reduction point, so that those solve counts are measured.
+RUNS = {
+    2: (("memory", 0), ("memory", 51), ("memory", 57)),
+    3: (("memory", 0), ("memory", 1), ("memory", 7)),
+    9: (("memory", 0), ("memory", 733), ("trng", 9)),
+    10: (("memory", 0), ("memory", 334), ("memory", 150), ("trng", 14)),
+}
+
+# requirement targets, mean cycles of a KEYGEN over the TRNG seeds
+TARGETS = {9: 4_000_000, 10: 10_000_000}
+
+PHASES = ("IDLE", "SEED", "SAMPLE", "CHECK", "SOLVE", "EXPAND", "OUT_H", "OUT_IMAGE", "FINISH")
+
+
+def trng_seed(index):
+    return hashlib.shake_256(b"rf-keygen-trng-seed-%d" % index).digest(keygen.SEED_BYTES)
+
+
+def memory_seed(logn, index):
+    return hashlib.shake_256(b"rf-keygen-memory-seed-%d-%d" % (logn, index)).digest(keygen.SEED_BYTES)
+
+
+# candidate lists
+
+class PointTrace(keygen.Trace):
+    # keeps, for every solve, the last fit check and the reduction steps done per depth
+    def __init__(self):
+        keygen.Trace.__init__(self)
+        self.solves = []
+
+    def seen(self, name, depth, values, bound):
+        if name == "fg" and depth == 1:
+            self.solves.append({"last": None, "steps": {}})
+        solve = self.solves[-1]
+        solve["last"] = (name, depth)
+        if name == "FG step":
+            solve["steps"][depth] = solve["steps"].get(depth, 0) + 1
+        keygen.Trace.seen(self, name, depth, values, bound)
+
+
+def solve_point(candidate, solve, logn):
+    # where the solve of a candidate stops, as a phase variant
+    reason = candidate.reason
+    if reason == "accepted":
+        return "key"
+    if reason == "gcd":
+        return "gcd"
+    if reason == "FG range":
+        return "range"
+    name, depth = solve["last"]
+    done = solve["steps"].get(depth, 0)
+    if reason == "reduction":
+        return "reduction-%d-%d" % (depth, done)
+    if reason == "size" and name == "fg":
+        return "descent-%d" % depth
+    if reason == "size" and name == "FG" and depth == logn:
+        return "top"
+    if reason == "size" and name == "FG large":
+        return "lift-%d" % depth
+    if reason == "size" and name == "k":
+        return "factor-%d-%d" % (depth, done)
+    if reason == "size" and name == "FG step":
+        return "step-%d-%d" % (depth, done - 1)
+    raise ValueError("no solve point for %s after %s" % (reason, solve["last"]))
+
+
+def candidate_list(logn, seed):
+    trace = PointTrace()
+    result = keygen.generate(logn, seed, trace=trace)
+    solves = iter(trace.solves)
+    out = []
+    for candidate in result.candidates:
+        reason = candidate.reason
+        if reason in ("range", "parity", "norm"):
+            out.append("sample-" + reason)
+        elif reason in ("gram-schmidt", "invertible"):
+            out.append("check-" + reason)
+        else:
+            out.append("solve-" + solve_point(candidate, next(solves), logn))
+    if result.status != "OK":
+        raise RuntimeError("model KEYGEN at logn %d ends %s" % (logn, result.status))
+    return out
+
+
+def seed_sets():
+    sets = []
+    for logn in DEGREES:
+        sets += [("trng", logn, index, trng_seed(index)) for index in range(TRNG_SEEDS)]
+    for logn, runs in RUNS.items():
+        sets += [(kind, logn, index, memory_seed(logn, index)) for kind, index in runs if kind == "memory"]
+    return sets
+
+
+def _one(entry):
+    kind, logn, index, seed = entry
+    return kind, logn, index, seed, candidate_list(logn, seed)
+
+
+def write_candidates(path, jobs):
+    entries = seed_sets()
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(_one, entries))
+    with open(path, "w") as out:
+        out.write("# generated by dv/top/keygen_phases.py --candidates from rfmodel.keygen.generate\n")
+        out.write("# kind logn index seed candidates, one outcome a candidate in stream order\n")
+        for kind, logn, index, seed, outcomes in results:
+            out.write("%s %d %d %s %s\n" % (kind, logn, index, seed.hex(), ",".join(outcomes)))
+
+
+def read_candidates(path=CANDIDATES):
+    table = {}
+    with open(path) as source:
+        for line in source:
+            if line.startswith("#") or not line.strip():
+                continue
+            kind, logn, index, seed, outcomes = line.split()
+            table[(kind, int(logn), int(index))] = (bytes.fromhex(seed), outcomes.split(","))
+    return table
+
+
+# phase counts
+
+def read_counts(path=COUNTS):
+    # logn phase variant cycles; the variant of a phase that has one count is "-", and cycles
+    # written low-high are a count that differed between runs, held as the pair
+    counts = {}
+    with open(path) as source:
+        for line in source:
+            if line.startswith("#") or not line.strip():
+                continue
+            words = line.split()
+            if len(words) != 4:
+                raise ValueError("%s: unparsed line %r" % (path, line))
+            logn, phase, variant, cycles = words
+            low, _, high = cycles.partition("-")
+            counts[(int(logn), phase, variant)] = (int(low), int(high or low))
+    return counts
+
+
+def phase_list(logn, outcomes, seed_kind):
+    # the phases of one KEYGEN, each with its variant
+    phases = [("SEED", seed_kind)]
+    for outcome in outcomes:
+        stage, _, detail = outcome.partition("-")
+        phases.append(("SAMPLE", "-"))
+        if stage == "sample":
+            continue
+        phases.append(("CHECK", "pass" if stage == "solve" else detail))
+        if stage == "solve":
+            phases.append(("SOLVE", detail))
+    phases += [("EXPAND", "-"), ("OUT_H", "-"), ("OUT_IMAGE", "-"), ("FINISH", "-")]
+    return phases
+
+
+def phase_cycles(logn, outcomes, seed_kind, counts, image=True):
+    # the least and the greatest sum
+    total = [0, 0]
+    missing = set()
+    for phase, variant in phase_list(logn, outcomes, seed_kind):
+        if phase == "OUT_IMAGE" and not image:
+            continue
+        key = (logn, phase, variant)
+        if key not in counts:
+            missing.add(key)
+            continue
+        total = [total[0] + counts[key][0], total[1] + counts[key][1]]
+    return total, sorted(missing)
+
+
+def segments(logn, outcomes, seed_kind, counts=None, image=True):
+    # the checker sees a phase end only where the phase value changes, so equal neighbours merge
+    merged = []
+    for phase, variant in phase_list(logn, outcomes, seed_kind):
+        if phase == "OUT_IMAGE" and not image:
+            continue
+        cycles = 0
+        if counts is not None:
+            if (logn, phase, variant) not in counts:
+                raise ValueError("logn %d %s %s has no measured count" % (logn, phase, variant))
+            low, high = counts[(logn, phase, variant)]
+            if low != high:
+                raise ValueError("logn %d %s %s has no fixed count (%d to %d cycles)" % (
+                    logn, phase, variant, low, high))
+            cycles = low
+        if merged and merged[-1][0] == phase:
+            merged[-1][1].append(variant)
+            merged[-1][2] += cycles
+        else:
+            merged.append([phase, [variant], cycles])
+    return merged
+
+
+def job_cycles(logn, outcomes, seed_kind, counts, image=True):
+    # the cycles field of the completion entry: the phases and the job's cycles outside them
+    total, missing = phase_cycles(logn, outcomes, seed_kind, counts, image)
+    if (logn, "JOB", "-") not in counts:
+        missing.append((logn, "JOB", "-"))
+    else:
+        total = [total[0] + counts[(logn, "JOB", "-")][0], total[1] + counts[(logn, "JOB", "-")][1]]
+    return total, missing
+
+
+def mean_report(counts, candidates):
+    lines = []
+    ok = True
+    for logn in DEGREES:
+        sums = []
+        missing = set()
+        for index in range(TRNG_SEEDS):
+            _, outcomes = candidates[("trng", logn, index)]
+            total, lack = job_cycles(logn, outcomes, "trng", counts)
+            sums.append(total)
+            missing.update(lack)
+        if missing:
+            ok = False
+            lines.append("logn %d: no mean, no measured count for %s" % (
+                logn, ", ".join("%s %s" % key[1:] for key in sorted(missing))))
+            continue
+        low = sum(total[0] for total in sums) / len(sums)
+        high = sum(total[1] for total in sums) / len(sums)
+        verdict = "meets" if high <= TARGETS[logn] else "MISSES"
+        ok = ok and high <= TARGETS[logn]
+        mean = "%.0f" % high if low == high else "%.0f to %.0f (counts that differed between runs)" % (low, high)
+        lines.append("logn %d: mean %s cycles over %d TRNG seeds (seeds from %d to %d), %s the target of %d" % (
+            logn, mean, len(sums), min(total[0] for total in sums), max(total[1] for total in sums), verdict,
+            TARGETS[logn]))
+    return ok, lines
+
+
+# whole-engine runs
+
+PHASE_LINE = re.compile(r"^KGEN_PHASE (\d+) logn=(\d+) phase=KG_PH_(\w+) cycles=(\d+) end=(\d+)")
+CHECKED_LINE = re.compile(r"^KGEN_PHASES checked (\d+) of (\d+)")
+JOB_LINE = re.compile(r"^PERF KEYGEN (\d+) count=(\d+) sum=(\d+)")
+
+
+def run_name(logn, kind, index):
+    return "perf_keygen_%d_%s_%d" % (logn, kind, index)
+
+
+class TrngWords(random.Random):
+    # hands the fixed seed words to the case writer where it draws the TRNG words of a KEYGEN
+    def __init__(self, name, words):
+        random.Random.__init__(self, name)
+        self.words = list(words)
+
+    def getrandbits(self, bits):
+        if bits == 64 and self.words:
+            return self.words.pop(0)
+        return random.Random.getrandbits(self, bits)
+
+
+def write_case(directory, logn, kind, seed):
+    # the ordinary case format of the top-level testbench, one KEYGEN on an idle engine
+    import gen_cases
+    from rfmodel import consts
+    os.makedirs(directory, exist_ok=True)
+    image = consts.image(gen_cases.CFG)
+    keygen_page = consts.keygen_image(consts.keygen_tables(gen_cases.CFG["max_logn"]), gen_cases.CFG)
+    with open(os.path.join(directory, "const.txt"), "w") as out:
+        for word in sorted(image):
+            out.write("%x %08x\n" % (word, image[word]))
+        # page 1 as word page * 8192 + index, as in the image of the constant store test
+        for word in sorted(keygen_page):
+            out.write("%x %08x\n" % (consts.CW_KG_PAGE * consts.CONST_PAGE_WORDS + word, keygen_page[word]))
+    case = gen_cases.Case("perf_keygen", 1)
+    if not hasattr(case, "keygen"):
+        raise RuntimeError("the case writer of the top-level tests has no KEYGEN job (gen_cases.Case.keygen)")
+    if kind == "trng":
+        words = [int.from_bytes(seed[k:k + 8], "little") for k in range(0, len(seed), 8)]
+        case.rng = TrngWords("perf_keygen", words)
+        case.keygen(0, 0, 0, logn, trng=True, export=True)
+        if case.rng.words:
+            raise RuntimeError("the case writer took %d of the 6 seed words" % (6 - len(case.rng.words)))
+    else:
+        case.keygen(0, 0, 0, logn, seed=seed, trng=False, export=True)
+    case.write(directory)
+
+
+def run_one(binary, directory, expected):
+    log_path = os.path.join(directory, "run.log")
+    args = [os.path.abspath(binary), "+test=perf_keygen", "+cases=" + os.path.abspath(directory)]
+    if expected:
+        args.append("+kgen_phases=" + os.path.abspath(expected))
+    with open(log_path, "w") as log:
+        result = subprocess.run(args, stdout=log, stderr=subprocess.STDOUT, cwd=directory)
+    with open(log_path, errors="replace") as log:
+        text = log.read().splitlines()
+    return result.returncode, text, log_path
+
+
+def parse_log(text):
+    phases = []
+    checked = None
+    job = None
+    for line in text:
+        found = PHASE_LINE.match(line)
+        if found:
+            phases.append((int(found.group(2)), found.group(3), int(found.group(4))))
+        found = CHECKED_LINE.match(line)
+        if found:
+            checked = (int(found.group(1)), int(found.group(2)))
+        found = JOB_LINE.match(line)
+        if found:
+            job = (int(found.group(1)), int(found.group(2)), int(found.group(3)))
+    passed = any(line.startswith("TEST PASSED") for line in text)
+    return passed, phases, checked, job
+
+
+def judge(name, logn, kind, outcomes, counts, code, text, log_path):
+    # every fault of the run, none when it passed
+    passed, phases, checked, job = parse_log(text)
+    faults = []
+    if code != 0 or not passed:
+        faults.append("the simulation did not pass (exit %d)" % code)
+    expected = segments(logn, outcomes, kind, counts)
+    if checked is None:
+        faults.append("no KGEN_PHASES line, so the phase checker did not report")
+    elif checked != (len(expected), len(expected)):
+        faults.append("the phase checker checked %d of %d phases, the model lists %d" % (
+            checked[0], checked[1], len(expected)))
+    seen = [(phase, cycles) for _, phase, cycles in phases]
+    if seen != [(phase, cycles) for phase, _, cycles in expected]:
+        faults.append("the logged phases differ from the model's list")
+    total, missing = job_cycles(logn, outcomes, kind, counts)
+    if job is None:
+        faults.append("no PERF KEYGEN line with the job's cycles")
+    elif job[:2] != (logn, 1) or missing or total[0] != total[1] or job[2] != total[0]:
+        faults.append("the job reported %d cycles, the phase counts of its candidates sum to %s" % (
+            job[2], "%d" % total[0] if total[0] == total[1] else "%d to %d" % tuple(total)))
+    return ["%s: %s (%s)" % (name, fault, log_path) for fault in faults], job
+
+
+def measure(name, logn, kind, outcomes, code, text, log_path):
+    # counts of one run, keyed as in the table, and its faults
+    passed, phases, _, job = parse_log(text)
+    faults = []
+    found = {}
+    if code != 0 or not passed:
+        faults.append("the simulation did not pass (exit %d)" % code)
+    expected = segments(logn, outcomes, kind)
+    if [phase for _, phase, _ in phases] != [phase for phase, _, _ in expected]:
+        faults.append("the logged phases are not the model's list: %s" % " ".join(p for _, p, _ in phases))
+    elif any(entry_logn != logn for entry_logn, _, _ in phases):
+        faults.append("a phase was logged with another logn")
+    else:
+        for (phase, variants, _), (_, _, cycles) in zip(expected, phases):
+            # a merged run of equal phases is split evenly, and must then be whole
+            if len(set(variants)) != 1 or cycles % len(variants):
+                faults.append("%s cycles of %d merged %s phases cannot be split" % (cycles, len(variants), phase))
+                continue
+            found.setdefault((logn, phase, variants[0]), set()).add(cycles // len(variants))
+        if job is None:
+            faults.append("no PERF KEYGEN line with the job's cycles")
+        else:
+            found[(logn, "JOB", "-")] = {job[2] - sum(cycles for _, _, cycles in phases)}
+    return found, ["%s: %s (%s)" % (name, fault, log_path) for fault in faults]
+
+
+def write_counts(path, counts):
+    with open(path, "w") as out:
+        out.write("# generated by dv/top/keygen_phases.py --measure from the phase logs of make perf-keygen-measure\n")
+        out.write("# logn phase variant cycles, on an idle engine with the memory always ready at a read latency of 2 cycles\n")
+        for logn, phase, variant in sorted(counts, key=lambda key: (key[0], PHASES.index(key[1])
+                                                                     if key[1] in PHASES else 99, key[2])):
+            low, high = counts[(logn, phase, variant)]
+            cycles = "%d" % low if low == high else "%d-%d" % (low, high)
+            out.write("%d %s %s %s\n" % (logn, phase, variant, cycles))
+
+
+def read_run(directory):
+    # a run already made, from its log
+    log_path = os.path.join(directory, "run.log")
+    if not os.path.exists(log_path):
+        return 1, [], log_path
+    with open(log_path, errors="replace") as log:
+        text = log.read().splitlines()
+    return 0 if any(line.startswith("TEST PASSED") for line in text) else 1, text, log_path
+
+
+def run_all(binary, out_dir, degrees, jobs, measuring, logs_only=False):
+    candidates = read_candidates()
+    if not measuring and not os.path.exists(COUNTS):
+        print("FAIL no phase counts at %s, so no run can be checked" % COUNTS)
+        return False
+    counts = {} if measuring else read_counts()
+    plan = []
+    faults = []
+    for logn in degrees:
+        for kind, index in RUNS[logn]:
+            name = run_name(logn, kind, index)
+            directory = os.path.join(out_dir, name)
+            _, outcomes = candidates[(kind, logn, index)]
+            if not logs_only:
+                write_case(directory, logn, kind, candidates[(kind, logn, index)][0])
+            expected = None
+            if not measuring:
+                try:
+                    listed = segments(logn, outcomes, kind, counts)
+                except ValueError as error:
+                    faults.append("%s: not run, %s" % (name, error))
+                    continue
+                expected = os.path.join(directory, "phases.txt")
+                with open(expected, "w") as out:
+                    for phase, _, cycles in listed:
+                        out.write("%d %d %d\n" % (logn, PHASES.index(phase), cycles))
+            plan.append((name, logn, kind, outcomes, directory, expected))
+    measured = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [(entry, pool.submit(read_run, entry[4]) if logs_only else
+                    pool.submit(run_one, binary, entry[4], entry[5])) for entry in plan]
+        for (name, logn, kind, outcomes, _, _), future in futures:
+            code, text, log_path = future.result()
+            if measuring:
+                found, lack = measure(name, logn, kind, outcomes, code, text, log_path)
+                for key, values in found.items():
+                    measured.setdefault(key, set()).update(values)
+                faults += lack
+                print("%s: measured %s" % (name, "with faults" if lack else "%d phases" % len(found)))
+            else:
+                lack, job = judge(name, logn, kind, outcomes, counts, code, text, log_path)
+                faults += lack
+                print("%s: %s, %s cycles over %d candidates" % (name, "FAIL" if lack else "pass",
+                                                               job[2] if job else "no", len(outcomes)))
+    if measuring:
+        # a count that differs between runs is kept as its range, and fails the measure
+        for key, values in sorted(measured.items()):
+            if len(values) != 1:
+                faults.append("logn %d %s %s took %s cycles in different runs" % (key + (sorted(values),)))
+        table = read_counts() if os.path.exists(COUNTS) else {}
+        table.update({key: (min(values), max(values)) for key, values in measured.items()})
+        write_counts(COUNTS, table)
+    for fault in faults:
+        print("FAIL " + fault)
+    return not faults
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--candidates", action="store_true", help="write the candidate lists from the model")
+    parser.add_argument("--run", action="store_true", help="run the whole-engine KEYGENs and check every phase")
+    parser.add_argument("--measure", action="store_true", help="run them unchecked and write the phase counts")
+    parser.add_argument("--mean", action="store_true", help="mean cycles over the TRNG seeds against the targets")
+    parser.add_argument("--logs-only", action="store_true", help="judge or measure the logs already in --out")
+    parser.add_argument("--binary")
+    parser.add_argument("--out", default="perf_keygen")
+    parser.add_argument("--degrees", type=int, nargs="+", default=sorted(RUNS))
+    parser.add_argument("--jobs", type=int, default=3)
+    args = parser.parse_args()
+    ok = True
+    if args.candidates:
+        write_candidates(CANDIDATES, args.jobs)
+    if args.run or args.measure:
+        if not args.logs_only and (not args.binary or not os.path.exists(args.binary)):
+            print("FAIL no testbench binary at %s" % args.binary)
+            return 1
+        ok = run_all(args.binary, args.out, args.degrees, args.jobs, args.measure, args.logs_only) and ok
+    if args.mean:
+        if not os.path.exists(COUNTS):
+            print("FAIL no phase counts at %s, so no mean" % COUNTS)
+            return 1
+        mean_ok, lines = mean_report(read_counts(), read_candidates())
+        print("\n".join(lines))
+        ok = ok and mean_ok
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
