@@ -216,6 +216,83 @@ module rf_formal_seq #(
     else z_took_f <= u_seq.z_claim_mask & u_seq.f_own;
   end
 
+  // F states of rf_seq by their codes, because read_slang does not reach an enum member through
+  // a hierarchical name
+  localparam logic [2:0] F_RUN = 3'd4;
+  localparam logic [2:0] F_POSTWIPE = 3'd5;
+  localparam logic [2:0] F_DONE = 3'd6;
+  localparam logic [2:0] F_HALT = 3'd7;
+
+  // key jobs in the F context
+  logic f_expander;
+  logic f_keygen;
+  logic f_handover;
+  logic f_ok_handover;
+
+  assign f_expander = u_seq.f_job_q.desc.opcode inside {RF_OP_LOAD_KEY, RF_OP_KEYGEN};
+  assign f_keygen = u_seq.f_job_q.desc.opcode == RF_OP_KEYGEN;
+  assign f_handover = u_seq.f_state == F_RUN && f_done_valid;
+  assign f_ok_handover = f_handover && f_expander && f_done.status == RF_ST_OK && !u_seq.f_cut_now;
+
+  // regions claimed by the F job, and a cut-off owed an entry before the ZEROIZE
+  logic [REGIONS-1:0] f_claimed;
+  logic cut_pending;
+  logic cut_keygen;
+  logic cut_before_handover;
+  logic f_handed_over;
+
+  // a ZEROIZE in the cycle of the hand-over or later stops no job
+  assign f_handed_over = u_seq.f_state inside {F_POSTWIPE, F_DONE, F_HALT};
+  logic [REGIONS-1:0] ok_regions;
+  logic [REGIONS-1:0] state_valid_q;
+  logic [REGIONS-1:0] state_in_use_q;
+  logic [REGIONS-1:0] own_at_ok_q;
+  logic [REGIONS-1:0] z_claim_q;
+  logic [REGIONS-1:0] pending_q;
+  logic keygen_cut_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_claimed <= '0;
+      cut_pending <= 1'b0;
+      cut_keygen <= 1'b0;
+      cut_before_handover <= 1'b0;
+      state_valid_q <= '0;
+      state_in_use_q <= '0;
+      own_at_ok_q <= '0;
+      z_claim_q <= '0;
+      pending_q <= '0;
+      keygen_cut_done <= 1'b0;
+    end else begin
+      if (u_seq.take[0]) f_claimed <= '0;
+      else if (u_seq.f_claim_mask != '0) f_claimed <= u_seq.f_claim_mask;
+      if ((u_seq.z_claim_mask & u_seq.f_own) != '0) begin
+        cut_pending <= 1'b1;
+        cut_keygen <= f_keygen && !f_handed_over;
+        cut_before_handover <= !f_handed_over;
+      end else if (u_seq.done_pop[0]) begin
+        cut_pending <= 1'b0;
+        cut_before_handover <= 1'b0;
+      end
+      for (int r = 0; r < REGIONS; r++) begin
+        state_valid_q[r] <= u_seq.state[r] == RF_REG_VALID;
+        state_in_use_q[r] <= u_seq.state[r] == RF_REG_IN_USE;
+      end
+      own_at_ok_q <= f_ok_handover ? u_seq.f_own : '0;
+      z_claim_q <= u_seq.z_claim_mask;
+      pending_q <= u_seq.pending;
+      if (u_seq.done_pop[0] && cut_pending && cut_keygen) keygen_cut_done <= 1'b1;
+      else if (u_seq.done_pop[2]) keygen_cut_done <= 1'b0;
+    end
+  end
+
+  logic [REGIONS-1:0] empty_regions;
+
+  for (genvar r = 0; r < REGIONS; r++) begin : g_region_view
+    assign ok_regions[r] = u_seq.state[r] == RF_REG_VALID;
+    assign empty_regions[r] = u_seq.state[r] == RF_REG_EMPTY;
+  end
+
   // checks
   always_comb begin
     if (started && rst_n) begin
@@ -231,6 +308,26 @@ module rf_formal_seq #(
         if (u_seq.z_mask[r]) assert (region_owner[r] != RF_OWN_F);
         if (u_seq.state[r] == RF_REG_ZEROIZING) assert (region_owner[r] == RF_OWN_WIPE);
         if (z_took_f[r]) assert (region_owner[r] == RF_OWN_WIPE && !u_seq.f_own[r]);
+
+        // only the expanding job reaches a region being expanded, and a SIGN only one in use
+        if (u_regions.f_enable[r] && u_seq.state[r] == RF_REG_EXPANDING) assert (f_expander && u_seq.f_key[r]);
+        if (u_seq.f_own[r] && !f_expander) assert (u_seq.state[r] == RF_REG_IN_USE);
+        if (u_seq.f_own[r] && f_expander) assert (u_seq.state[r] == RF_REG_EXPANDING);
+
+        // VALID only from a SIGN's release or an OK hand-over of the expanding job
+        if (u_seq.state[r] == RF_REG_VALID && !state_valid_q[r]) assert (state_in_use_q[r] || own_at_ok_q[r]);
+        if (own_at_ok_q[r] && !z_claim_q[r] && !pending_q[r]) assert (u_seq.state[r] == RF_REG_VALID);
+      end
+
+      // a cut-off F job completes ABORTED, ahead of the ZEROIZE that cut it
+      if (u_seq.done_pop[2]) assert (!cut_pending);
+      if (u_seq.done_pop[0] && cut_before_handover) assert (u_seq.f_status == RF_ST_ABORTED);
+
+      // an expanding job that fails leaves its regions empty or to a ZEROIZE
+      if (u_seq.done_pop[0] && f_expander && u_seq.f_status != RF_ST_OK) begin
+        for (int r = 0; r < REGIONS; r++) begin
+          if (f_claimed[r]) assert (u_seq.state[r] == RF_REG_EMPTY || u_seq.state[r] == RF_REG_ZEROIZING);
+        end
       end
     end
   end
@@ -267,6 +364,15 @@ module rf_formal_seq #(
         cover (u_seq.state[r] == RF_REG_IN_USE && u_regions.f_enable[r]);
         cover (u_seq.state[r] == RF_REG_ZEROIZING && u_seq.z_mask[r]);
       end
+
+      // KEYGEN dispatched, completed OK and otherwise, and cut off by a ZEROIZE
+      cover (f_start && f_ready && f_job.desc.opcode == RF_OP_KEYGEN);
+      cover (u_seq.done_pop[0] && f_keygen && u_seq.f_status == RF_ST_OK && f_claimed != '0 &&
+        (f_claimed & ~ok_regions) == '0);
+      cover (u_seq.done_pop[0] && f_keygen && u_seq.f_status != RF_ST_OK && f_claimed != '0 &&
+        (f_claimed & ~empty_regions) == '0);
+      cover (u_seq.f_state == F_RUN && f_keygen && (u_seq.z_claim_mask & u_seq.f_own) != '0);
+      cover (u_seq.done_pop[2] && keygen_cut_done);
     end
   end
 
