@@ -2745,7 +2745,17 @@ in Known issues.
        region is wiped. A ZEROIZE never shares a region with the F job, and a
        ZEROIZE of an F region takes it over in the next cycle. The region
        wipe of a constant-window write comes only while no context holds a
-       job, because the window accepts writes only then.
+       job, because the window accepts writes only then. A region being
+       expanded is reached only by the ``LOAD_KEY`` or ``KEYGEN`` that expands
+       it, and a ``SIGN`` holds only a region in use. A region becomes
+       ``VALID`` only when a ``SIGN`` releases it or when the expanding job
+       hands over an ``OK`` result that no ``ZEROIZE`` cut off, and it is then
+       ``VALID`` unless a constant-window write has marked it for wiping. An
+       expanding job that completes with any other status leaves every region
+       it claimed ``EMPTY`` or to a ``ZEROIZE``. An F job that a ``ZEROIZE``
+       cuts off before its hand-over completes ``ABORTED``, and its entry
+       leaves the sequencer before the entry of that ``ZEROIZE``. The opcode
+       and the F results are free, so every property covers ``KEYGEN``.
      - ``formal-seq``, bounded, 32 cycles at logn 2 and 3
      - passes
    * - F3
@@ -2918,6 +2928,15 @@ task reached them.
    * - F2
      - A host abort stops a running F job
      - ``cover``, cycle 15
+   * - F2
+     - A ``KEYGEN`` started in context F, one that completes ``OK`` with its
+       regions ``VALID``, and one that completes with another status with its
+       regions ``EMPTY``
+     - ``cover``, cycles 14, 16 and 13
+   * - F2
+     - A ``ZEROIZE`` cuts off a running ``KEYGEN``, and completes after the
+       ``KEYGEN`` it cut off
+     - ``cover``, cycles 15 and 14
    * - F3
      - A whole walk at logn 2 and at logn 3
      - ``cover2``, cycle 7, ``cover3``, cycle 21
@@ -3037,9 +3056,9 @@ Depths of the bounded proofs:
   of a queue and their completion writes. It does not reach a ring index past
   63 or a full completion FIFO with ring writes, so it is not enough.
 * F2 at 32 cycles. Every claim cover is reached by cycle 20, so the depth
-  holds a LOAD_KEY from dispatch to completion and a ZEROIZE that takes its
-  region, but not every order of several jobs per context, so it is not shown
-  to be enough.
+  holds a LOAD_KEY or a KEYGEN from dispatch to completion and a ZEROIZE that
+  takes its region, but not every order of several jobs per context, so it is
+  not shown to be enough.
 * F4 at 24 cycles, the cancel rules at 13. Eight reads are outstanding at
   cycle 13, a write command is split into a ninth burst at cycle 12 and a
   timeout fault is recorded at cycle 7, also without cancel (``bus``). The
@@ -3085,7 +3104,8 @@ which also call ``sby -j 1``.
    * - ``formal-hostq``
      - 12 min 55 s (``prove`` 549 s, ``queues`` 233 s, ``wrap`` 508 s)
    * - ``formal-seq``
-     - 7 min 11 s
+     - 4 min 5 s through its make target with the ``KEYGEN`` properties and
+       covers (``logn2`` done after 36 s, ``logn3`` after 72 s)
    * - ``formal-tree``
      - about 11 min (``logn2`` 15 s, ``logn3`` 185 s, ``stack4`` and
        ``cover2`` to ``cover4`` 75 s together, ``open5`` 111 s, ``cover5``

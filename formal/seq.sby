@@ -2,7 +2,8 @@
 # (doc/test_plan.rst). 32 cycles hold a LOAD_KEY from dispatch through its pre-wipe and
 # expansion, a SIGN on its key and a ZEROIZE that takes the region from the F job, but
 # not every order of several jobs per context, so the depth is not shown to reach every
-# state of the property.
+# state of the property. A KEYGEN runs the same region steps as a LOAD_KEY, and its covers
+# are reached by cycle 16.
 # cover: smtbmc bitwuzla to 32 cycles at logn 2
 
 [tasks]
