@@ -2737,6 +2737,8 @@ in Known issues.
        completion names an index that has already been written, and a queue
        has at most one job in flight. The proof limits host writes to ``CTRL``,
        ``ABORT`` and queues 0 and 1, and its covers open all four queues.
+       The opcode is free, so ``KEYGEN`` descriptors take part, also while a
+       ``ZEROIZE`` hold keeps one in its head buffer.
      - ``formal-hostq``, bounded, 28 cycles
      - passes
    * - F2
@@ -2910,6 +2912,11 @@ task reached them.
    * - F1
      - An abort that names the job held by each of the three contexts
      - ``queues``, cycle 15
+   * - F1
+     - A ``KEYGEN`` dispatched to context F after it waited behind a
+       ``ZEROIZE`` of its regions, and the completion entry of a ``KEYGEN``
+       written
+     - ``queues``, cycles 15 and 23
    * - F1
      - The completion FIFO pointer wraps while the ring refuses every write
      - ``wrap``, cycle 35
@@ -3102,7 +3109,8 @@ which also call ``sby -j 1``.
    * - ``formal-fifo`` and ``formal-lite``
      - 2 min 6 s together
    * - ``formal-hostq``
-     - 12 min 55 s (``prove`` 549 s, ``queues`` 233 s, ``wrap`` 508 s)
+     - 3 min 33 s through its make target with the ``KEYGEN`` covers
+       (``prove`` 73 s, ``queues`` 70 s, ``wrap`` 68 s)
    * - ``formal-seq``
      - 4 min 5 s through its make target with the ``KEYGEN`` properties and
        covers (``logn2`` done after 36 s, ``logn3`` after 72 s)

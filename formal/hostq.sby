@@ -3,7 +3,8 @@
 # write of one descriptor on each of two queues and a second one of a queue, but not
 # a ring index past 63 or a full completion FIFO, so the depth is not enough to reach
 # every state of the property.
-# queues, wrap: smtbmc yices to 40 cycles, the first with all four queues open
+# queues, wrap: smtbmc yices to 40 cycles, the first with all four queues open and with a
+# KEYGEN held behind a ZEROIZE, dispatched and written
 
 [tasks]
 prove

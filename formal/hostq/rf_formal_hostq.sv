@@ -284,6 +284,7 @@ module rf_formal_hostq #(
 
   // abstract sequencer, one job per context, finished after any delay
   logic [CONTEXTS-1:0] held;
+  logic [CONTEXTS-1:0] held_keygen;
   logic [CONTEXTS-1:0] finished;
   logic [1:0] held_queue[CONTEXTS];
   index_t held_index[CONTEXTS];
@@ -303,9 +304,11 @@ module rf_formal_hostq #(
         finished[c] <= 1'b0;
         held_queue[c] <= '0;
         held_index[c] <= '0;
+        held_keygen[c] <= 1'b0;
       end else begin
         if (job_valid[c] && job_ready[c]) begin
           held[c] <= 1'b1;
+          held_keygen[c] <= job[c].desc.opcode == RF_OP_KEYGEN;
           held_queue[c] <= job[c].queue_id;
           held_index[c] <= job[c].index;
         end
@@ -348,7 +351,8 @@ module rf_formal_hostq #(
     done.status = done_status;
     done.queue_id = held_queue[present_ctx];
     done.index = held_index[present_ctx];
-    done.tag = 32'(held_index[present_ctx]);
+    // the top tag bit marks a KEYGEN entry
+    done.tag = {held_keygen[present_ctx], 31'(held_index[present_ctx])};
   end
 
   // the master passes no write response from the fault on, and no read beat once the fault is
@@ -421,6 +425,27 @@ module rf_formal_hostq #(
     end
   end
 
+  // KEYGEN jobs through the contexts and the completion writer
+  logic sent_keygen;
+  logic [QUEUES-1:0] keygen_waited;
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_keygen_wait
+    rf_desc_t head;
+
+    assign head = rf_desc_t'(u_hostq.head_desc[q]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) keygen_waited[q] <= 1'b0;
+      else if (u_hostq.load_held[q] && head.opcode == RF_OP_KEYGEN) keygen_waited[q] <= 1'b1;
+      else if (job_valid[0] && job_ready[0] && job[0].queue_id == 2'(q)) keygen_waited[q] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sent_keygen <= 1'b0;
+    else if (wr_state == WR_BEAT && wr_beat_valid) sent_keygen <= beat_entry.tag[31];
+  end
+
 `ifndef RF_FORMAL_WRAP
   // a completion of every open queue, a second one of a queue, and an abort that meets a held job
   always_ff @(posedge clk) begin
@@ -429,6 +454,8 @@ module rf_formal_hostq #(
       cover (ring_ok && sent_index == 8'd1);
       cover (ring_ok && sent_queue == 8'd1 && cpl_next[0] == index_t'(1));
       cover (u_hostq.fault_seen && engine_idle && u_hostq.status_idle && wr_state == WR_RESP);
+      cover (job_valid[0] && job_ready[0] && job[0].desc.opcode == RF_OP_KEYGEN && keygen_waited[job[0].queue_id]);
+      cover (ring_ok && sent_keygen);
       for (int c = 0; c < CONTEXTS; c++) begin
         cover (abort_valid && held[c] && !finished[c] && abort_queue == held_queue[c] &&
           abort_index == 6'(held_index[c]));
