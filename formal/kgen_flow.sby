@@ -11,7 +11,7 @@ cover
 bmc: mode bmc
 bmc: depth 48
 prove: mode prove
-prove: depth 8
+prove: depth 28
 cover: mode cover
 cover: depth 48
 timeout 900

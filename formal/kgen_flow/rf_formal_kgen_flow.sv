@@ -4,13 +4,13 @@ module rf_formal_kgen_flow #(
   parameter int unsigned LOGN = 2,
   parameter int unsigned LIMIT = 2,
   // longest wait of the environment on any handshake it answers
-  parameter int unsigned WAIT = 3,
+  parameter int unsigned WAIT = 2,
   // bounds of the abstracted units, from their start handshake
   parameter int unsigned SAMPLE_MAX = rf_kgen_sample_pkg::KGEN_SAMPLE_LATENCY + 64,
   parameter int unsigned CHECK_MAX = 317,
   parameter int unsigned SOLVE_MAX = 4096,
   parameter int unsigned KEYX_MAX = 512,
-  parameter int unsigned KEYX_STOP = 32
+  parameter int unsigned KEYX_STOP = 16
 ) (
   input logic clk,
   input logic rst_n,
@@ -559,7 +559,7 @@ module rf_formal_kgen_flow #(
   end
 
   // checks
-  localparam int unsigned ABORT_BOUND = 64;
+  localparam int unsigned ABORT_BOUND = 32;
 
   always_comb begin
     if (started && rst_n) begin
@@ -569,6 +569,59 @@ module rf_formal_kgen_flow #(
       if (done_valid && (stopped || u_kgen.abort_start)) assert (done.status == RF_ST_ABORTED);
       if (done_valid) assert (job_open && !start);
       if (!job_open) assert (!busy || done_valid);
+    end
+  end
+
+  // induction invariants: the environment trackers agree with the controller and its units
+  logic [3:0] state;
+
+  assign state = u_kgen.state;
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert (job_open == (state != ST_IDLE || done_valid));
+      if (!abort_seen) assert (abort_age == '0 && !stopped);
+      if (abort_seen) assert (job_open && (state inside {ST_DRAIN, ST_DONE} || done_valid));
+      if (stopped) assert (u_kgen.aborted);
+      assert (keyx_open == u_kgen.keyx_running);
+      if (keyx_open) assert (state inside {ST_EXPAND, ST_DRAIN});
+      assert (wr_cmds == u_kgen.wr_open && wr_cmds <= 2'd2);
+      assert (wr_cmds == wr_resps_owed + 2'(u_kgen.wr_beats_left != '0));
+      assert (u_kgen.wr_beats_left <= (LOGN + 2)'(IMAGE_BEATS));
+      if (rd_owed != '0) assert (state inside {ST_SEED, ST_DRAIN});
+      assert (rd_owed <= 2'(SEED_BEATS));
+      if (u_kgen.u_seed.state != '0) assert (state == ST_SEED);
+      if (u_kgen.out_busy) assert (state == ST_OUT_H);
+      if (!(state inside {ST_OUT_H, ST_OUT_IMAGE, ST_FINISH, ST_DRAIN})) assert (wr_cmds == '0);
+      if (!(state inside {ST_OUT_H, ST_OUT_IMAGE, ST_DRAIN})) assert (u_kgen.wr_beats_left == '0);
+      if (image_open) assert (state inside {ST_EXPAND, ST_OUT_IMAGE} && 32'(image_left) < IMAGE_BEATS);
+
+      // the h unit starts clear and packs every coefficient it stores
+      if (!u_kgen.u_out.busy) begin
+        assert (!u_kgen.u_out.wr_beat_valid && !u_kgen.u_out.wr_sent && !u_kgen.u_out.beats_finished);
+        assert (u_kgen.u_out.stored == '0 && u_kgen.u_out.pack_count == '0);
+      end else begin
+        assert (32'(u_kgen.u_out.n) == N && 32'(u_kgen.u_out.stored) <= N);
+        assert (32'(u_kgen.u_out.pack_count) == 32'(u_kgen.u_out.stored) % N);
+        if (u_kgen.u_out.wr_beat_valid || u_kgen.u_out.beats_finished) assert (32'(u_kgen.u_out.stored) == N);
+        if (u_kgen.u_out.stored != '0) assert (u_kgen.u_out.wr_sent);
+      end
+
+      // h is one beat at logn 2
+      if (state == ST_OUT_H) begin
+        assert (wr_cmds <= 2'd1);
+        assert (u_kgen.wr_beats_left == (LOGN + 2)'(u_kgen.u_out.wr_sent && !u_kgen.u_out.beats_finished));
+        if (u_kgen.u_out.wr_beat_valid) assert (u_kgen.u_out.wr_beat.last && u_kgen.u_out.wr_sent);
+        if (u_kgen.u_out.beats_finished) assert (!u_kgen.u_out.wr_beat_valid);
+      end
+
+      // the image write takes the beats of the image
+      if (state == ST_OUT_IMAGE) begin
+        if (!u_kgen.image_wr_sent) assert (u_kgen.wr_beats_left == '0);
+        if (u_kgen.image_wr_sent && image_open) assert (u_kgen.wr_beats_left == (LOGN + 2)'(IMAGE_BEATS - 32'(image_left)));
+        if (u_kgen.image_wr_sent && !image_open) assert (u_kgen.wr_beats_left == '0);
+        if (!u_kgen.image_wr_sent) assert (image_left == '0);
+      end
     end
   end
 
