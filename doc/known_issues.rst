@@ -387,3 +387,16 @@ Verification gaps
        sit at logn 2, so no cover can reach logn + 1 frames. The covers reach
        the deepest stack instead. At logn 4 the stack is checked by a bounded
        proof of 40 cycles, which is not shown to reach every stack state.
+   * - Completion and abort bounds of the KEYGEN flow not proved unbounded
+     - ``formal-kgen-flow`` checks the ``rf_kgen`` controller with its
+       sampler, checks, solver and image unit cut to bounded answers, but
+       only to 48 cycles from reset. That depth holds the seed intake and an
+       abort in the first SAMPLE phase, not the later phases, because a
+       SAMPLE phase lasts 3,600 cycles. k-induction at 28 (``make
+       formal-kgen-flow-prove``) does not close. Its counterexamples start in
+       states of the write path that reset does not reach (the write count,
+       the beats owed and the image beats out of step), and each invariant
+       added to the harness moved the counterexample on, so the task is
+       undecided and is not part of ``make formal``. The bound on the whole
+       job from start to ``done_valid`` is not stated as a property, because
+       it needs a progress invariant for every phase.

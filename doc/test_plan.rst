@@ -2891,6 +2891,25 @@ in Known issues.
      - ``formal-ntru-msub``, unbounded (k-induction at 3), ``prove`` at
        logn 2 and ``prove0`` to ``prove10`` at the other logn
      - passes
+   * - F13
+     - ``rf_kgen``
+     - The controller with its seed, feed and h units runs jobs of logn 2 in
+       a build of ``MAX_LOGN`` 3 with ``KEYGEN_LIMIT`` 1 or 2. The sampler,
+       the checks, the solver and the image unit are cut, and each answers
+       within an assumed bound from its start (sampler 2,118 cycles, checks
+       317, solver 4,096, ``rf_keyx`` 512 and 16 after an abort). The DMA,
+       the TRNG, sponge 0, ``rf_ntt`` and the key region answer every
+       handshake within 2 waiting cycles. An abort ends the job ``ABORTED``
+       within 32 cycles, and no DMA command is offered from the abort until
+       the end of the job. ``rf_fctx_job`` holds the abort until then, as the
+       harness assumes. The bound from abort to completion entry is 256
+       cycles at ``MAX_LOGN`` 3 (doc/interface.rst, Key generation, Abort and
+       zeroize), and the 32 cycles and the F wipe of 26 cycles lie inside
+       it. The abort rules are bound into the top-level testbench without
+       the time bound, because the neighbours there are not bounded.
+     - ``formal-kgen-flow``, bounded, 48 cycles. ``formal-kgen-flow-prove``
+       (k-induction at 28) is undecided
+     - bounded check passes, unbounded proof undecided (Known issues)
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -3012,6 +3031,10 @@ task reached them.
      - ``NTRU_MSUB`` and ``NTRU_SUBSH`` complete at logn 2
      - ``ntru_msub`` ``cover``, cycles 43 (``NTRU_MSUB``) and 31
        (``NTRU_SUBSH``)
+   * - F13
+     - An abort during the seed read and in a SAMPLE phase, and a job ended
+       ``ABORTED`` by an abort
+     - ``kgen_flow`` ``cover``, cycles 4, 15 and 6
 
 No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
 reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
@@ -3088,6 +3111,11 @@ Depths of the bounded proofs:
   that follows reset. That argument is not machine-checked.
 * F8 latency at 560 and 740 cycles, beyond the done pulse of the one job at
   523 and 701 cycles. Lockstep and the kill are unbounded.
+* F13 at 48 cycles. The seed intake ends and the first SAMPLE phase starts
+  within the depth, but a SAMPLE phase lasts 3,600 cycles, so no later phase
+  and no abort during the checks, the solve, the expansion or the output
+  writes is reached. The depth is not enough, and the completion of a whole
+  job within a stated number of cycles is not checked.
 * F3 at logn 5 at 64 cycles. A pass first waits with seven passes open at
   cycle 59, so the depth holds the open limit of rf_fft against the take and
   answer rules of the harness. A whole walk is longer, so the walk bound is
@@ -3135,6 +3163,9 @@ which also call ``sby -j 1``.
      - 11 s for both tasks (``prove`` 6 s, ``cover`` 10 s)
    * - ``formal-kgen-image``
      - 24 s for both tasks at a load near 5 (``prove`` 8 s, ``cover`` 15 s)
+   * - ``formal-kgen-flow``
+     - 2 min 16 s (``bmc`` 101 s, ``cover`` done after 134 s).
+       ``formal-kgen-flow-prove`` ends undecided after about 3 min
    * - ``formal-ntru-msub``
      - 9 min 19 s (``prove`` 209 s, ``cover`` 37 s, ``prove0`` to
        ``prove8`` 9 to 37 s each, ``prove9`` 60 s, ``prove10`` 104 s)

@@ -1,6 +1,16 @@
-# bmc: smtbmc bitwuzla, bounded at 48 cycles from reset.
-# prove: smtbmc bitwuzla, k-induction.
-# cover: smtbmc bitwuzla to 48 cycles.
+# The real rf_kgen controller with its seed, feed and h units, in a build of MAX_LOGN 3 running
+# jobs of logn 2 with KEYGEN_LIMIT 1 or 2. The sampler, the checks, the solver and the image unit
+# are cut, and the harness assumes their answers within stated bounds, as it does for the DMA,
+# the TRNG, sponge 0, rf_ntt, the key region and rf_keyx (each handshake within 2 waiting cycles,
+# rf_keyx done within 16 cycles of an abort).
+# bmc: smtbmc bitwuzla, bounded at 48 cycles from reset. An abort ends the job ABORTED within
+# 32 cycles with no DMA command from the abort on. 48 cycles hold the seed intake and the start
+# of the first candidate only, because the SAMPLE phase lasts 3,600 cycles, so the depth is not
+# enough for the later phases.
+# prove: smtbmc bitwuzla, k-induction at 28. Undecided, the induction fails on an unreachable
+# state of the write path (doc/known_issues.rst).
+# cover: smtbmc bitwuzla to 48 cycles, an abort in the seed read and in the SAMPLE phase, and a
+# job ended ABORTED.
 
 [tasks]
 bmc

@@ -1,5 +1,5 @@
 FORMAL_TARGETS += formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz formal-ntru
-FORMAL_TARGETS += formal-ntru-msub
+FORMAL_TARGETS += formal-ntru-msub formal-kgen-flow
 
 # each proof runs from the repository root, where the sby files name their sources,
 # and sby fails a cover task on any cover statement it does not reach
@@ -12,7 +12,7 @@ FORMAL_JOBS ?= 1
 rf_sby = cd $(ROOT) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/$(1) formal/$(1).sby $(2)
 
 .PHONY: formal-fifo formal-lite formal-hostq formal-seq formal-tree formal-dma formal-sampz formal-ntru
-.PHONY: formal-ntru-msub
+.PHONY: formal-ntru-msub formal-kgen-flow formal-kgen-flow-prove
 
 formal-fifo:
 	mkdir -p $(FORMAL_OUT)
@@ -63,3 +63,13 @@ formal-ntru-msub:
 	$(call rf_sby,ntru_msub,prove cover)
 	$(call rf_sby,ntru_msub,prove0 prove1 prove3 prove4 prove5 prove6)
 	$(call rf_sby,ntru_msub,prove7 prove8 prove9 prove10)
+
+formal-kgen-flow:
+	mkdir -p $(FORMAL_OUT)
+	$(call rf_sby,kgen_flow,bmc cover)
+
+# undecided, k-induction fails on an unreachable state (doc/known_issues.rst), so it is not
+# part of make formal
+formal-kgen-flow-prove:
+	mkdir -p $(FORMAL_OUT)
+	$(call rf_sby,kgen_flow,prove)
