@@ -2896,7 +2896,7 @@ in Known issues.
      - The controller with its seed, feed and h units runs jobs of logn 2 in
        a build of ``MAX_LOGN`` 3 with ``KEYGEN_LIMIT`` 1 or 2. The sampler,
        the checks, the solver and the image unit are cut, and each answers
-       within an assumed bound from its start (sampler 2,118 cycles, checks
+       within an assumed bound from its start (sampler 2,119 cycles, checks
        317, solver 4,096, ``rf_keyx`` 512 and 16 after an abort). The DMA,
        the TRNG, sponge 0, ``rf_ntt`` and the key region answer every
        handshake within 2 waiting cycles. An abort ends the job ``ABORTED``
