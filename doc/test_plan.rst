@@ -2864,6 +2864,8 @@ in Known issues.
        completion names an index that has already been written, and a queue
        has at most one job in flight. The proof limits host writes to ``CTRL``,
        ``ABORT`` and queues 0 and 1, and its covers open all four queues.
+       The opcode is free, so ``KEYGEN`` descriptors take part, also while a
+       ``ZEROIZE`` hold keeps one in its head buffer.
      - ``formal-hostq``, bounded, 28 cycles
      - passes
    * - F2
@@ -2872,7 +2874,17 @@ in Known issues.
        region is wiped. A ZEROIZE never shares a region with the F job, and a
        ZEROIZE of an F region takes it over in the next cycle. The region
        wipe of a constant-window write comes only while no context holds a
-       job, because the window accepts writes only then.
+       job, because the window accepts writes only then. A region being
+       expanded is reached only by the ``LOAD_KEY`` or ``KEYGEN`` that expands
+       it, and a ``SIGN`` holds only a region in use. A region becomes
+       ``VALID`` only when a ``SIGN`` releases it or when the expanding job
+       hands over an ``OK`` result that no ``ZEROIZE`` cut off, and it is then
+       ``VALID`` unless a constant-window write has marked it for wiping. An
+       expanding job that completes with any other status leaves every region
+       it claimed ``EMPTY`` or to a ``ZEROIZE``. An F job that a ``ZEROIZE``
+       cuts off before its hand-over completes ``ABORTED``, and its entry
+       leaves the sequencer before the entry of that ``ZEROIZE``. The opcode
+       and the F results are free, so every property covers ``KEYGEN``.
      - ``formal-seq``, bounded, 32 cycles at logn 2 and 3
      - passes
    * - F3
@@ -3006,6 +3018,25 @@ in Known issues.
      - ``formal-ntru-msub``, unbounded (k-induction at 3), ``prove`` at
        logn 2 and ``prove0`` to ``prove10`` at the other logn
      - passes
+   * - F13
+     - ``rf_kgen``
+     - The controller with its seed, feed and h units runs jobs of logn 2 in
+       a build of ``MAX_LOGN`` 3 with ``KEYGEN_LIMIT`` 1 or 2. The sampler,
+       the checks, the solver and the image unit are cut, and each answers
+       within an assumed bound from its start (sampler 2,119 cycles, checks
+       317, solver 4,096, ``rf_keyx`` 512 and 16 after an abort). The DMA,
+       the TRNG, sponge 0, ``rf_ntt`` and the key region answer every
+       handshake within 2 waiting cycles. An abort ends the job ``ABORTED``
+       within 32 cycles, and no DMA command is offered from the abort until
+       the end of the job. ``rf_fctx_job`` holds the abort until then, as the
+       harness assumes. The bound from abort to completion entry is 256
+       cycles at ``MAX_LOGN`` 3 (doc/interface.rst, Key generation, Abort and
+       zeroize), and the 32 cycles and the F wipe of 26 cycles lie inside
+       it. The abort rules are bound into the top-level testbench without
+       the time bound, because the neighbours there are not bounded.
+     - ``formal-kgen-flow``, bounded, 48 cycles. ``formal-kgen-flow-prove``
+       (k-induction at 28) is undecided
+     - bounded check passes, unbounded proof undecided (Known issues)
 
 The covers of each target are listed below with the cycle in which the cover
 task reached them.
@@ -3028,6 +3059,11 @@ task reached them.
      - An abort that names the job held by each of the three contexts
      - ``queues``, cycle 15
    * - F1
+     - A ``KEYGEN`` dispatched to context F after it waited behind a
+       ``ZEROIZE`` of its regions, and the completion entry of a ``KEYGEN``
+       written
+     - ``queues``, cycles 15 and 23
+   * - F1
      - The completion FIFO pointer wraps while the ring refuses every write
      - ``wrap``, cycle 35
    * - F2
@@ -3045,6 +3081,15 @@ task reached them.
    * - F2
      - A host abort stops a running F job
      - ``cover``, cycle 15
+   * - F2
+     - A ``KEYGEN`` started in context F, one that completes ``OK`` with its
+       regions ``VALID``, and one that completes with another status with its
+       regions ``EMPTY``
+     - ``cover``, cycles 14, 16 and 13
+   * - F2
+     - A ``ZEROIZE`` cuts off a running ``KEYGEN``, and completes after the
+       ``KEYGEN`` it cut off
+     - ``cover``, cycles 15 and 14
    * - F3
      - A whole walk at logn 2 and at logn 3
      - ``cover2``, cycle 7, ``cover3``, cycle 21
@@ -3113,6 +3158,10 @@ task reached them.
      - ``NTRU_MSUB`` and ``NTRU_SUBSH`` complete at logn 2
      - ``ntru_msub`` ``cover``, cycles 43 (``NTRU_MSUB``) and 31
        (``NTRU_SUBSH``)
+   * - F13
+     - An abort during the seed read and in a SAMPLE phase, and a job ended
+       ``ABORTED`` by an abort
+     - ``kgen_flow`` ``cover``, cycles 4, 15 and 6
 
 No cover of F9 reaches ``done_valid``, which first rises 2,056 cycles after
 reset. A bounded run to that depth (abc bmc3) reached 300 cycles in about 5
@@ -3164,9 +3213,9 @@ Depths of the bounded proofs:
   of a queue and their completion writes. It does not reach a ring index past
   63 or a full completion FIFO with ring writes, so it is not enough.
 * F2 at 32 cycles. Every claim cover is reached by cycle 20, so the depth
-  holds a LOAD_KEY from dispatch to completion and a ZEROIZE that takes its
-  region, but not every order of several jobs per context, so it is not shown
-  to be enough.
+  holds a LOAD_KEY or a KEYGEN from dispatch to completion and a ZEROIZE that
+  takes its region, but not every order of several jobs per context, so it is
+  not shown to be enough.
 * F4 at 24 cycles, the cancel rules at 13. Eight reads are outstanding at
   cycle 13, a write command is split into a ninth burst at cycle 12 and a
   timeout fault is recorded at cycle 7, also without cancel (``bus``). The
@@ -3189,6 +3238,11 @@ Depths of the bounded proofs:
   that follows reset. That argument is not machine-checked.
 * F8 latency at 560 and 740 cycles, beyond the done pulse of the one job at
   523 and 701 cycles. Lockstep and the kill are unbounded.
+* F13 at 48 cycles. The seed intake ends and the first SAMPLE phase starts
+  within the depth, but a SAMPLE phase lasts 3,600 cycles, so no later phase
+  and no abort during the checks, the solve, the expansion or the output
+  writes is reached. The depth is not enough, and the completion of a whole
+  job within a stated number of cycles is not checked.
 * F3 at logn 5 at 64 cycles. A pass first waits with seven passes open at
   cycle 59, so the depth holds the open limit of rf_fft against the take and
   answer rules of the harness. A whole walk is longer, so the walk bound is
@@ -3210,9 +3264,11 @@ which also call ``sby -j 1``.
    * - ``formal-fifo`` and ``formal-lite``
      - 2 min 6 s together
    * - ``formal-hostq``
-     - 12 min 55 s (``prove`` 549 s, ``queues`` 233 s, ``wrap`` 508 s)
+     - 3 min 33 s through its make target with the ``KEYGEN`` covers
+       (``prove`` 73 s, ``queues`` 70 s, ``wrap`` 68 s)
    * - ``formal-seq``
-     - 7 min 11 s
+     - 4 min 5 s through its make target with the ``KEYGEN`` properties and
+       covers (``logn2`` done after 36 s, ``logn3`` after 72 s)
    * - ``formal-tree``
      - about 11 min (``logn2`` 15 s, ``logn3`` 185 s, ``stack4`` and
        ``cover2`` to ``cover4`` 75 s together, ``open5`` 111 s, ``cover5``
@@ -3234,6 +3290,9 @@ which also call ``sby -j 1``.
      - 11 s for both tasks (``prove`` 6 s, ``cover`` 10 s)
    * - ``formal-kgen-image``
      - 24 s for both tasks at a load near 5 (``prove`` 8 s, ``cover`` 15 s)
+   * - ``formal-kgen-flow``
+     - 2 min 16 s (``bmc`` 101 s, ``cover`` done after 134 s).
+       ``formal-kgen-flow-prove`` ends undecided after about 3 min
    * - ``formal-ntru-msub``
      - 9 min 19 s (``prove`` 209 s, ``cover`` 37 s, ``prove0`` to
        ``prove8`` 9 to 37 s each, ``prove9`` 60 s, ``prove10`` 104 s)
