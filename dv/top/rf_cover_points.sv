@@ -18,6 +18,7 @@ module rf_cover_points #(
   localparam logic [2:0] OPC_ZEROIZE = 3'd4;
   localparam logic [2:0] OPC_UNKNOWN = 3'd5;
   localparam logic [2:0] OPC_NO_FETCH = 3'd6;
+  localparam logic [2:0] OPC_KEYGEN = 3'd7;
 
   function automatic logic [2:0] class_of(rf_opcode_e opcode);
     unique case (opcode)
@@ -26,6 +27,7 @@ module rf_cover_points #(
       RF_OP_SIGN_DET: return OPC_SIGN_DET;
       RF_OP_VERIFY: return OPC_VERIFY;
       RF_OP_ZEROIZE: return OPC_ZEROIZE;
+      RF_OP_KEYGEN: return OPC_KEYGEN;
       default: return OPC_UNKNOWN;
     endcase
   endfunction
@@ -210,7 +212,7 @@ module rf_cover_points #(
       abort_phase = abort_fetching != '0 ? PH_FETCH : PH_HEAD;
       abort_points.sample();
     end
-    if (rst_n && f_abort_first) begin
+    if (rst_n && f_abort_first && !u_fctx.kgen_busy) begin
       if (u_fctx.keyx_busy)
         abort_phase = u_fctx.u_keyx.state.name() == "ST_LOAD" ? PH_KEY_READ : PH_KEY_EXPANSION;
       else if (u_fctx.u_sign.state.name() inside {"ST_FRONT", "ST_TARGET"})
@@ -363,6 +365,151 @@ module rf_cover_points #(
     if (rst_n && u_hostq.u_cpl.head_valid && u_hostq.u_cpl.ring_full) begin
       cpl_ring_event = 1'b1;
       completion_ring_points.sample();
+    end
+  end
+
+  // KEYGEN candidates rejected, by the first check that fails
+  localparam logic [3:0] KG_RANGE = 4'd0;
+  localparam logic [3:0] KG_PARITY = 4'd1;
+  localparam logic [3:0] KG_NORM = 4'd2;
+  localparam logic [3:0] KG_GRAM_SCHMIDT = 4'd3;
+  localparam logic [3:0] KG_INVERTIBLE = 4'd4;
+  localparam logic [3:0] KG_SOLVE_GCD = 4'd5;
+  localparam logic [3:0] KG_SOLVE_SIZE = 4'd6;
+  localparam logic [3:0] KG_SOLVE_RANGE = 4'd7;
+  localparam logic [3:0] KG_SOLVE_REDUCTION = 4'd8;
+
+  logic [3:0] keygen_reason;
+
+  covergroup cg_keygen_reject;
+    cp_reason: coverpoint keygen_reason {
+      bins range = {KG_RANGE};
+      bins parity = {KG_PARITY};
+      bins norm = {KG_NORM};
+      bins gram_schmidt = {KG_GRAM_SCHMIDT};
+      bins invertible = {KG_INVERTIBLE};
+      bins solve_gcd = {KG_SOLVE_GCD};
+      bins solve_size = {KG_SOLVE_SIZE};
+      bins solve_fg_range = {KG_SOLVE_RANGE};
+      bins solve_reduction = {KG_SOLVE_REDUCTION};
+    }
+  endgroup
+
+  cg_keygen_reject keygen_reject_points = new;
+
+  always @(posedge clk) begin
+    if (rst_n && u_fctx.u_kgen.sample_done_valid && u_fctx.u_kgen.sample_done.reason != rf_kgen_pkg::KGEN_PASS) begin
+      unique case (u_fctx.u_kgen.sample_done.reason)
+        rf_kgen_pkg::KGEN_RANGE: keygen_reason = KG_RANGE;
+        rf_kgen_pkg::KGEN_PARITY: keygen_reason = KG_PARITY;
+        default: keygen_reason = KG_NORM;
+      endcase
+      keygen_reject_points.sample();
+    end
+    if (rst_n && u_fctx.u_kgen.check_done_valid &&
+        u_fctx.u_kgen.check_done.reason != rf_kgen_pkg::KGEN_CHECK_PASS) begin
+      keygen_reason = u_fctx.u_kgen.check_done.reason == rf_kgen_pkg::KGEN_CHECK_GRAM_SCHMIDT ?
+          KG_GRAM_SCHMIDT : KG_INVERTIBLE;
+      keygen_reject_points.sample();
+    end
+    if (rst_n && u_fctx.u_kgen.solve_done_valid && u_fctx.u_kgen.solve_done.result != RF_SOLVE_OK) begin
+      unique case (u_fctx.u_kgen.solve_done.result)
+        RF_SOLVE_GCD: keygen_reason = KG_SOLVE_GCD;
+        RF_SOLVE_SIZE: keygen_reason = KG_SOLVE_SIZE;
+        RF_SOLVE_RANGE: keygen_reason = KG_SOLVE_RANGE;
+        default: keygen_reason = KG_SOLVE_REDUCTION;
+      endcase
+      keygen_reject_points.sample();
+    end
+  end
+
+  // KEYGEN completions; an INVALID of a job that started comes from the expansion checks
+  logic kg_started[QUEUES][RF_RING_ENTRIES];
+  logic kg_cpl_started;
+  logic kg_cpl_rejected;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 3; c++) begin
+      if (u_hostq.job_fire[c]) kg_started[u_hostq.job[c].queue_id][u_hostq.job[c].index] <= 1'b0;
+    end
+    if (u_seq.f_start && u_seq.f_ready) kg_started[u_seq.f_job_q.queue_id][u_seq.f_job_q.index] <= 1'b1;
+  end
+
+  always_comb begin
+    kg_cpl_started  = !u_hostq.local_valid && kg_started[u_hostq.done.queue_id][u_hostq.done.index];
+    kg_cpl_rejected = u_hostq.cpl_in.restarts != '0;
+  end
+
+  covergroup cg_keygen_completion;
+    cp_status: coverpoint {
+      cpl_status, kg_cpl_started
+    } {
+      bins ok = {{RF_ST_OK, 1'b1}};
+      bins dma_error = {{RF_ST_DMA_ERROR, 1'b1}};
+      bins aborted = {{RF_ST_ABORTED, 1'b0}, {RF_ST_ABORTED, 1'b1}};
+      bins limit = {{RF_ST_LIMIT, 1'b1}};
+      bins invalid_descriptor = {{RF_ST_INVALID, 1'b0}};
+      bins invalid_expansion = {{RF_ST_INVALID, 1'b1}};
+    }
+    cp_ok_after_rejects: coverpoint kg_cpl_rejected iff (cpl_status == RF_ST_OK) {bins rejected = {1'b1};}
+  endgroup
+
+  cg_keygen_completion keygen_completion_points = new;
+
+  always @(posedge clk) begin
+    if (rst_n && u_hostq.cpl_in_valid && u_hostq.cpl_in_ready && cpl_class == OPC_KEYGEN)
+      keygen_completion_points.sample();
+  end
+
+  // KEYGEN seed source and export at the start of the job
+  logic [1:0] keygen_flags;
+
+  covergroup cg_keygen_flags;
+    cp_flags: coverpoint keygen_flags {
+      bins trng_seed = {2'b00};
+      bins memory_seed = {2'b01};
+      bins trng_seed_export = {2'b10};
+      bins memory_seed_export = {2'b11};
+    }
+  endgroup
+
+  cg_keygen_flags keygen_flag_points = new;
+
+  always @(posedge clk) begin
+    if (rst_n && u_fctx.u_kgen.start) begin
+      keygen_flags = {
+        u_fctx.u_kgen.job.desc.flags[RF_KG_FLAG_EXPORT], u_fctx.u_kgen.job.desc.flags[RF_KG_FLAG_SEED_MEMORY]
+      };
+      keygen_flag_points.sample();
+    end
+  end
+
+  // KEYGEN aborts by the phase of rf_kgen
+  logic [2:0] keygen_abort_phase;
+
+  covergroup cg_keygen_abort;
+    cp_phase: coverpoint keygen_abort_phase {
+      bins seed = {3'd0};
+      bins candidate = {3'd1};
+      bins ntru_solve = {3'd2};
+      bins expansion = {3'd3};
+      bins output_write = {3'd4};
+    }
+  endgroup
+
+  cg_keygen_abort keygen_abort_points = new;
+
+  always @(posedge clk) begin
+    if (rst_n && f_abort_first && u_fctx.kgen_busy) begin
+      unique case (u_fctx.u_kgen.phase)
+        rf_kgen_pkg::KG_PH_SEED: keygen_abort_phase = 3'd0;
+        rf_kgen_pkg::KG_PH_SAMPLE, rf_kgen_pkg::KG_PH_CHECK: keygen_abort_phase = 3'd1;
+        rf_kgen_pkg::KG_PH_SOLVE: keygen_abort_phase = 3'd2;
+        rf_kgen_pkg::KG_PH_EXPAND: keygen_abort_phase = 3'd3;
+        rf_kgen_pkg::KG_PH_OUT_H, rf_kgen_pkg::KG_PH_OUT_IMAGE: keygen_abort_phase = 3'd4;
+        default: keygen_abort_phase = 3'd7;
+      endcase
+      keygen_abort_points.sample();
     end
   end
 
