@@ -38,7 +38,7 @@ STATUS = {"OK": 0, "DMA_ERROR": 2, "ABORTED": 3, "INVALID": 4, "LIMIT": 5, None:
 PHASE_OF = {"range": 2, "parity": 2, "norm": 2, "gram-schmidt": 3, "invertible": 3,
             "gcd": 4, "size": 4, "reduction": 4, "FG range": 4, "accepted": 0}
 PHASES = {"none": 0, "seed": 1, "sample": 2, "check": 3, "solve": 4, "expand": 5, "out_h": 6,
-          "out_image": 7}
+          "out_image": 7, "finish": 8}
 FLAG_MEMORY = 1
 FLAG_EXPORT = 2
 BEAT_BYTES = 16
@@ -59,6 +59,9 @@ CASES = [
     ("abort_expand", 2, 2, FLAG_MEMORY | FLAG_EXPORT, 1024, "ABORTED", "expand", 6, 0, 0, 0),
     ("abort_out_h", 2, 2, FLAG_MEMORY | FLAG_EXPORT, 1024, "ABORTED", "out_h", 20, 0, 0, 0),
     ("abort_out_image", 3, 2, FLAG_EXPORT, 1024, "ABORTED", "out_image", 3, 0, 0, 0),
+    ("abort_seed", 2, 2, FLAG_MEMORY, 1024, "ABORTED", "seed", 4, 0, 0, 0),
+    ("abort_finish", 2, 2, FLAG_MEMORY | FLAG_EXPORT, 1024, "ABORTED", "finish", 1, 0, 0, 0),
+    ("h_write_error_alone", 3, 2, FLAG_MEMORY, 1024, "DMA_ERROR", "none", 0, 0, 1, 0),
     ("seed_read_error", 2, 2, FLAG_MEMORY, 1024, "DMA_ERROR", "none", 0, 1, 0, 0),
     ("h_write_error", 2, 2, FLAG_MEMORY | FLAG_EXPORT, 1024, "DMA_ERROR", "none", 0, 0, 1, 0),
     ("keyx_invalid", 2, 2, FLAG_MEMORY | FLAG_EXPORT, 1024, "INVALID", "none", 0, 0, 0, 1),
