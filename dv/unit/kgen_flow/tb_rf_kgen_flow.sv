@@ -843,6 +843,8 @@ module tb_rf_kgen_flow
   endtask
 
   // wipe, then the candidate store and the solver memory must hold zero
+  int unsigned wipes = 0;
+
   task automatic run_wipe();
     longint unsigned from;
     bit clear;
@@ -854,6 +856,7 @@ module tb_rf_kgen_flow
     while (!wipe_done && cycle - from <= WIPE_BOUND + 4) @(negedge clk);
     check(wipe_done && cycle - from <= WIPE_BOUND, $sformatf(
           "wipe_done %0d cycles after the wipe, bound %0d", cycle - from, WIPE_BOUND));
+    if (wipes++ == 0) $display("wipe_done %0d cycles after the wipe", cycle - from);
     @(negedge clk);
     check(!wipe_done, "wipe_done longer than one cycle");
     clear = 1'b1;
