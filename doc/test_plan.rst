@@ -3581,9 +3581,12 @@ integration into context F and the top-level ``KEYGEN`` tests, after
    * - M132
      - survived
      - None. A phase is marked started whenever the solver is ready, which
-       it is outside the solve. Every start of the sampler, the checks and
-       the image unit was taken in its first cycle, so the early mark
-       changed nothing. No equivalence proof has been run.
+       it is outside the solve. The assertions ``a_sampler_ready`` and
+       ``a_check_ready`` hold that the sampler and the checks take their
+       start in its first cycle, and in ``test-kgen-flow`` the image unit
+       and the solver did as well, so the early mark changed nothing. The
+       row differs only when the image unit or the solver refuses its start
+       in that cycle. No equivalence proof has been run.
    * - M133
      - killed
      - ``a_wipe_idle`` of ``rf_kgen_check``, because a stop no longer
