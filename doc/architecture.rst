@@ -552,77 +552,87 @@ overlapping it with other passes.
 Key generation
 --------------
 
-``KEYGEN`` (doc/interface.rst, "Key generation") adds two units to context F,
-``rf_kgen`` for the flow of the job and ``rf_ntru`` for the NTRU solve. The
-algorithm, its schedule and its failure reasons are those of
-doc/falcon_math.rst. Neither unit is instantiated in ``rf_falcon`` in this
-version, whose build completes the opcode ``INVALID``. The solver
-``rf_ntru`` is built in ``rtl/ntru`` and tested as a unit (``rtl/ntru.f``,
-which ``rtl/rf_falcon.f`` does not include). It holds the op engine
-``rf_ntru_core`` (``rtl/ntru_core.f``), the extended GCD unit ``rf_ntru_gcd``
-(``rtl/ntru_gcd.f``), the reduction sequencer ``rf_ntru_babai`` and the
-controller ``rf_ntru_ctrl``. The subsections from Solver memory to Solve
-cycles describe them as built. The candidate sampler of ``rf_kgen``,
-``rf_kgen_sample``, its Gram-Schmidt and invertibility checks,
-``rf_kgen_check``, and the key image unit ``rf_kgen_image`` are built in
-``rtl/kgen`` and tested as units (``rtl/kgen.f``, ``rtl/kgen_check.f`` and
-``rtl/kgen_image.f``, also outside ``rtl/rf_falcon.f``), and Candidate
-sampler, Candidate checks and Key image describe them. The rest of this section gives the
-planned structure and budgets of the whole job, and Parts not yet built lists
-what remains.
+``KEYGEN`` (doc/interface.rst, "Key generation") runs in ``rf_kgen``, which
+``rf_fctx`` instantiates beside ``rf_keyx`` and ``rf_sign`` and starts for a
+``KEYGEN`` job of context F. ``rf_kgen`` contains the units of the job and the
+NTRU solver ``rf_ntru``. The algorithm, its schedule and its failure reasons
+are those of doc/falcon_math.rst. The units are in ``rtl/kgen`` and
+``rtl/ntru``, and ``rtl/kgen_flow.f``, which ``rtl/rf_falcon.f`` includes,
+lists them. The sampler, the checks, the image unit and the solver also have
+file lists and tests of their own (``rtl/kgen.f``, ``rtl/kgen_check.f``,
+``rtl/kgen_image.f``, ``rtl/ntru.f``, ``rtl/ntru_core.f`` and
+``rtl/ntru_gcd.f``). The solver holds the op engine ``rf_ntru_core``, the
+extended GCD unit ``rf_ntru_gcd``, the reduction sequencer ``rf_ntru_babai``
+and the controller ``rf_ntru_ctrl``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 58 28
+   :widths: 18 56 26
 
    * - Unit
      - Role
      - Storage
    * - ``rf_kgen``
-     - Seed intake from the TRNG or the DMA, the keygen stream of sponge 0,
-       sampling with the base key table, the range, parity and norm checks
-       during sampling, the Gram-Schmidt and invertibility passes, the solve
-       command, the F and G range check, the hand-over of the key image to
-       ``rf_keyx``, the output writes, the candidate count and
-       ``KEYGEN_LIMIT``.
+     - Phases of the job, candidate count and ``KEYGEN_LIMIT``, sharing of
+       the context F ports among its units, DMA write client for h and the
+       image, completion.
+     - Registers.
+   * - ``rf_kgen_seed``
+     - Seed from the TRNG or from one DMA read, the domain byte, logn and
+       seed absorbed into sponge 0, and the squeeze command of the keygen
+       stream.
+     - Seed, 48 bytes.
+   * - ``rf_kgen_sample``
+     - Sampling with the base key table, and the range, parity and norm
+       checks while the coefficients are written.
      - f and g of the current candidate, 2 x 2^MAX_LOGN 16-bit words.
+   * - ``rf_kgen_check``
+     - Gram-Schmidt and invertibility checks in ``rf_fft`` and the F
+       partition of ``rf_ntt``.
+     - FIFOs.
+   * - ``rf_kgen_feed``
+     - f then g from the candidate store into ``rf_ntru``.
+     - Read FIFO.
    * - ``rf_ntru``
      - Exact integer arithmetic in words of 31 bits and in residues modulo
        the primes of the constant store: residues of words, mixed-radix CRT,
        NTT and inverse NTT per prime, pointwise products with the field norm
        and lift pairings, the multiply-subtract of a scaled small polynomial,
-       the extended GCD (``rf_ntru_gcd``), the binary64 approximations and the fit checks. The
-       binary64 steps of the Babai reduction run as ``rf_fft`` passes.
+       the extended GCD (``rf_ntru_gcd``), the binary64 approximations and
+       the fit checks. The binary64 steps of the Babai reduction run as
+       ``rf_fft`` passes.
      - Solver memory, lanes.
+   * - ``rf_kgen_image``
+     - Key source image of f, g, F and G, to ``rf_keyx`` and to the export.
+     - Beat buffer.
+   * - ``rf_kgen_out``
+     - h from the NTT(h) rows of the key region, written to ``key_addr``.
+     - Row buffers.
 
-A ``KEYGEN`` is planned to run in this order. ``rf_kgen`` takes the seed, names and wipes
-its regions through ``rf_seq`` as a ``LOAD_KEY`` does, and absorbs the domain
-byte, logn and the seed into sponge 0. Each candidate then takes 2,048 words
-of the squeezed stream. Every word is compared with all 26 entries of the base
-key table at once, the samples are summed into the coefficients of f and g,
-and the range, parity and squared norm are accumulated as the coefficients
-are written. A candidate that passes goes through the Gram-Schmidt pass chain
-in ``rf_fft`` and ``rf_fpu`` and the NTT of f in the F partition of
-``rf_ntt``, and then to ``rf_ntru``. After the solve ``rf_kgen`` streams f and
-g from its own store and F and G from the solver memory to ``rf_keyx`` as the
-16-byte beats that a ``LOAD_KEY`` reads from the bus, so the expansion, its
-checks and the saved ``SIGN_DET`` prefix are unchanged. The public key is the
-inverse NTT of the NTT(h) that the expansion leaves in the key region, and it
-is written before the exported image. The solver memory keeps F and G until
-the image has been written. The F wipe then clears every store of both units.
+A ``KEYGEN`` runs in this order. ``rf_seq`` names and wipes its regions as
+for a ``LOAD_KEY``. ``rf_kgen`` takes the seed and absorbs the domain byte,
+logn and the seed into sponge 0. Each candidate then takes 2,048 words of the
+squeezed stream. Every word is compared with all 26 entries of the base key
+table at once, the samples are summed into the coefficients of f and g, and
+the range, parity and squared norm are accumulated as the coefficients are
+written. A candidate that passes goes through the Gram-Schmidt pass chain in
+``rf_fft`` and ``rf_fpu`` and the NTT of f in the F partition of ``rf_ntt``,
+and then to ``rf_ntru``. After the solve ``rf_kgen`` streams f and g from its
+own store and F and G from the solver memory to ``rf_keyx`` as the 16-byte
+beats that a ``LOAD_KEY`` reads from the bus, so the expansion, its checks and
+the saved ``SIGN_DET`` prefix are unchanged. The public key is the inverse NTT
+of the NTT(h) that the expansion leaves in the key region, and it is written
+before the exported image. The solver memory keeps F and G until the image has
+been written. The F wipe then clears every store of ``rf_kgen`` and
+``rf_ntru``.
 
 Interfaces
 ~~~~~~~~~~
 
-The types below are in ``rf_pkg`` and are passed as type parameters. The
-``rf_ntru`` ends of these connections are built (Solver top). Of the
-``rf_kgen`` ends, the constant inputs of ``rf_kgen_sample`` and
-``rf_kgen_check`` (``rf_kg_scalars_t`` and ``rf_kg_cdt_t``), the ports of
-``rf_kgen_check`` to ``rf_fft`` and ``rf_ntt``, and the ``rf_small_beat_t``
-input and ``rf_kg_key_beat_t`` output of ``rf_kgen_image`` are built, and
-the rest is not. Inside ``rf_ntru`` the units take their own types from
-``rf_ntru_pkg`` and ``rf_ntru_gcd_pkg``, which the subsections that follow
-describe.
+The types below are in ``rf_pkg`` and are passed as type parameters. Inside
+``rf_ntru`` the units take their own types from ``rf_ntru_pkg`` and
+``rf_ntru_gcd_pkg``, and the units of ``rf_kgen`` take theirs from
+``rf_kgen_pkg``, as the subsections that follow describe.
 
 .. list-table::
    :header-rows: 1
@@ -675,6 +685,219 @@ whole table in one cycle, and the prime table and the schedule in one-port
 RAMs of one entry a row (314 rows of 256 bits and 144 rows of 192 bits at
 ``MAX_LOGN`` 10). A host write of a RAM word reads the row, merges the word
 and writes the row back.
+
+Phases
+~~~~~~
+
+``rf_kgen`` steps through the phases of ``rf_kgen_phase_e`` (``rf_kgen_pkg``)
+and shows the current one on its ``phase`` output. Each unit is started by a
+handshake at the start of its phase and is idle outside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Phase
+     - Value
+     - Operation
+   * - ``KG_PH_IDLE``
+     - 0
+     - No job. ``start`` is taken only here.
+   * - ``KG_PH_SEED``
+     - 1
+     - ``rf_kgen_seed`` takes 6 TRNG words or reads 48 bytes at
+       ``msg_addr``, absorbs the prefix and the seed into sponge 0 and issues
+       one squeeze of ``KEYGEN_LIMIT`` x 16,384 bytes, which covers every
+       candidate that the job may draw. Nothing of a failed read reaches the
+       sponge.
+   * - ``KG_PH_SAMPLE``
+     - 2
+     - ``rf_kgen_sample`` draws one candidate and applies the integer
+       checks.
+   * - ``KG_PH_CHECK``
+     - 3
+     - ``rf_kgen_check`` runs the Gram-Schmidt and invertibility checks.
+   * - ``KG_PH_SOLVE``
+     - 4
+     - ``rf_kgen_feed`` streams f and g into ``rf_ntru`` after the solve
+       command is taken, and the solver runs (Solve cycles).
+   * - ``KG_PH_EXPAND``
+     - 5
+     - ``rf_kgen_image`` streams the key source image to ``rf_keyx``, which
+       expands it as a ``LOAD_KEY`` source and returns its status.
+   * - ``KG_PH_OUT_H``
+     - 6
+     - ``rf_kgen_out`` converts NTT(h) into h and writes it to ``key_addr``.
+   * - ``KG_PH_OUT_IMAGE``
+     - 7
+     - With ``flags`` bit 1 only. ``rf_kgen_image`` streams the image again,
+       as one write of 8n bytes to ``export_addr``.
+   * - ``KG_PH_FINISH``
+     - 8
+     - Waits for every write response, or after a stop for the DMA clients
+       and ``rf_keyx`` to go idle, flushes sponge 0 and raises
+       ``done_valid``.
+
+A candidate rejected in ``KG_PH_SAMPLE``, ``KG_PH_CHECK`` or
+``KG_PH_SOLVE`` adds one to the restart count. The job then returns to
+``KG_PH_SAMPLE`` on the same stream, or ends ``LIMIT`` once the count reaches
+the limit. The limit is the value of ``KEYGEN_LIMIT`` at the start, and 0 is
+taken as 1. The solve command carries the low 8 bits of the restart count as
+its tag. A status other than ``OK`` from ``rf_keyx`` ends the job with that
+status. ``busy`` stays high in the cycle of ``done_valid``, and ``phase``
+shows ``KG_PH_FINISH`` in that cycle.
+
+The two candidate phases have a fixed length on every candidate, whatever
+the stalls of sponge 0 and the result. ``KG_PH_SAMPLE`` lasts
+``KGEN_SAMPLE_CYCLES`` = 4,500 cycles from the start of the sampler.
+``KG_PH_CHECK`` lasts the count of a pass or invertibility failure in
+Candidate checks plus 2 cycles, one for a start on an odd cycle of ``rf_fft``
+and one because ``done_valid`` is seen a cycle late (``kgen_check_cycles``).
+A candidate that fails the Gram-Schmidt check early still holds the phase to
+that count.
+
+``make test-kgen-flow`` runs ``rf_kgen`` with ``rf_fft``, the F partition of
+``rf_ntt`` and ``rf_keccak`` against ``rfmodel.keygen`` at logn 2 and 3, on a
+build of ``MAX_LOGN`` 10 and two FP pipes. Its DMA and memory models have a
+fixed latency and ``rf_keyx`` is a stub, so the ``KG_PH_EXPAND`` figures
+below are those of the stub. It measured these phase lengths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Phase
+     - logn 2
+     - logn 3
+   * - ``KG_PH_SEED``, TRNG or memory seed
+     - 43 or 48
+     - 43 or 48
+   * - ``KG_PH_SAMPLE``
+     - 4,500
+     - 4,500
+   * - ``KG_PH_CHECK``
+     - 319
+     - 457
+   * - ``KG_PH_SOLVE``, key
+     - 8,531
+     - 17,857
+   * - ``KG_PH_SOLVE``, gcd rejection
+     - not measured
+     - 3,733
+   * - ``KG_PH_OUT_H``
+     - 70
+     - 95
+   * - ``KG_PH_OUT_IMAGE``
+     - 26
+     - 48
+   * - ``KG_PH_FINISH``, h only, with the image, after ``LIMIT`` or
+       ``INVALID``
+     - 5, 8, 3
+     - not measured, 8, 3
+
+The sampler itself took 4,336 to 4,337 cycles of each 4,500-cycle
+``KG_PH_SAMPLE`` phase in that run (Known issues).
+
+Sharing context F
+~~~~~~~~~~~~~~~~~
+
+``rf_fctx`` gives ``rf_kgen`` the ports of context F while it is busy and
+``rf_keyx`` is not. ``rf_kgen`` never runs beside ``rf_sign`` (asserted).
+Inside ``rf_kgen`` each shared port is driven by one unit at a time
+(asserted).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Resource
+     - Users in ``rf_kgen``
+     - Sharing in ``rf_fctx``
+   * - Pass arbitration of ``rf_fft``
+     - ``rf_kgen_check``, ``rf_ntru_babai``
+     - A fifth owner bit, picked after the wipe, ``rf_tree``, ``rf_sign``
+       and ``rf_keyx``. Each ``done_valid`` returns to its issuer.
+   * - Coefficient, binary64 and k streams of ``rf_fft``
+     - ``rf_kgen_check`` (coefficients), ``rf_ntru`` (binary64 of
+       ``NTRU_APPROX``, k of ``RF_PASS_STORE_K``)
+     - Coefficient input selected after ``rf_keyx``. The output stream goes
+       to ``rf_kgen`` while it is busy.
+   * - F partition of ``rf_ntt``
+     - ``rf_kgen_check`` (NTT of f), ``rf_kgen_out`` (inverse NTT of h)
+     - Selected after ``rf_keyx``. The wipe commands keep priority.
+   * - Key region port
+     - ``rf_kgen_out``
+     - Selected after ``rf_keyx``.
+   * - DMA read client
+     - ``rf_kgen_seed``
+     - Held by ``rf_kgen`` for the whole job. Its commands are gated while
+       ``rf_keyx`` runs.
+   * - DMA write client
+     - ``rf_kgen_out``, the image export
+     - Held by ``rf_kgen`` for the whole job.
+   * - Sponge 0
+     - ``rf_kgen_seed``, ``rf_kgen_sample``
+     - Commands and absorb beats selected while ``rf_kgen`` is busy. The
+       byte squeeze port drains outside a ``KEYGEN``.
+   * - TRNG
+     - ``rf_kgen_seed``
+     - ``trng_ready`` only in ``KG_PH_SEED``. One taker at a time
+       (asserted).
+   * - ``rf_keyx``
+     - ``KG_PH_EXPAND``
+     - Started by ``rf_kgen``. Its ports replace those of ``rf_kgen``,
+       which issues nothing while it runs (asserted).
+
+The constant ports of ``rf_const`` (keygen scalars, base key table, prime and
+schedule rows) and ``KEYGEN_LIMIT`` of ``rf_hostq`` are wired to ``rf_kgen``
+alone.
+
+Image hand-over and the public key
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``KG_PH_EXPAND`` ``rf_kgen`` starts ``rf_keyx`` and ``rf_kgen_image`` in
+the same cycle. The image beats (``rf_kg_key_beat_t``) replace the beats of
+the DMA read client of ``rf_keyx``, which runs its ``LOAD_KEY`` expansion on
+them without a bus read. Its completion goes to ``rf_kgen`` and not to the
+context. If ``rf_keyx`` ends before the last beat, the image unit is still
+reading F and G, so ``rf_ntru`` is flushed with it.
+
+``rf_kgen_out`` then reads the public key rows of the key region
+(``rf_key_pk_row(logn)``). They hold NTT(h) as 16 plain coefficients a row, in
+Barrett form and not in Montgomery form. The coefficients are loaded unsigned
+into the F partition from address 0, and ``RF_NTT_INV`` and ``RF_NTT_STORE``
+return h, which is written in 16-byte beats of eight coefficients. Beats past
+coefficient n - 1 carry zeros, which gives the 8 zero bytes at logn 2.
+
+The export is one write command of 8n bytes, so ``KG_PH_OUT_IMAGE`` holds
+the write client until its last beat. A slave error on h skips the export. A
+slave error during the export stops it, and the beats still owed are written
+as zeros. In both cases the job completes ``DMA_ERROR`` after every write
+response.
+
+Stopping and the wipe of the job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abort in any phase drops every request of ``rf_kgen`` in the cycle it is
+seen, and ``rf_fctx`` flushes ``rf_fft`` and the F partition of ``rf_ntt`` in
+the same cycle. The sampler, the checks, the image unit and ``rf_ntru`` are
+flushed at the next edge. No DMA command follows (asserted). ``rf_kgen`` then
+waits for the DMA clients and ``rf_keyx`` to go idle and completes
+``ABORTED`` at most ``ABORT_CYCLES`` = 3 cycles later (asserted). After an
+abort in ``KG_PH_EXPAND`` it waits for the completion of ``rf_keyx``, so the
+abort must reach ``rf_keyx`` too. The seed read after a stop is drained and
+discarded. A ``kill`` (a bus fault or a datapath clear) leaves ``rf_kgen``
+idle in the next cycle without ``done_valid``.
+
+The F wipe wipes ``rf_kgen`` after every job of context F.
+``rf_fctx`` kills ``rf_kgen`` in the flush cycle ahead of the wipe and
+releases it during the wipe, because a kill stops its own wipe. ``wipe``
+then starts the wipes of the seed, the candidate store, ``rf_kgen_check``,
+``rf_kgen_image`` and ``rf_ntru`` side by side, and ``wipe_done`` follows the
+last of them. The wipe is asserted to end within 2^MAX_LOGN + 10 cycles, the
+candidate store being the longest part. ``make test-kgen-flow`` measured
+1,028 cycles from ``wipe`` to ``wipe_done`` at ``MAX_LOGN`` 10. The F wipe
+waits for ``wipe_done``.
 
 Candidate sampler
 ~~~~~~~~~~~~~~~~~
@@ -2872,26 +3095,25 @@ for the wipe.
 Parts not yet built
 ~~~~~~~~~~~~~~~~~~~
 
-The following parts of the key generation exist only in this section and in
-the model:
+Every unit of the job is built and instantiated. The following is still
+open:
 
-* The rest of ``rf_kgen`` around the candidate sampler, the candidate
-  checks and the key image unit, that is the whole flow of the job before
-  and after the solve: the seed intake, the commands of sponge 0, the
-  hand-over of ``rf_fft`` and the F partition of ``rf_ntt`` to the checks,
-  the solve command, the selection of the key image in place of the F read
-  client of ``rf_keyx``, the output writes, the candidate count and
-  ``KEYGEN_LIMIT``.
-* The start of the wipe of ``rf_ntru`` from the F wipe. The wipe itself is
-  built (Solve cycles).
-* The instantiation of ``rf_ntru`` and the ``rf_kgen`` units in the engine
-  and the ``KEYGEN`` opcode, which completes ``INVALID``.
-
-On an abort or a ``ZEROIZE`` that cuts the job off, ``rf_kgen`` is planned
-to flush ``rf_ntru`` rather than wait for the end of a step. Its safe point,
-9 cycles after the request (Solve cycles), lies well inside the
-2^(MAX_LOGN+2) cycles that doc/interface.rst states for the solver, and the
-stores are then left to the F wipe.
+* No top-level test runs a ``KEYGEN``. ``make test-kgen-flow`` runs
+  ``rf_kgen`` with a stub of ``rf_keyx`` and without ``rf_fctx``,
+  ``rf_seq`` and ``rf_hostq``, so the port selection of the context, the
+  region states and the completion of the job in the engine are not
+  simulated.
+* The phase lengths are measured only at logn 2 and 3 on a build of
+  ``MAX_LOGN`` 10 with two FP pipes. The ``KG_PH_CHECK`` counts of
+  ``kgen_check_cycles`` at one FP pipe and at logn 4 to 10 are taken from
+  Candidate checks and are not run in the flow.
+* The performance run of the job (the phase sums and the 20-seed mean of
+  the ``KEYGEN`` target in Solve budget) is not built, and no ``KEYGEN``
+  figure is measured.
+* ``rf_kgen`` is not synthesized alone, the whole engine has not been
+  synthesized with it, and neither ``rf_kgen`` nor ``rf_ntru`` is laid out.
+* No formal proof covers ``rf_kgen`` and its flow units
+  (``rf_kgen_seed``, ``rf_kgen_feed``, ``rf_kgen_out``).
 
 Solve budget
 ~~~~~~~~~~~~
@@ -3011,6 +3233,10 @@ logn 10, and about one candidate in four reaches the Gram-Schmidt check.
      - 2,382,000 with the expansion budget (4,000,000)
      - 7,286,000 (10,000,000)
      - mean over 20 fixed TRNG seeds
+
+The sampling row does not hold as built. ``KG_PH_SAMPLE`` is held to 4,500
+cycles, above the 4,000 of the budget at logn 9, because sponge 0 squeezes a
+block only between permutations (Known issues).
 
 Build parameters
 ----------------
