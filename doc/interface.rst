@@ -1048,10 +1048,12 @@ to memory, and writes the private key out only when the descriptor asks for
 the key source image. The seed stream, the sampling, the candidate checks and
 the NTRU solve are defined in doc/falcon_math.rst.
 
-In this version ``KEYGEN`` is not built. A descriptor with opcode ``0x06``
-completes ``INVALID`` without any memory access, exactly as an unknown opcode
-does. It names no region, takes no TRNG word and has no wipe. The rest of
-this section specifies the job that the opcode will run.
+``KEYGEN`` runs on blocks of version 1.1 and later, whose ``ID`` reads
+``0x52460101``. On a block of version 1.0 opcode ``0x06`` completes
+``INVALID`` without any memory access, as an unknown opcode does, so software
+should read ``ID`` before it issues the opcode. Page 1 of the constant store
+must hold the keygen items of `Page 1`_ before the first ``KEYGEN``, and
+``KEYGEN_LIMIT`` bounds the candidates that one job may reject.
 
 Descriptor
 ~~~~~~~~~~
