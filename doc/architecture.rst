@@ -891,7 +891,9 @@ idle in the next cycle without ``done_valid``.
 
 The F wipe wipes ``rf_kgen`` after every job of context F.
 ``rf_fctx`` kills ``rf_kgen`` in the flush cycle ahead of the wipe and
-releases it during the wipe, because a kill stops its own wipe. ``wipe``
+releases it during the wipe, because a kill stops its own wipe. A fault
+while that wipe runs does not kill ``rf_kgen``. The wipe runs on, and the
+fault wipe waits for its ``wipe_done`` instead of starting it again. ``wipe``
 then starts the wipes of the seed, the candidate store, ``rf_kgen_check``,
 ``rf_kgen_image`` and ``rf_ntru`` side by side, and ``wipe_done`` follows the
 last of them. The wipe is asserted to end within 2^MAX_LOGN + 10 cycles, the
@@ -3098,11 +3100,11 @@ Parts not yet built
 Every unit of the job is built and instantiated. The following is still
 open:
 
-* No top-level test runs a ``KEYGEN``. ``make test-kgen-flow`` runs
-  ``rf_kgen`` with a stub of ``rf_keyx`` and without ``rf_fctx``,
-  ``rf_seq`` and ``rf_hostq``, so the port selection of the context, the
-  region states and the completion of the job in the engine are not
-  simulated.
+* The job does not yet run in the engine. The top-level ``KEYGEN`` tests
+  are listed in dv/top/known_failures.txt, because every ``KEYGEN`` trips
+  ``a_absorb_hold`` of sponge 0 as it starts (Known issues). ``make
+  test-kgen-flow`` runs ``rf_kgen`` with a stub of ``rf_keyx`` and without
+  ``rf_fctx``, ``rf_seq`` and ``rf_hostq``.
 * The phase lengths are measured only at logn 2 and 3 on a build of
   ``MAX_LOGN`` 10 with two FP pipes. The ``KG_PH_CHECK`` counts of
   ``kgen_check_cycles`` at one FP pipe and at logn 4 to 10 are taken from
