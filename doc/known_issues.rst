@@ -132,20 +132,36 @@ Key generation
 
    * - Item
      - Reason
-   * - The ``KEYGEN`` job is not built
-     - Opcode ``0x06`` completes ``INVALID``. The algorithm, the model
-       (``rfmodel.keygen``), the constant page 1, the ``rf_pkg`` types, the
-       key generation passes of ``rf_fft``, the solver ``rf_ntru`` (op
-       engine, ``rf_ntru_gcd``, reduction and controller), the candidate
-       sampler ``rf_kgen_sample``, the candidate checks ``rf_kgen_check``
-       and the key image unit ``rf_kgen_image`` are built and unit-tested.
-       None of the new units is instantiated in the engine. The flow of the
-       job (seed intake, the keygen stream of sponge 0, the candidate loop
-       and ``KEYGEN_LIMIT``, the solve command, the hand-over to
-       ``rf_keyx``, the public key and the export writes), the F pass
-       arbitration of the new clients and the start of the solver's wipe
-       from the F wipe are not built (Architecture, section Parts not yet
-       built).
+   * - Every ``KEYGEN`` in the engine trips an assertion of sponge 0
+     - In the top-level tests, every ``KEYGEN`` trips ``a_absorb_hold`` of
+       ``rf_keccak_sponge`` as it starts, because sponge 0 sees a held absorb
+       beat dropped or changed. From a memory seed the resulting stream then
+       rejects every candidate. Every top-level ``KEYGEN`` test that runs a
+       job is listed in dv/top/known_failures.txt, and the random seeds with
+       ``KEYGEN`` jobs with it. ``make test-kgen-flow``, which connects
+       ``rf_kgen`` straight to ``rf_keccak``, passes. The cause has not been
+       found, and the top-level tests were not run for this entry.
+   * - The sampling of one candidate exceeds its budget at logn 9
+     - Sponge 0 extracts a 136-byte block only when no permutation runs,
+       about one block every 36 cycles, so the 2,048 words of a candidate
+       take about 4,340 cycles. ``make test-kgen-flow`` measured 4,336 to
+       4,337. The ``KG_PH_SAMPLE`` phase is held to ``KGEN_SAMPLE_CYCLES`` =
+       4,500, above the line of 4,000 for one candidate at logn 9
+       (Architecture, section Solve budget). The candidate phase of a key
+       grows accordingly.
+   * - The ``KG_PH_CHECK`` counts are measured only at logn 2 and 3
+     - ``make test-kgen-flow`` runs on two FP pipes at logn 2 and 3 on a
+       build of ``MAX_LOGN`` 10. The counts at one pipe, at logn 4 to 10 and
+       on a build of ``MAX_LOGN`` 9 come from the table of
+       ``rf_kgen_check`` and are not run in the flow.
+   * - ``rf_kgen.sv`` is longer than the split guide
+     - The file has about 1,000 lines, past the guide of about 600 lines of
+       logic for one file. It holds the phase sequencer, the port
+       sharing among the units, the write client and the wipe.
+   * - ``rf_kgen`` and the whole engine with it are not synthesized
+     - ``make synth`` does not list ``rf_kgen``, and no synthesis or layout
+       of ``rf_falcon`` with ``KEYGEN`` has been run. The performance run of
+       ``KEYGEN`` is not built, so no ``KEYGEN`` figure is measured.
    * - The solver top is simulated only at ``MAX_LOGN`` 10
      - The memory map serves ``MAX_LOGN`` 9 and 10 alike (it plans logn 9
        and below within 1,024 rows). Only the controller runs at
@@ -220,9 +236,10 @@ Key generation
        ending (Test plan, section Formal properties). ``test-kgen-sample``
        ends 210 candidates.
    * - ``rf_kgen_image`` is tested against a model of the solver's read
-     - Its solver side is tested against a model of the read handshake and
-       the ``small_out`` stream of ``rf_ntru``, not against ``rf_ntru``
-       itself.
+     - In ``make test-kgen-image`` its solver side is tested against a model
+       of the read handshake and the ``small_out`` stream of ``rf_ntru``.
+       Only ``make test-kgen-flow`` runs it with ``rf_ntru`` itself, at logn
+       2 and 3.
 
 Verification gaps
 -----------------
