@@ -518,10 +518,14 @@ current tree. A result of a longer run is given with the RTL it was made on.
      - ``test-hostq`` checks the reset value 1,024 and the writes of
        ``KEYGEN_LIMIT`` and passes. ``test-kgen-sample`` checks the range,
        parity and norm of every sampled candidate against the model as the
-       coefficients are written and passes. The tests of the job (a
-       ``KEYGEN`` that reaches the limit, a ``SIGN`` that still stops at
-       ``RESTART_LIMIT``, the candidate counts of the performance seeds)
-       wait for the job, which is not built (Known issues).
+       coefficients are written and passes. ``test-kgen-flow`` runs
+       ``rf_kgen`` at logn 2 and 3 with ``KEYGEN_LIMIT`` 4 and 0, which end
+       ``LIMIT`` with 4 and 1 restarts, and checks the restart count of
+       every job against the model. It passes. The top-level test
+       ``keygen_limit`` (with a ``SIGN_DET`` that still stops at
+       ``RESTART_LIMIT``) is listed in dv/top/known_failures.txt and was not
+       run for this row. The candidate counts of the performance seeds are
+       not yet run.
    * - KG-2
      - 20 seeds at logn 9 and 10 are about 300 million simulated cycles,
        21 to 39 hours at 3,000 to 4,000 cycles a second.
@@ -536,8 +540,12 @@ current tree. A result of a longer run is given with the RTL it was made on.
        ``formal-kgen``), the checks of ``rf_kgen_check``
        (``test-kgen-check``, ``formal-kgen-check``), and every phase of a
        solve in ``rf_ntru_ctrl`` (``test-ntru-solve``, whose counts equal
-       Architecture, section Solve cycles). All pass. The performance run of
-       the job is not built.
+       Architecture, section Solve cycles). All pass. ``test-kgen-flow``
+       checks every phase length of ``rf_kgen`` at logn 2 and 3 on two FP
+       pipes, ``KG_PH_SAMPLE`` held to 4,500 cycles and ``KG_PH_CHECK`` to
+       its table count plus 2, and passes (Architecture, section Phases).
+       The performance run of the job is not built, so the 20-seed mean is
+       not yet run.
    * - KG-3
      - The expansion absorbs logn and the key image into the F sponges for
        the ``SIGN_DET`` prefix, so no sponge state of the keygen stream
@@ -547,8 +555,13 @@ current tree. A result of a longer run is given with the RTL it was made on.
      - A failed expansion check ends the ``KEYGEN`` ``INVALID`` with its
        regions wiped, as a ``LOAD_KEY`` whose key fails its checks does
        (Interface, section Key generation).
-     - Not covered yet. The fault-injection test waits for the job, which
-       is not built (Known issues).
+     - ``test-kgen-flow`` has a stub of ``rf_keyx`` report ``INVALID``
+       after the image of a logn 2 key. The job completes ``INVALID`` with
+       the model's restart count, writes neither h nor the image and takes
+       no further candidate. It passes. The top-level test
+       ``keygen_expansion_fail``, which forces a leaf of the real
+       expansion, is listed in dv/top/known_failures.txt (no leaf path) and
+       is not yet run.
    * - KG-4
      - A 31-bit Montgomery product is three dependent 32 x 32 multiplies
        and a correction, about 10 ns at the slow corner, which four 3 ns
