@@ -3,7 +3,10 @@ PNR_CORES ?= 2
 PNR_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) BLOCK=$(BLOCK)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(BLOCK)/base
-PNR_BLOCKS = rf_fp_mul rf_ntt rf_keyx
+PNR_BLOCKS = rf_fp_mul rf_ntt rf_keyx rf_ntru rf_ntru_core rf_ntru_gcd
+
+# units whose port delays make pnr-boundary reads from the whole-engine netlist
+BOUNDARY_BLOCKS = rf_fp_mul rf_ntt rf_keyx
 
 .PHONY: pnr-check pnr-report
 
@@ -43,11 +46,11 @@ pnr-boundary:
 	@test -d "$${FLOW_HOME:-}" || { echo "pnr-boundary: FLOW_HOME does not name the flow directory"; exit 1; }
 	@test -s $(BOUNDARY_NETLIST) || { echo "pnr-boundary: no netlist $(BOUNDARY_NETLIST)"; exit 1; }
 	mkdir -p $(BOUNDARY_WORK)
-	rm -f $(foreach b,$(PNR_BLOCKS),$(BOUNDARY_WORK)/$(b).txt)
+	rm -f $(foreach b,$(BOUNDARY_BLOCKS),$(BOUNDARY_WORK)/$(b).txt)
 	BOUNDARY_NETLIST=$(BOUNDARY_NETLIST) BOUNDARY_TOP=$(BOUNDARY_TOP) BOUNDARY_SDC=$(BOUNDARY_SDC) \
-	  BOUNDARY_BLOCKS="$(PNR_BLOCKS)" BOUNDARY_DIR=$(BOUNDARY_WORK) \
+	  BOUNDARY_BLOCKS="$(BOUNDARY_BLOCKS)" BOUNDARY_DIR=$(BOUNDARY_WORK) \
 	  $(PNR_FLOW) BLOCK= WORK_HOME=$(BOUNDARY_WORK) run RUN_SCRIPT=$(ROOT)/scripts/boundary_delays.tcl \
 	  RUN_LOG_NAME_STEM=boundary >$(BOUNDARY_WORK)/boundary.log 2>&1 || { tail -20 $(BOUNDARY_WORK)/boundary.log; exit 1; }
-	@set -e; for b in $(PNR_BLOCKS); do \
+	@set -e; for b in $(BOUNDARY_BLOCKS); do \
 	  echo "# $$b"; $(PYTHON) $(ROOT)/scripts/boundary_delays.py $(BOUNDARY_WORK)/$$b.txt; \
 	done | tee $(BOUNDARY_WORK)/delays.sdc
