@@ -8,7 +8,8 @@ RAM_WRAPPERS = $(RTL_ROOT)/rtl/common/rf_ram_sp_asap7.sv $(RTL_ROOT)/rtl/common/
 # BLOCK names one laid-out unit, left unset it is the whole engine
 BLOCK ?=
 export BLOCK
-BLOCK_LISTS = rf_fp_mul:fpu rf_ntt:ntt rf_keyx:keyx rf_ntru:ntru rf_ntru_core:ntru_core rf_ntru_gcd:ntru_gcd rf_kgen_sample:kgen rf_kgen_check:kgen_check rf_kgen_image:kgen_image
+BLOCK_LISTS = rf_fp_mul:fpu rf_ntt:ntt rf_keyx:keyx rf_ntru:ntru rf_ntru_core:ntru_core rf_ntru_gcd:ntru_gcd \
+  rf_ntru_babai:ntru rf_ntru_ctrl:ntru rf_kgen_sample:kgen rf_kgen_check:kgen_check rf_kgen_image:kgen_image
 BLOCK_LIST = $(patsubst $(BLOCK):%,%,$(filter $(BLOCK):%,$(BLOCK_LISTS)))
 
 ifeq ($(BLOCK),)

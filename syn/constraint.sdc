@@ -20,7 +20,7 @@ if { $design eq "rf_falcon_build" } {
 
   set_load 5 $data_outputs
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-} elseif { $design in {rf_fp_mul rf_ntt rf_keyx rf_ntru rf_ntru_core rf_ntru_gcd rf_kgen_sample rf_kgen_check rf_kgen_image} } {
+} elseif { $design in {rf_fp_mul rf_ntt rf_keyx rf_ntru rf_ntru_core rf_ntru_gcd rf_ntru_babai rf_ntru_ctrl rf_kgen_sample rf_kgen_check rf_kgen_image} } {
   set data_inputs [delete_from_list [all_inputs] $clk_port]
   set data_outputs [all_outputs]
 

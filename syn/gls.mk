@@ -10,6 +10,9 @@ GLS_RECORDER = $(ROOT)/dv/gls/rf_gls_recorder.sv $(GLS_WORK)/gls_bind.sv
 GLS_TARGET_rf_fp_mul = tb_rf_fpu.dut.g_pipe[0].u_pipe.g_mul[0].u_mul
 GLS_TARGET_rf_ntt = tb_rf_ntt.dut
 GLS_TARGET_rf_keyx = tb_rf_fctx.dut.u_keyx
+GLS_TARGET_rf_ntru_gcd = tb_rf_ntru_gcd.dut
+GLS_TARGET_rf_ntru_babai = tb_rf_ntru_babai.dut
+GLS_TARGET_rf_ntru_ctrl = tb_rf_ntru_ctrl.dut
 
 # the multiplier has no reset, so its outputs are compared once its five stages hold recorded inputs
 GLS_SKIP_rf_fp_mul = 5
@@ -37,6 +40,18 @@ gls-record-rf_ntt:
 gls-record-rf_keyx:
 	$(PYTHON) $(ROOT)/dv/unit/fctx/gen_cases.py --out $(GLS_WORK)/rtl/vectors --seed 7
 	$(call rf_verilate,gls/$(BLOCK)/rtl,-f $(ROOT)/dv/unit/fctx/tb.f $(GLS_RECORDER),tb_rf_fctx,,+vectors=$(GLS_WORK)/rtl/vectors +gls_target='$(GLS_TARGET_rf_keyx)' +gls_record=$(GLS_WORK)/record.txt)
+
+gls-record-rf_ntru_gcd:
+	$(PYTHON) $(ROOT)/dv/unit/ntru_gcd/gcd_cases.py $(GLS_WORK)/rtl/cases.txt --logn 2 3 4 5 6 7 8 --count 40
+	$(call rf_verilate,gls/$(BLOCK)/rtl,-f $(ROOT)/rtl/ntru_gcd.f $(ROOT)/dv/unit/ntru_gcd/tb_rf_ntru_gcd.sv $(GLS_RECORDER),tb_rf_ntru_gcd,,+cases=$(GLS_WORK)/rtl/cases.txt +gls_target='$(GLS_TARGET_rf_ntru_gcd)' +gls_record=$(GLS_WORK)/record.txt)
+
+gls-record-rf_ntru_babai:
+	$(PYTHON) $(ROOT)/dv/unit/ntru_babai/gen_cases.py --out $(GLS_WORK)/rtl/cases --seed 1
+	$(call rf_verilate,gls/$(BLOCK)/rtl,-f $(ROOT)/rtl/ntru.f $(ROOT)/dv/unit/ntru_babai/tb_rf_ntru_babai.sv $(GLS_RECORDER),tb_rf_ntru_babai,,+cases=cases +stall=25 +gls_target='$(GLS_TARGET_rf_ntru_babai)' +gls_record=$(GLS_WORK)/record.txt)
+
+gls-record-rf_ntru_ctrl:
+	$(PYTHON) $(ROOT)/dv/unit/ntru_ctrl/ctrl_check.py gen --out $(GLS_WORK)/rtl/cases.txt --logn 2 3 4 5 6 7 --count 2 --flush
+	$(call rf_verilate,gls/$(BLOCK)/rtl,-f $(ROOT)/rtl/ntru.f $(ROOT)/dv/unit/ntru_ctrl/tb_rf_ntru_ctrl.sv $(GLS_RECORDER),tb_rf_ntru_ctrl,,+cases=$(GLS_WORK)/rtl/cases.txt +log=$(GLS_WORK)/rtl/run.trace +gls_target='$(GLS_TARGET_rf_ntru_ctrl)' +gls_record=$(GLS_WORK)/record.txt)
 
 # the routed netlist from unknown state in Icarus, whose UDP cell models Verilator cannot run
 gls-replay: pnr-check

@@ -3,7 +3,7 @@ PNR_CORES ?= 2
 PNR_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) BLOCK=$(BLOCK)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(BLOCK)/base
-PNR_BLOCKS = rf_fp_mul rf_ntt rf_keyx rf_ntru rf_ntru_core rf_ntru_gcd
+PNR_BLOCKS = rf_fp_mul rf_ntt rf_keyx rf_ntru rf_ntru_core rf_ntru_gcd rf_ntru_babai rf_ntru_ctrl
 
 # units whose port delays make pnr-boundary reads from the whole-engine netlist
 BOUNDARY_BLOCKS = rf_fp_mul rf_ntt rf_keyx
