@@ -138,7 +138,7 @@ takes from tens of minutes to hours:
 | `make mutants-full` | each row of `dv/mutants/mutants.tsv` on a path between units applied to a copy of the tree and run against the top-level test of its row |
 | `make coverage` | `make test` and `make test-slow` again with line, branch and user coverage, one job of each opcode at logn 9 and 10, and the merged per-unit summary with the hit counts of the functional cover points |
 | `make synth` | synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), timing at the slow corner, cells per unit, macros and the worst paths. With `BLOCK=name` the same for one unit alone, with the paths from its `rst_n` port left out |
-| `make pnr BLOCK=name` | the flow through detailed routing of `rf_fp_mul`, `rf_ntt` or `rf_keyx`, then `make pnr-report`, which gives the slack at WC and BC, the router DRC count and the wire length and fails on any negative slack or DRC violation |
+| `make pnr BLOCK=name` | the flow through detailed routing of `rf_fp_mul`, `rf_ntt`, `rf_keyx`, `rf_ntru` or one of its units `rf_ntru_core`, `rf_ntru_gcd`, `rf_ntru_babai` and `rf_ntru_ctrl`, then `make pnr-report`, which gives the slack at WC and BC, the router DRC count and the wire length and fails on any negative slack or DRC violation |
 | `make pnr-boundary BOUNDARY_NETLIST=file` | the arrival and required times at the boundary of the three units in a whole-engine netlist, as `constraint.sdc` lines |
 | `make gls BLOCK=name` | records a unit's ports in its unit test on the RTL and replays the first `GLS_CYCLES` (10,000) cycles from X on its routed netlist in Icarus with the platform's cell models |
 | `make gls-top` | `make gls-cells` (Verilog cell models built by Yosys from the RVT Liberty files, compared with the platform's UDP models), then `degree_2` on the whole-engine netlist of `make synth` in the top-level testbench under Verilator |
@@ -172,6 +172,7 @@ defines them.
 | Synthesis of rf_ntru_gcd alone | 88,738 cells, 13,885.8 um2, 4 fakeram_256x64 macros, worst setup slack +1,099.1 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru_gcd` | no negative slack at 3.0 ns |
 | Synthesis of rf_ntru_ctrl alone | 25,844 cells, 3,302.6 um2, no macro, worst setup slack +494.1 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_ctrl` | as above |
 | Synthesis of rf_ntru_babai alone | 4,673 cells, 623.3 um2, no macro, worst setup slack +1,336.8 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_babai` | as above |
+| Layout of rf_ntru_babai | 5,451 cells, 48.5 % of a 1,374 um2 core, no router DRC violation, 17,036 um of wire. Setup +1,110.5 ps at WC and +1,644.4 ps at BC, hold +15.0 and +35.4 ps, recovery +1,724.9 and +1,939.6 ps, removal +23.9 and +54.9 ps, TNS 0. The flow took 7 min 41 s and 2.9 GB | `make pnr BLOCK=rf_ntru_babai` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
 | `.ci/run` on a clean clone, empty HOME, eight cores | passed in 31.9 minutes of wall-clock time, 144 processor-minutes | `.ci/run` (`make ci`) | none |
 
 `make perf PERF_JOBS=5` simulated 349,928,728 cycles in 9,694 s on five
@@ -204,6 +205,22 @@ files and the platform's UDP models. `make gls-top-reset` passed on the
 default-build netlist of `make synth` of the RTL before the key generation passes of rf_fft (968,553 cells): all
 16 control bits were 0 or 1 in each of the 200 cycles after reset, with an
 Icarus build of 86 s and 7.0 GB and a simulation of 74 s and 2.1 GB.
+
+The solver rf_ntru is ten times the size that routes in an hour here.
+`make pnr BLOCK=rf_ntru` was run once at full size, under a 12 GB address
+space limit and a 75-minute cap, and reached clock tree synthesis (Results
+table). The solver is therefore laid out unit by unit, from the same
+`syn/config.mk` and `syn/constraint.sdc`. None of its units is instantiated
+in the engine yet, so there are no boundary delays for them, and every port
+keeps the engine's port budget of 900 ps (100 ps minimum). rf_ntru_babai is
+routed. rf_ntru_gcd (88,738 cells) and rf_ntru_core are too large to route
+here in the time that was available and are not laid out.
+`make gls BLOCK=rf_ntru_babai` recorded 625,982 cycles of
+`test-ntru-babai` (stand-ins of the op engine and rf_fft, a quarter of the
+beats held back). The default replay of 10,000 cycles passed, and
+`make gls-replay BLOCK=rf_ntru_babai GLS_CYCLES=0` replayed the whole
+recording from X in 38 minutes with every one of the 625,978 compared cycles
+equal to the RTL.
 
 `make gls-top SYNTH_BUILD=1-1-1-9` passed `degree_2` (six jobs, 55,985
 cycles, every `cycles` field within its bounds and every result equal to the
