@@ -199,6 +199,13 @@ Key generation
        None of these units is laid out, and ``make pnr`` does not list
        them. ``rf_ntru`` is more than ten times the size that routes in an
        hour on this machine.
+   * - rf_ntru is not laid out at full size
+     - ``make pnr BLOCK=rf_ntru`` reached clock tree synthesis in its
+       75-minute cap. Its best figure is the detailed placement, with the
+       317,976 cells and 12 macros at 45 % of a 121,351 um2 core and a setup
+       slack of +4.4 ps at WC with an ideal clock. Hold repair after the clock
+       tree stood at -636.7 ps when the run was stopped. Only
+       ``rf_ntru_babai`` of its units is routed (README, Measured results).
    * - The model's gcd failure rate is below the budget's
      - The solve budget counts one failed gcd in five candidates that reach
        the solve (Architecture, section Solve budget). The searches for the
