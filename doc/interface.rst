@@ -1323,7 +1323,7 @@ cycles, on the default build.
      - not measured
      - not measured
      - 49
-     - not measured
+     - 49
    * - SAMPLE, per candidate
      - 4,500
      - 4,500
@@ -1344,11 +1344,12 @@ cycles, on the default build.
      - 3,733
      - 291,420
      - 832,005
-   * - SOLVE, rejected by the reduction at depth 7, step 15
+   * - SOLVE, rejected by the reduction at depth 7, step 15 (logn 9) or
+       depth 8, step 13 (logn 10)
      - not measured
      - not measured
      - 849,615
-     - not measured
+     - 2,362,701
    * - EXPAND
      - 2,249
      - 3,600
