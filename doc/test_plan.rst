@@ -3164,8 +3164,9 @@ which also call ``sby -j 1``.
    * - ``formal-kgen-image``
      - 24 s for both tasks at a load near 5 (``prove`` 8 s, ``cover`` 15 s)
    * - ``formal-kgen-flow``
-     - 2 min 16 s (``bmc`` 101 s, ``cover`` done after 134 s).
-       ``formal-kgen-flow-prove`` ends undecided after about 3 min
+     - 2 min 58 s with ``formal-kgen-flow-prove`` running beside it
+       (``bmc`` 149 s, ``cover`` done after 176 s).
+       ``formal-kgen-flow-prove`` ends undecided after 5 min 27 s
    * - ``formal-ntru-msub``
      - 9 min 19 s (``prove`` 209 s, ``cover`` 37 s, ``prove0`` to
        ``prove8`` 9 to 37 s each, ``prove9`` 60 s, ``prove10`` 104 s)

@@ -580,6 +580,8 @@ module rf_formal_kgen_flow #(
   always_comb begin
     if (started && rst_n) begin
       assert (job_open == (state != ST_IDLE || done_valid));
+      if (state != ST_IDLE) assert (32'(u_kgen.logn) == LOGN);
+      if (state inside {ST_SEED, ST_SAMPLE, ST_CHECK, ST_SOLVE, ST_EXPAND, ST_OUT_H}) assert (!u_kgen.image_wr_sent);
       if (!abort_seen) assert (abort_age == '0 && !stopped);
       if (abort_seen) assert (job_open && (state inside {ST_DRAIN, ST_DONE} || done_valid));
       if (stopped) assert (u_kgen.aborted);
