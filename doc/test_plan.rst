@@ -2780,6 +2780,53 @@ priority mode:
 
 Every one of the 198 bins was hit.
 
+The ``KEYGEN`` points came later and are not among those 198 bins. A
+``KEYGEN`` completion is counted in ``cg_keygen_completion`` only, and an
+abort that reaches a running ``KEYGEN`` in ``cg_keygen_abort`` only. An
+``INVALID`` completion of a ``KEYGEN`` that context F started comes from the
+expansion checks, and one that never started from the descriptor. A rejection
+is counted when ``rf_kgen_sample``, ``rf_kgen_check`` or ``rf_ntru`` reports
+it to ``rf_kgen``, and the flags when ``rf_kgen`` starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Covergroup
+     - Bins
+     - Counts
+   * - ``cg_keygen_reject``
+     - ``range``, ``parity``, ``norm``, ``gram_schmidt``, ``invertible``,
+       ``solve_gcd``, ``solve_size``, ``solve_fg_range``,
+       ``solve_reduction``
+     - Each rejection reason of Arithmetic and operation order, section Key
+       generation failures, the three ``size`` conditions of the solve as
+       one bin.
+   * - ``cg_keygen_completion``
+     - ``ok``, ``dma_error``, ``aborted``, ``limit``,
+       ``invalid_descriptor``, ``invalid_expansion``, and
+       ``cp_ok_after_rejects.rejected``
+     - Each status of Interface, section Key generation, and an ``OK``
+       after one rejected candidate or more.
+   * - ``cg_keygen_flags``
+     - ``trng_seed``, ``memory_seed``, ``trng_seed_export``,
+       ``memory_seed_export``
+     - Each combination of ``flags`` bits 0 and 1.
+   * - ``cg_keygen_abort``
+     - ``seed``, ``candidate``, ``ntru_solve``, ``expansion``,
+       ``output_write``
+     - The phase of ``rf_kgen`` that an abort or a cutting ``ZEROIZE``
+       reaches.
+
+These points were read from one coverage build of the top-level testbench
+(``make BUILD=build/coverage COVERAGE=1 test-top-cases test-top-build``) and
+``dv/top/run_tests.py`` with the arguments of ``make test-top``, run on the
+``KEYGEN`` tests only, and merged by ``scripts/coverage_report.py``. Only
+``keygen_invalid_descriptors`` finished and passed. It hit
+``invalid_descriptor`` 14 times and none of the other 24 ``KEYGEN`` bins.
+The other ``KEYGEN`` tests did not finish within the time of the run, and
+``make coverage`` has not been run with these points.
+
 Scenarios
 ~~~~~~~~~
 
