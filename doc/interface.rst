@@ -836,10 +836,10 @@ and the reserved bytes, are ignored.
      - ``logn``, ``slot``, ``half``, ``flags``, ``msg_addr``, ``key_addr``,
        ``export_addr``
      - Generate a key pair, expand it into the key region and write the
-       public key. Not built in this version, see `Key generation`_.
+       public key (see `Key generation`_).
 
 All opcodes also use ``tag``. Code ``0x00`` and codes above ``0x06`` are
-invalid. In this version code ``0x06`` completes ``INVALID`` in the same way.
+invalid.
 
 Key slots
 ~~~~~~~~~

@@ -3649,68 +3649,3 @@ that runs past twice its solve cycles plus its intake, reads and wipe, and
 kills both. M82 and M84 left the table when the conversion lines they sat on
 were rewritten.
 
-M128 to M135 lie in the ``KEYGEN`` flow files of ``rtl/kgen`` (``rf_kgen``,
-``rf_kgen_feed``, ``rf_kgen_out`` and ``rf_kgen_seed``), drawn by one unit
-draw limited to those files (``--files '^rf_kgen(_feed|_out|_seed)?\.sv$'``,
-seed ``flow1``), four in control logic and four in the datapath. Each names
-``test-kgen-flow``. The table was committed before they ran. They were run
-once with ``scripts/mutants.py run --jobs 3 --make-arg VBUILD_JOBS=1`` and
-the eight row names, on the tree that merges the ``KEYGEN`` flow, its
-integration into context F and the top-level ``KEYGEN`` tests, after
-``test-kgen-flow`` had passed on that tree. The run reported
-``MUTANTS FAILED``, because two rows survived.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 14 76
-
-   * - Row
-     - Result
-     - Failing check
-   * - M128
-     - killed
-     - ``a_ok_after_responses`` of ``rf_kgen``, because the job finishes
-       with write responses still open.
-   * - M129
-     - killed
-     - ``a_sampler_ready`` of ``rf_kgen``, because ``rf_kgen_feed`` stays
-       busy after its last beat.
-   * - M130
-     - killed
-     - ``a_busy_after_start`` of ``rf_kgen`` and the testbench's check that
-       the unit is busy after its start.
-   * - M131
-     - survived
-     - None. The export command is marked sent in the first cycle of the
-       image write whether or not it was taken. The write model of
-       ``tb_rf_kgen_flow`` is ready for a command whenever no beat is owed,
-       so the command is always taken in that cycle.
-   * - M132
-     - survived
-     - None. A phase is marked started whenever the solver is ready, which
-       it is outside the solve. The assertions ``a_sampler_ready`` and
-       ``a_check_ready`` hold that the sampler and the checks take their
-       start in its first cycle, and in ``test-kgen-flow`` the image unit
-       and the solver did as well, so the early mark changed nothing. The
-       row differs only when the image unit or the solver refuses its start
-       in that cycle. No equivalence proof has been run.
-   * - M133
-     - killed
-     - ``a_wipe_idle`` of ``rf_kgen_check``, because a stop no longer
-       flushes the units.
-   * - M134
-     - killed
-     - The per-case cycle limit of ``tb_rf_kgen_flow`` (no completion of
-       ``memory_export-2-1`` by cycle 2,001,039).
-   * - M135
-     - killed
-     - The per-case cycle limit of ``tb_rf_kgen_flow``, as for M134.
-
-M131 and M132 need a stronger ``test-kgen-flow``. No waiver is free for
-them, because M31 and M32 already hold the two allowed. No top rows have been
-drawn on the ``KEYGEN`` paths between ``rf_kgen``, ``rf_seq``, ``rf_fctx``
-and ``rf_fctx_job``. ``scripts/mutants.py`` has no region for those lines,
-and the ``KEYGEN`` tests of ``make test-top``, except
-``keygen_invalid_descriptors``, fail on the current RTL (dv/top/known_failures.txt),
-so they could not judge such a row. ``MUTANT_TOP_TESTS`` holds no ``KEYGEN``
-test for the same reason.

@@ -4,7 +4,7 @@ import gen_cases
 from gen_cases import (ABORTED, CFG, FLAG_UNDEFINED, OK, OP_LOAD_KEY, OP_SIGN, OP_SIGN_DET, OP_VERIFY, engine,
                        padded_len, restart_message)
 
-UNKNOWN_OPCODES = (0x00, 0x06, 0x80, 0xFF)
+UNKNOWN_OPCODES = (0x00, 0x07, 0x80, 0xFF)
 
 # landing points, per mille of the reference interval
 SPREAD = (200, 500, 800)

@@ -17,16 +17,14 @@ longint keygen_wait_limit = 3_000_000;
 localparam longint KEYGEN_FAULT_TIMEOUT = 16;
 localparam int CHANNEL_AR = 0;
 
-`ifdef RF_KGEN_FLOW
+// a netlist keeps no unit hierarchy, so no phase can be waited for there
 function automatic int keygen_phase();
+`ifndef RF_GATE_LEVEL
   return int'(u_dut.u_fctx.u_kgen.phase);
-endfunction
 `else
-// rf_kgen is not in this build of rf_falcon, so no phase can be waited for
-function automatic int keygen_phase();
   return -1;
-endfunction
 `endif
+endfunction
 
 // the phase of the last 64 cycles, for the cycle in which a timeout count expired
 int keygen_phase_seen[64];

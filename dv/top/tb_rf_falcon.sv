@@ -1028,6 +1028,7 @@ module tb_rf_falcon #(
     int word;
     logic [31:0] value;
     int saved;
+    int page = 0;
     fd = $fopen({case_dir, "/const.txt"}, "r");
     if (fd == 0) begin
       $display("TEST FAILED %s: no constant image %s/const.txt", test_name, case_dir);
@@ -1035,7 +1036,15 @@ module tb_rf_falcon #(
     end
     saved = u_lite.delay_max;
     u_lite.delay_max = 0;
-    while ($fscanf(fd, "%h %h", word, value) == 2) reg_write(RF_REG_CONST_WINDOW + 16'(word * 4), value);
+    // words from 8192 on are page 1, the keygen items
+    while ($fscanf(fd, "%h %h", word, value) == 2) begin
+      if (word >= 8192 && page == 0) begin
+        reg_write(RF_REG_CONST_PAGE, 32'h1);
+        page = 1;
+      end
+      reg_write(RF_REG_CONST_WINDOW + 16'((word % 8192) * 4), value);
+    end
+    if (page != 0) reg_write(RF_REG_CONST_PAGE, 32'h0);
     u_lite.delay_max = saved;
     $fclose(fd);
   endtask
@@ -1649,12 +1658,18 @@ module tb_rf_falcon #(
     finish_test();
   end
 
-`ifdef RF_KGEN_FLOW
-  // KEYGEN phase monitor: the instance of rf_kgen_phases goes here, on u_dut.u_fctx.u_kgen.phase
-`endif
 
 endmodule
 
 `ifndef RF_GATE_LEVEL
 bind rf_falcon rf_wipe_probe #(.CFG(CFG)) u_wipe_probe (.clk(clk));
+`endif
+
+`ifndef RF_GATE_LEVEL
+bind rf_kgen rf_kgen_phases u_kgen_phases (
+    .clk(clk),
+    .rst_n(rst_n),
+    .phase(phase),
+    .logn(job.logn)
+);
 `endif

@@ -28,13 +28,12 @@ TOP_FULL_MATRIX_TESTS := degree_4 degree_5 degree_6 degree_7 degree_8 degree_9
 TOP_FULL_MATRIX_TESTS_10 := degree_10
 
 # the proof properties run here too, bound into the units as concurrent assertions
-TOP_SVA := $(foreach u,common dma hostq seq tree sampz,$(filter-out %/rf_formal_fifo.sv %/rf_formal_skid.sv \
-  %/rf_formal_dma.sv %/rf_formal_hostq.sv %/rf_formal_lite.sv %/rf_formal_seq.sv %/rf_formal_tree.sv %/rf_formal_sampz.sv,\
+TOP_SVA := $(foreach u,common dma hostq seq tree sampz kgen_flow,$(filter-out %/rf_formal_fifo.sv %/rf_formal_skid.sv \
+  %/rf_formal_dma.sv %/rf_formal_hostq.sv %/rf_formal_lite.sv %/rf_formal_seq.sv %/rf_formal_tree.sv %/rf_formal_sampz.sv \
+  %/rf_formal_kgen_flow.sv,\
   $(wildcard $(ROOT)/formal/$(u)/*.sv)))
-# the KEYGEN tests wait on the phase of rf_kgen once rf_falcon.f builds it
-TOP_KGEN := $(if $(shell grep -s kgen_flow $(ROOT)/rtl/rf_falcon.f),+define+RF_KGEN_FLOW)
-TOP_TB := $(TOP_KGEN) -f $(ROOT)/rtl/rf_falcon.f $(ROOT)/dv/common_tb/rf_tb_axi_mem.sv $(ROOT)/dv/common_tb/rf_tb_axil_master.sv \
-  $(TOP_SVA) $(ROOT)/dv/top/rf_wipe_probe.sv +incdir+$(ROOT)/dv/top $(ROOT)/dv/top/tb_rf_falcon.sv
+TOP_TB := -f $(ROOT)/rtl/rf_falcon.f $(ROOT)/dv/common_tb/rf_tb_axi_mem.sv $(ROOT)/dv/common_tb/rf_tb_axil_master.sv \
+  $(TOP_SVA) $(ROOT)/dv/top/rf_wipe_probe.sv $(ROOT)/dv/top/rf_kgen_phases.sv +incdir+$(ROOT)/dv/top $(ROOT)/dv/top/tb_rf_falcon.sv
 TOP_KNOWN := $(ROOT)/dv/top/known_failures.txt
 
 top_word = $(word $(2),$(subst -, ,$(1)))
