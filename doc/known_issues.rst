@@ -204,8 +204,9 @@ Key generation
        75-minute cap. Its best figure is the detailed placement, with the
        317,976 cells and 12 macros at 45 % of a 121,351 um2 core and a setup
        slack of +4.4 ps at WC with an ideal clock. Hold repair after the clock
-       tree stood at -636.7 ps when the run was stopped. Only
-       ``rf_ntru_babai`` of its units is routed (README, Measured results).
+       tree stood at -636.7 ps when the run was stopped. Of its units
+       ``rf_ntru_babai`` and ``rf_ntru_ctrl`` are routed (README, Measured
+       results).
    * - The model's gcd failure rate is below the budget's
      - The solve budget counts one failed gcd in five candidates that reach
        the solve (Architecture, section Solve budget). The searches for the

@@ -173,6 +173,7 @@ defines them.
 | Synthesis of rf_ntru_ctrl alone | 25,844 cells, 3,302.6 um2, no macro, worst setup slack +494.1 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_ctrl` | as above |
 | Synthesis of rf_ntru_babai alone | 4,673 cells, 623.3 um2, no macro, worst setup slack +1,336.8 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_babai` | as above |
 | Layout of rf_ntru_babai | 5,451 cells, 48.5 % of a 1,374 um2 core, no router DRC violation, 17,036 um of wire. Setup +1,110.5 ps at WC and +1,644.4 ps at BC, hold +15.0 and +35.4 ps, recovery +1,724.9 and +1,939.6 ps, removal +23.9 and +54.9 ps, TNS 0. The flow took 7 min 41 s and 2.9 GB | `make pnr BLOCK=rf_ntru_babai` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
+| Layout of rf_ntru_ctrl | 29,109 cells, 48.9 % of a 7,303 um2 core, no router DRC violation, 119,164 um of wire. Setup +313.2 ps at WC and +792.6 ps at BC, hold +49.6 and +23.1 ps, recovery +1,516.3 and +1,838.6 ps, removal +69.3 and +60.9 ps, TNS 0. The flow took 61 min and 8.4 GB | `make pnr BLOCK=rf_ntru_ctrl` | as above |
 | `.ci/run` on a clean clone, empty HOME, eight cores | passed in 31.9 minutes of wall-clock time, 144 processor-minutes | `.ci/run` (`make ci`) | none |
 
 `make perf PERF_JOBS=5` simulated 349,928,728 cycles in 9,694 s on five
@@ -212,8 +213,8 @@ space limit and a 75-minute cap, and reached clock tree synthesis (Results
 table). The solver is therefore laid out unit by unit, from the same
 `syn/config.mk` and `syn/constraint.sdc`. None of its units is instantiated
 in the engine yet, so there are no boundary delays for them, and every port
-keeps the engine's port budget of 900 ps (100 ps minimum). rf_ntru_babai is
-routed. rf_ntru_gcd (88,738 cells) and rf_ntru_core are too large to route
+keeps the engine's port budget of 900 ps (100 ps minimum). rf_ntru_babai and
+rf_ntru_ctrl are routed. rf_ntru_gcd (88,738 cells) and rf_ntru_core are too large to route
 here in the time that was available and are not laid out.
 `make gls BLOCK=rf_ntru_babai` recorded 625,982 cycles of
 `test-ntru-babai` (stand-ins of the op engine and rf_fft, a quarter of the
