@@ -7,18 +7,16 @@ random or a deterministic salt, verifies and zeroizes at every degree from 4 to
 signature is the same across runs, queues, lane counts, FP pipes and key slots.
 The design is hand-written SystemVerilog on one 333 MHz clock for ASAP7.
 
-This is version 1.0. Its `ID` register reads `0x52460100`: `NAME` 0x5246
-(ASCII `RF`) in bits 31:16, `MAJOR` 1 in bits 15:8 and `MINOR` 0 in bits 7:0
-(Interface, section Register fields).
-
-Key generation inside the engine is being built for version 1.1. Its
-algorithm (Arithmetic and operation order, section Key generation), its model,
-the constant page, the shared types, the NTRU solver `rf_ntru` (`rtl/ntru/`,
-file list `rtl/ntru.f`), the key generation passes of rf_fft, and the candidate
-sampler, the candidate checks and the key image unit (`rtl/kgen/`) are in the
-tree with their own tests and proofs. In this version
-the `KEYGEN` opcode (0x06) completes `INVALID` as an unknown opcode does
-(Known issues).
+This is version 1.1 of the engine, whose `ID` register reads `0x52460101`:
+`NAME` 0x5246 (ASCII `RF`) in bits 31:16, `MAJOR` 1 in bits 15:8 and `MINOR` 1
+in bits 7:0 (Interface, section Register fields). Version 1.1 adds `KEYGEN`
+(opcode 0x06), which generates a key pair inside the engine from a TRNG or
+memory seed, expands it into a key region as `LOAD_KEY` does and writes the
+public key and, if asked, the key source image (Interface, section Key
+generation). The flow unit `rf_kgen` and the NTRU solver `rf_ntru` run in
+context F. The closure of version 1.1 is not complete, and Known issues lists
+what is open, among them the layout of `rf_ntru`, the fixed count of the solve
+phase and the `KEYGEN` performance figures.
 
 ```
         AXI4-Lite                                      TRNG stream
@@ -54,6 +52,11 @@ the `KEYGEN` opcode (0x06) completes `INVALID` as an unknown opcode does
 - LOAD_KEY with key checks, SIGN, SIGN_DET, VERIFY and ZEROIZE in three
   contexts, so a signing or key-expansion job, a verification and a
   zeroization can be in flight together.
+- KEYGEN from a 48-byte TRNG or memory seed: candidate sampling with the
+  integer checks, the Gram-Schmidt and invertibility checks, the NTRU solve in
+  rf_ntru, expansion by rf_keyx with the checks of LOAD_KEY, and then the
+  public key and, if asked, the key source image. A memory seed gives the same
+  key on every build. `KEYGEN_LIMIT` bounds the rejected candidates.
 - An abort stops a job at any step within the bounds of Interface, section
   Stopping a job, including ffSampling, the message read of a VERIFY and the
   signature write.
