@@ -401,6 +401,37 @@ module rf_kgen
   assign solve_cmd   = '{logn: logn, tag: 8'(restarts)};
   assign feed_start  = solve_valid && solve_ready;
 
+  // rf_ntru_ctrl starts its descent on an even cycle of a toggle that runs from reset, so a solve
+  // issued on an odd cycle ends one cycle early and the phase holds for that cycle after the done
+  logic cycle_odd;
+  logic solve_odd;
+  logic solve_hold;
+  logic solve_reject;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle_odd <= 1'b0;
+    else cycle_odd <= !cycle_odd;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_odd <= 1'b0;
+      solve_hold <= 1'b0;
+      solve_reject <= 1'b0;
+    end else if (kill || stop) begin
+      solve_odd <= 1'b0;
+      solve_hold <= 1'b0;
+      solve_reject <= 1'b0;
+    end else begin
+      solve_hold <= 1'b0;
+      if (feed_start) solve_odd <= cycle_odd;
+      if (state == ST_SOLVE && solve_done_valid && solve_odd) begin
+        solve_hold   <= 1'b1;
+        solve_reject <= solve_done.result != RF_SOLVE_OK;
+      end
+    end
+  end
+
   rf_ntru #(
       .CFG(CFG),
       .prime_req_t(prime_req_t),
@@ -662,7 +693,7 @@ module rf_kgen
     unique case (state)
       ST_SAMPLE: reject = reason != 2'(KGEN_PASS);
       ST_CHECK:  reject = reason != 2'(KGEN_CHECK_PASS);
-      ST_SOLVE:  reject = solve_done.result != RF_SOLVE_OK;
+      ST_SOLVE:  reject = solve_hold ? solve_reject : solve_done.result != RF_SOLVE_OK;
       default:   ;
     endcase
   end
@@ -781,7 +812,7 @@ module rf_kgen
         end
 
         ST_SOLVE: begin
-          if (solve_done_valid) begin
+          if (solve_done_valid && !solve_odd || solve_hold) begin
             started <= 1'b0;
             elapsed <= '0;
             if (reject) begin
@@ -977,6 +1008,14 @@ module rf_kgen
     !image_busy);
   a_check_ready :
   assert property (@(posedge clk) disable iff (!rst_n) check_start_valid |-> check_start_ready);
+  a_solve_align :
+  assert property (@(posedge clk) disable iff (!rst_n || kill || stop)
+    state == ST_SOLVE && solve_done_valid |=> (state == ST_SOLVE) == $past(
+      solve_odd
+  ));
+  a_solve_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n || kill || stop)
+    solve_hold |-> !solve_done_valid ##1 state != ST_SOLVE);
   a_feed_after_solve :
   assert property (@(posedge clk) disable iff (!rst_n) feed_start |-> !feed_busy && !ntru_busy);
   a_keyx_once :

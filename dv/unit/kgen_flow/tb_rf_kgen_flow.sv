@@ -718,6 +718,27 @@ module tb_rf_kgen_flow
     end
   end
 
+  // start parity and length of every SOLVE phase
+  longint unsigned solve_start;
+  bit solve_odd;
+  bit solve_parity_seen[11][2];
+
+  always @(posedge clk) begin
+    if (phase == KG_PH_SOLVE && last_phase != KG_PH_SOLVE) begin
+      solve_start <= cycle;
+      solve_odd   <= u_fft.cycle_odd;
+    end
+    if (dut.solve_done_valid && dut.solve_done.result == RF_SOLVE_OK) begin
+      solve_parity_seen[run_logn][solve_odd] = 1'b1;
+    end
+    if (phase != KG_PH_SOLVE && last_phase == KG_PH_SOLVE) begin
+      if (verbose) begin
+        $display("solve of logn %0d: %0d cycles from a start of parity %0d at %0d, result %0d",
+                 run_logn, cycle - solve_start, solve_odd, solve_start, dut.solve_done.result);
+      end
+    end
+  end
+
   // first count of each phase by logn and variant, and the counts to report
   int unsigned phase_seen[11][PHASES][8];
 
@@ -787,15 +808,12 @@ module tb_rf_kgen_flow
       if (complete && seq_phase[i] == want[i]) begin
         int unsigned v;
         int unsigned first;
-        int unsigned spread;
         v = variant_of(want[i], i, solve_of[i]);
         first = phase_seen[case_logn][want[i]][v];
-        // the solver takes one or two alignment cycles, by its own state
-        spread = (want[i] == KG_PH_SOLVE) ? 2 : 0;
         if (first == 0) begin
           phase_seen[case_logn][want[i]][v] = seq_cycles[i];
         end else begin
-          check(seq_cycles[i] + spread >= first && seq_cycles[i] <= first + spread, $sformatf(
+          check(seq_cycles[i] == first, $sformatf(
                 "%s: phase %0d (%0d) took %0d cycles, earlier %0d",
                 case_label,
                 i,
@@ -1150,6 +1168,11 @@ module tb_rf_kgen_flow
       run_case();
     end
     check(cases > 0, "no case run");
+    // the solver aligns itself to the parity of its start, which SOLVE must hide
+    for (int l = 2; l <= 3; l++) begin
+      check(solve_parity_seen[l][0] && solve_parity_seen[l][1], $sformatf(
+            "logn %0d: whole solves did not start on both parities", l));
+    end
 
     for (int l = 2; l <= 10; l++) begin
       for (int p = 1; p < PHASES; p++) begin
