@@ -139,6 +139,15 @@ module rf_kgen
   // cycles from an abort seen with the DMA clients and rf_keyx idle to the completion
   localparam int unsigned ABORT_CYCLES = 3;
 
+  // Cycles of a SAMPLE phase from the sampler start. Sponge 0 alone squeezes a 136-byte block
+  // about every 36 cycles, as it extracts a block only between permutations, so the 2,048 words
+  // of a candidate take about 4,340 cycles by where the candidate starts in a block. The phase is
+  // held to this count so that its length depends on neither.
+  localparam int unsigned KGEN_SAMPLE_CYCLES = 4500;
+
+  // candidate words of the keygen stream, squeezed as bytes
+  localparam int unsigned KGEN_CANDIDATE_BYTES = 2048 * 8;
+
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_SEED,

@@ -51,12 +51,6 @@ package rf_kgen_pkg;
     KG_PH_FINISH    = 4'd8
   } rf_kgen_phase_e;
 
-  // Cycles of a SAMPLE phase from the sampler start. Sponge 0 alone squeezes a 136-byte block
-  // about every 36 cycles, as it extracts a block only between permutations, so the 2,048 words
-  // of a candidate take about 4,340 cycles by where the candidate starts in a block. The phase is
-  // held to this count so that its length depends on neither.
-  localparam int unsigned KGEN_SAMPLE_CYCLES = 4500;
-
   // cycles of rf_kgen_check from its start handshake to done_valid by FP_PIPES and logn, for a
   // candidate that reaches the NTT and a start on an even cycle of rf_fft
   localparam int unsigned KGEN_CHECK_CYCLES[2][11] = '{
@@ -71,8 +65,5 @@ package rf_kgen_pkg;
                                                     logic [KGEN_LOGN_W-1:0] logn);
     return KGEN_CHECK_CYCLES[pipes-1][logn] + 2;
   endfunction
-
-  // candidate words of the keygen stream, squeezed as bytes
-  localparam int unsigned KGEN_CANDIDATE_BYTES = 2048 * 8;
 
 endpackage

@@ -1184,7 +1184,7 @@ module tb_rf_kgen_flow
       end
     end
     $display("sampler runs of %0d to %0d cycles in a %0d-cycle SAMPLE phase", sample_min,
-             sample_max, KGEN_SAMPLE_CYCLES);
+             sample_max, dut.KGEN_SAMPLE_CYCLES);
     $display("longest check run %0d cycles", check_max);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
