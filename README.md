@@ -222,6 +222,10 @@ beats held back). The default replay of 10,000 cycles passed, and
 `make gls-replay BLOCK=rf_ntru_babai GLS_CYCLES=0` replayed the whole
 recording from X in 38 minutes with every one of the 625,978 compared cycles
 equal to the RTL.
+`make gls BLOCK=rf_ntru_ctrl` recorded 796,822 cycles of `test-ntru-ctrl`
+(stand-ins of the solver units) and replayed the first 10,000 from X, with
+all 9,996 compared cycles equal to the RTL. The rest of that recording has
+not been replayed.
 
 `make gls-top SYNTH_BUILD=1-1-1-9` passed `degree_2` (six jobs, 55,985
 cycles, every `cycles` field within its bounds and every result equal to the
