@@ -3100,11 +3100,8 @@ Parts not yet built
 Every unit of the job is built and instantiated. The following is still
 open:
 
-* The job does not yet run in the engine. The top-level ``KEYGEN`` tests
-  are listed in dv/top/known_failures.txt, because every ``KEYGEN`` trips
-  ``a_absorb_hold`` of sponge 0 as it starts (Known issues). ``make
-  test-kgen-flow`` runs ``rf_kgen`` with a stub of ``rf_keyx`` and without
-  ``rf_fctx``, ``rf_seq`` and ``rf_hostq``.
+* The top-level ``KEYGEN`` tests run at logn 2 and 3 on the default build.
+  The runs at logn 9 and 10 and on the corner builds have not been made.
 * The phase lengths are measured only at logn 2 and 3 on a build of
   ``MAX_LOGN`` 10 with two FP pipes. The ``KG_PH_CHECK`` counts of
   ``kgen_check_cycles`` at one FP pipe and at logn 4 to 10 are taken from

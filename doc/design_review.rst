@@ -523,9 +523,10 @@ current tree. A result of a longer run is given with the RTL it was made on.
        ``LIMIT`` with 4 and 1 restarts, and checks the restart count of
        every job against the model. It passes. The top-level test
        ``keygen_limit`` (with a ``SIGN_DET`` that still stops at
-       ``RESTART_LIMIT``) is listed in dv/top/known_failures.txt and was not
-       run for this row. The candidate counts of the performance seeds are
-       not yet run.
+       ``RESTART_LIMIT``) passes in ``make test-top``. The candidate counts
+       of the performance seeds have been compared with the model in runs
+       of ``make perf-keygen`` on a testbench that is not the committed one,
+       and ``make perf-keygen`` itself has not passed (Known issues).
    * - KG-2
      - 20 seeds at logn 9 and 10 are about 300 million simulated cycles,
        21 to 39 hours at 3,000 to 4,000 cycles a second.
@@ -543,9 +544,11 @@ current tree. A result of a longer run is given with the RTL it was made on.
        Architecture, section Solve cycles). All pass. ``test-kgen-flow``
        checks every phase length of ``rf_kgen`` at logn 2 and 3 on two FP
        pipes, ``KG_PH_SAMPLE`` held to 4,500 cycles and ``KG_PH_CHECK`` to
-       its table count plus 2, and passes (Architecture, section Phases).
-       The performance run of the job is not built, so the 20-seed mean is
-       not yet run.
+       its table count plus 2, and the solve exactly on both cycle parities,
+       and passes (Architecture, section Phases). ``make perf-keygen`` is
+       built but has not passed, and the top-level tests do not yet give the
+       phase checker its list of counts (Known issues), so the 20-seed mean
+       has no measured figure.
    * - KG-3
      - The expansion absorbs logn and the key image into the F sponges for
        the ``SIGN_DET`` prefix, so no sponge state of the keygen stream

@@ -132,15 +132,41 @@ Key generation
 
    * - Item
      - Reason
-   * - Every ``KEYGEN`` in the engine trips an assertion of sponge 0
-     - In the top-level tests, every ``KEYGEN`` trips ``a_absorb_hold`` of
-       ``rf_keccak_sponge`` as it starts, because sponge 0 sees a held absorb
-       beat dropped or changed. From a memory seed the resulting stream then
-       rejects every candidate. Every top-level ``KEYGEN`` test that runs a
-       job is listed in dv/top/known_failures.txt, and the random seeds with
-       ``KEYGEN`` jobs with it. ``make test-kgen-flow``, which connects
-       ``rf_kgen`` straight to ``rf_keccak``, passes. The cause has not been
-       found, and the top-level tests were not run for this entry.
+   * - Top-level ``KEYGEN`` runs not made
+     - ``keygen_logn9`` and ``keygen_logn10`` of ``make test-full``, the even
+       random seeds of ``make test-full`` that draw ``KEYGEN`` jobs, and the
+       ``KEYGEN`` cases of ``make test-slow`` on the corner builds have not
+       been run. The ``KEYGEN`` tests of ``make test-top`` pass at logn 2
+       and 3 on the default build.
+   * - The forced expansion failure is not run
+     - ``keygen_expansion_fail`` needs the hierarchical path of a leaf
+       register of the expansion for its force, and the testbench is built
+       without it, so the test fails and is listed in
+       dv/top/known_failures.txt. A failed expansion check during a
+       ``KEYGEN`` is checked only with the stand-in of ``rf_keyx`` in
+       ``make test-kgen-flow``.
+   * - The phase counts are not checked in the top-level tests
+     - ``rf_kgen_phases`` is bound into every top-level build and logs each
+       phase with its cycles, but the tests do not pass it the list of
+       expected counts (``+kgen_phases``), so it checks nothing there.
+       ``make test-kgen-flow`` checks every phase count exactly at logn 2 and
+       3, including the solve on both cycle parities.
+   * - ``make perf-keygen`` has not passed
+     - Its counts (dv/tests/cases/keygen_phase_counts.txt) were measured on
+       a testbench that is not the committed one, before the solve phase was
+       held to one count, and the count of a check that ends with a
+       candidate that is not invertible is not measured at logn 10. The
+       logn 9 mean computed from those counts and the candidate lists of the
+       20 seeds is 2,490,205 to 2,490,206 cycles (target 4,000,000). No logn 10 mean is
+       computed, and the target has no measured figure.
+   * - ``rf_kgen`` has no mutant rows
+     - No row of dv/mutants/mutants.tsv lies in ``rf_kgen``, ``rf_kgen_seed``,
+       ``rf_kgen_feed`` or ``rf_kgen_out``, and no top row lies on the
+       ``KEYGEN`` paths of ``rf_seq``, ``rf_fctx`` and ``rf_fctx_job``. A draw
+       on these files found two lines whose faults ``test-kgen-flow`` cannot
+       show: the mark of a sent export command (the write model never holds
+       the command back) and the mark of a started phase (every unit takes
+       its start in the first cycle offered).
    * - The sampling of one candidate exceeds its budget at logn 9
      - Sponge 0 extracts a 136-byte block only when no permutation runs,
        about one block every 36 cycles, so the 2,048 words of a candidate
@@ -160,8 +186,8 @@ Key generation
        sharing among the units, the write client and the wipe.
    * - ``rf_kgen`` and the whole engine with it are not synthesized
      - ``make synth`` does not list ``rf_kgen``, and no synthesis or layout
-       of ``rf_falcon`` with ``KEYGEN`` has been run. The performance run of
-       ``KEYGEN`` is not built, so no ``KEYGEN`` figure is measured.
+       of ``rf_falcon`` with ``KEYGEN`` has been run, so README gives no
+       whole-engine figure of version 1.1.
    * - The solver top is simulated only at ``MAX_LOGN`` 10
      - The memory map serves ``MAX_LOGN`` 9 and 10 alike (it plans logn 9
        and below within 1,024 rows). Only the controller runs at
@@ -201,7 +227,7 @@ Key generation
        and 5 minutes and were stopped. Above 4 words at those logn the cycle
        count of every simulated command is checked against ``op_cycles`` by
        ``make test-ntru`` and ``make test-ntru-slow``.
-   * - The new units are synthesized alone but not laid out
+   * - The new units are synthesized alone but not all laid out
      - ``make synth BLOCK=<unit>`` runs one unit at 333 MHz (3.0 ns) at the
        slow corner, without recovery and removal checks, with the paths
        from the ``rst_n`` port left out. On the current RTL ``rf_ntru`` has
@@ -212,9 +238,11 @@ Key generation
        ``rf_kgen_sample`` has 8,437 cells (four fakeram7_256x32) and
        +870.6 ps on the RTL before an always-true condition of its word
        buffer was removed. TNS is 0 for each.
-       None of these units is laid out, and ``make pnr`` does not list
-       them. ``rf_ntru`` is more than ten times the size that routes in an
-       hour on this machine.
+       Of these only the solver's units ``rf_ntru_babai`` and ``rf_ntru_ctrl``
+       are laid out. ``rf_ntru_gcd`` (88,738 cells) and ``rf_ntru_core``
+       (214,574 cells) are past the size that routes here in the time
+       available, and ``rf_kgen_sample``, ``rf_kgen_check`` and
+       ``rf_kgen_image`` are not in ``make pnr``.
    * - rf_ntru is not laid out at full size
      - ``make pnr BLOCK=rf_ntru`` reached clock tree synthesis in its
        75-minute cap. Its best figure is the detailed placement, with the

@@ -1167,14 +1167,12 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        image into another region signs the message exactly as the generated
        key. A ``KEYGEN`` without the export flag ignores a misaligned
        ``export_addr``.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (16 jobs, 234,707 cycles)
    * - ``keygen_trng_seed``
      - A ``KEYGEN`` at logn 2 and 3 seeded from the TRNG takes exactly 6
        words and a SIGN after it the next 13. A ``KEYGEN`` from memory takes
        none.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (10 jobs, 472,969 cycles)
    * - ``keygen_abort``
      - An abort of a ``KEYGEN`` at logn 3 and 2 during the sampling, the
        solve, the expansion and, with slow write responses, once its first
@@ -1182,21 +1180,18 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        bounds, takes no TRNG word after the stop, leaves its region empty
        (a SIGN_DET after it returns INVALID), every F store is zero at its
        entry and every probed store reads zero after it.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (34 jobs, 392,476 cycles)
    * - ``keygen_zeroize_during_solve``
      - A ZEROIZE of the region of a running ``KEYGEN``, posted once the
        solve runs, cuts it off. The ``KEYGEN`` completes ``ABORTED`` before
        the ZEROIZE and every F store is zero at the ZEROIZE's entry. A
        ZEROIZE of another region during the solve stops nothing.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (13 jobs, 209,239 cycles)
    * - ``keygen_slave_errors``
      - SLVERR and DECERR on the seed read, the public key write and the
        image write complete ``DMA_ERROR``, leave the region empty and the F
        stores zero.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (14 jobs, 192,762 cycles)
    * - ``keygen_bus_timeout``
      - A descriptor fetch refused on AR while a logn 3 ``KEYGEN`` solves,
        with ``DMA_TIMEOUT`` 16. The count must expire in the solve, the
@@ -1204,8 +1199,7 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        ``KEYGEN`` writes no entry, and every probed store, the solver
        memory among them, reads zero after the fault wipe. After reset every
        region is empty and a ``KEYGEN`` runs again.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (8 jobs, 170,430 cycles)
    * - ``keygen_limit``
      - ``KEYGEN_LIMIT`` reads 0x400 after reset. Limits of 2, 0 (as 1) and 2
        end ``KEYGEN`` jobs ``LIMIT`` with ``restarts`` equal to the limit,
@@ -1213,15 +1207,14 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        count lets the key through. ``RESTART_LIMIT`` 1 then stops a SIGN_DET
        at one restart while ``KEYGEN_LIMIT`` is 1, and does not stop a
        ``KEYGEN``.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (17 jobs, 278,714 cycles)
    * - ``keygen_invalid_descriptors``
      - Every INVALID rule of the ``KEYGEN`` descriptor: logn 0, 1,
        MAX_LOGN + 1, 15 and 255, slot ``SLOTS`` and 255, half 2 and 255,
        half 1 at MAX_LOGN, ``key_addr`` off by 8 and 1, and ``export_addr``
        off by 4 and 8 with the export flag. No memory access, no TRNG word,
        and the keys in the regions still sign.
-     - passes (18 jobs, 62,493 cycles)
+     - passes (18 jobs, 78,964 cycles)
    * - ``keygen_slots``
      - A ``KEYGEN`` at MAX_LOGN into a slot holding two smaller keys, ended
        after one rejected candidate by ``KEYGEN_LIMIT`` 1, leaves both
@@ -1229,14 +1222,12 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        and names no region. A SIGN_DET from a second queue, posted once a
        ``KEYGEN`` of its region has read its seed, completes after it and
        signs with the new key.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (14 jobs, 155,552 cycles)
    * - ``keygen_beside_verify``
      - VERIFY jobs at logn 9 and 10 from a second queue while a logn 3
        ``KEYGEN`` runs. Each must stay within its target (9,000 cycles at
        logn 9, 18,000 at logn 10) by its ``cycles`` field and at the ports.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes (26 jobs, 153,122 cycles)
    * - ``keygen_expansion_fail``
      - KG-3. A ``KEYGEN`` whose expansion sees a leaf forced out of range
        (``+keygen_leaf=<hex>``, zero by default, on the register that the
@@ -1247,13 +1238,12 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
      - One memory seed at logn 2 and one at logn 3. Their public keys and
        images are written to the signature file and compared across the
        builds by ``make test-slow``.
-     - fails on the merged RTL: ``a_absorb_hold`` of sponge 0 at the first
-       ``KEYGEN`` (listed in dv/top/known_failures.txt)
+     - passes on the default build (2 jobs, 116,335 cycles), not run on the corner builds
    * - ``keygen_logn9``, ``keygen_logn10``
      - A memory-seed ``KEYGEN`` at logn 9 and 10 on the default build, a
        SIGN_DET with the key, and a LOAD_KEY of the exported image signing
        the same. Run in ``make test-full``.
-     - not run, listed with the reason above
+     - not run
 
 Fault injection and combined events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -778,9 +778,13 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     image = consts.image(CFG)
+    keygen_page = consts.keygen_image(consts.keygen_tables(CFG["max_logn"]), CFG)
     with open(os.path.join(args.out, "const.txt"), "w") as out:
         for word in sorted(image):
             out.write("%x %08x\n" % (word, image[word]))
+        # page 1 as page * 8192 + index, which the testbench writes through CONST_PAGE
+        for word in sorted(keygen_page):
+            out.write("%x %08x\n" % (consts.CW_KG_PAGE * consts.CONST_PAGE_WORDS + word, keygen_page[word]))
 
     tests = dict(TESTS)
     tests.update(group_tests(full=bool(args.only)))
