@@ -3392,7 +3392,7 @@ reset value, and the row now mutates that.
      - M63, M64
      - unit sharing and region ownership in ``rf_seq``
    * - ``fctx_arb``
-     - M65, M66
+     - M65
      - pass and port arbitration in ``rf_fctx``
    * - ``abort_wipe``
      - M67, M68
@@ -3636,6 +3636,9 @@ each case in ``test-ntru-babai-units`` was started on the other cycle
 parity, and its row now names that test. M125 and M127 first ran into the
 wall-clock limit, which is no kill. ``test-ntru-ctrl`` now stops a case
 that runs past twice its solve cycles plus its intake, reads and wipe, and
-kills both. M82 and M84 left the table when the conversion lines they sat on
+kills both. M66 left the table when the write command steering of
+``rf_fctx`` it sat on was rewritten to serve ``rf_kgen``, and M16, M26, M42,
+M63 to M65, M68 and M73 follow their lines, which moved. M82 and M84 left the
+table when the conversion lines they sat on
 were rewritten.
 
