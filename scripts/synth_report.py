@@ -146,6 +146,12 @@ def main():
     print(f"{'unit':<40} {'failing':>7} {'slack ps':>9} {'depth':>5}  start -> end")
     for unit, (slack, depth, start, end) in sorted(worst_by_unit.items(), key=lambda item: item[1][0]):
         print(f"{unit:<40} {failing.get(unit, 0):>7} {slack:>9.1f} {depth:>5}  {start} -> {end}")
+
+    if worst < 0 or wns < 0 or tns < 0:
+        print(f"synth report: negative setup slack at the slow corner (worst {worst:.1f} ps, TNS {tns:.1f} ps)",
+              file=sys.stderr)
+        return 1
+    print("synth report: no negative setup slack at the slow corner")
     return 0
 
 

@@ -58,6 +58,7 @@ module rf_const #(
   localparam int unsigned NTT_LANES = 2;
   localparam int unsigned TW_ENTRIES = 1024;
   localparam int unsigned TW_ADDR_W = $clog2(TW_ENTRIES);
+  localparam int unsigned NTT_ENTRIES = 2 ** CFG.max_logn;
   localparam int unsigned SHARED_WORDS = RF_CW_ROW;
   localparam int unsigned ROWS = CFG.max_logn - RF_MIN_LOGN + 1;
   localparam int unsigned ROW_WORDS = 6;
@@ -189,11 +190,16 @@ module rf_const #(
         t.row  = offset[7:4];
         t.word = 7'(offset[3:0]);
       end
-    end else if (32'(addr) >= RF_CW_NTT_TW && 32'(addr) < RF_CW_NTT_ITW + TW_ENTRIES) begin
+    end else if (32'(addr) >= RF_CW_NTT_TW && 32'(addr) < RF_CW_NTT_TW + NTT_ENTRIES) begin
       t.area  = AREA_NTT;
       offset  = 32'(addr) - RF_CW_NTT_TW;
       t.entry = TW_ADDR_W'(offset);
-      t.part  = {2'b0, 32'(addr) >= RF_CW_NTT_ITW};
+      t.part  = 3'd0;
+    end else if (32'(addr) >= RF_CW_NTT_ITW && 32'(addr) < RF_CW_NTT_ITW + NTT_ENTRIES) begin
+      t.area  = AREA_NTT;
+      offset  = 32'(addr) - RF_CW_NTT_ITW;
+      t.entry = TW_ADDR_W'(offset);
+      t.part  = 3'd1;
     end else if (32'(addr) >= RF_CW_FFT_TW) begin
       t.area  = AREA_FFT;
       offset  = 32'(addr) - RF_CW_FFT_TW;
