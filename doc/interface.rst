@@ -247,10 +247,12 @@ the register holds the new value from cycle T + 2, and ``s_axil_bvalid`` rises
 in that cycle. A read of a register returns the value the register holds in
 the cycle after its AR handshake. A read that meets a write of the same
 register therefore returns the old value when its AR handshake is in cycle T
-or earlier, and the new value when it is in cycle T + 1 or later. To keep
-these offsets fixed, the slave takes no AW or W handshake while
-``s_axil_bvalid`` is high and no AR handshake while ``s_axil_rvalid`` is
-high.
+or earlier, and the new value when it is in cycle T + 1 or later. These
+offsets hold for the register file. A window access may take a few cycles
+more, and a window read whose AR handshake follows the write response of a
+window write returns the new word. To keep the register offsets fixed, the
+slave takes no AW or W handshake while ``s_axil_bvalid`` is high and no AR
+handshake while ``s_axil_rvalid`` is high.
 
 Register map
 ------------
@@ -634,6 +636,8 @@ Register fields
      - Index of the next entry the engine writes.
 
 ``IRQ_STATUS`` bits are set by their events whatever ``IRQ_ENABLE`` holds.
+An event in the cycle of a write that clears its bit, in ``IRQ_STATUS`` or
+``STATUS.ABORT_DROPPED``, leaves the bit set.
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Clearing
 ``IRQ_STATUS.FAULT`` or ``IRQ_STATUS.CPL_ERROR`` lowers the interrupt but
 leaves the sticky ``STATUS`` and ``FAULT`` bits set.
@@ -1095,16 +1099,16 @@ takes no TRNG word and has no wipe.
 Operation
 ~~~~~~~~~
 
-A dispatched ``KEYGEN`` first takes its seed, from the TRNG or with one read
-of 48 bytes at ``msg_addr``. It names and wipes the same regions as a
-``LOAD_KEY`` of its logn, slot and half (see `Dispatch`_ and `Key slots`_)
-and holds them ``EXPANDING`` until its completion entry is formed. It then
-draws candidates from the seed stream until one passes every check and the
-NTRU solve, and expands that key with the checks of ``LOAD_KEY`` and the saved
-``SIGN_DET`` prefix over its 8n-byte key source image. Only when the
-expansion checks have passed does it write its outputs, h first and then the
-key source image if asked for. The regions become ``VALID`` with the key's
-logn when the job completes ``OK``.
+A dispatched ``KEYGEN`` first names and wipes the regions that a
+``LOAD_KEY`` of its logn, slot and half overwrites (see `Dispatch`_ and `Key
+slots`_), then takes its seed, from the TRNG or with one read of 48 bytes at
+``msg_addr``. It holds the regions ``EXPANDING`` until its completion entry
+is formed. It then draws candidates from the seed stream until one passes
+every check and the NTRU solve, and expands that key with the checks of
+``LOAD_KEY`` and the saved ``SIGN_DET`` prefix over its 8n-byte key source
+image. Only when the expansion checks have passed does it write its outputs,
+h first and then the key source image if asked for. The regions become
+``VALID`` with the key's logn when the job completes ``OK``.
 
 .. list-table::
    :header-rows: 1
@@ -1137,16 +1141,16 @@ Seed from the TRNG
 ~~~~~~~~~~~~~~~~~~
 
 With ``flags`` bit 0 clear the seed is 6 words of the TRNG stream, taken
-before any other step of the job. Byte k of the seed is bits
-8(k mod 8)+7 : 8(k mod 8) of word k/8. The rules of `Salt, seed and the
-TRNG`_ hold for a ``KEYGEN`` as they hold for a ``SIGN``, with 6 words in
-place of 13. ``trng_ready`` is high only while a ``SIGN`` or a ``KEYGEN``
-still needs words. A ``KEYGEN`` that is neither aborted nor dropped by a bus
-fault takes exactly 6 words, whatever its status. An abort, or a ``ZEROIZE``
-that cuts it off, stops its TRNG handshakes from the cycles given there, and
-a bus fault stops them from the cycle in which the timeout count expires. The
-words already taken are discarded. With ``flags`` bit 0 set the job takes no
-TRNG word.
+after the wipe of its regions and before any other step of the job. Byte k of
+the seed is bits 8(k mod 8)+7 : 8(k mod 8) of word k/8. The rules of `Salt,
+seed and the TRNG`_ hold for a ``KEYGEN`` as they hold for a ``SIGN``, with 6
+words in place of 13. ``trng_ready`` is high only while a ``SIGN`` or a
+``KEYGEN`` still needs words. A ``KEYGEN`` that is neither aborted nor dropped
+by a bus fault takes exactly 6 words, whatever its status. An abort, or a
+``ZEROIZE`` that cuts it off, stops its TRNG handshakes from the cycles given
+there, and a bus fault stops them from the cycle in which the timeout count
+expires. The words already taken are discarded. With ``flags`` bit 0 set the
+job takes no TRNG word.
 
 Candidates and the limit
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1391,9 +1395,9 @@ to ``0xFFFF`` shows the page that ``CONST_PAGE`` selects, and byte address
 verification constants and page 1 the key generation constants. ``CONST_PAGE``
 resets to 0, so an image of page 0 alone loads exactly as in version 1.0.
 Binary64 values take two words with the low word first. Integers are
-right-aligned in their word. Firmware loads the whole image, sets
-``CONST_VALID``, and only then enables dispatch. The engine holds no default
-values.
+right-aligned in their word, and bits above a field read as zero. Firmware
+loads the whole image, sets ``CONST_VALID``, and only then enables dispatch.
+The engine holds no default values.
 
 A window access uses the page that ``CONST_PAGE`` holds in the cycle of its
 AW handshake for a write and of its AR handshake for a read. A write of
@@ -1588,8 +1592,8 @@ Window access
 
 Window accesses are accepted only while ``CTRL.DISPATCH`` is clear and no
 context holds a job. Otherwise a read or write completes with ``SLVERR`` and
-changes nothing. After a bus fault every window access completes with
-``SLVERR`` until reset.
+changes nothing. A context that wipes after its job holds no job. After a bus
+fault every window access completes with ``SLVERR`` until reset.
 
 Every accepted write into the window, whatever page and word it hits, clears
 ``CONST_VALID`` and marks every key region for wiping. Keys that were valid are
@@ -1782,6 +1786,8 @@ write sets ``STATUS.CPL_ERROR`` and ``IRQ_STATUS.CPL_ERROR`` and stops the
 completion writer. The failed entry does not count as written. ``CPL_TAIL``
 and the queue's ``HEAD`` stay where they were. Later completions wait in the
 FIFO, the contexts stall once it is full, and only a reset restarts the ring.
+``STATUS.IDLE`` then stays clear until reset, and firmware resets the engine
+together with its interconnect port without waiting for it.
 
 Bus timeout
 ~~~~~~~~~~~
@@ -1796,10 +1802,10 @@ its last W beat but no B response, and no B response arrived in cycle c.
 
 A count is 0 in the first waiting cycle of a run, grows by one in each further
 waiting cycle and returns to 0 in a cycle that is not a waiting cycle. The count
-expires in the waiting cycle in which it equals ``DMA_TIMEOUT``. A channel that
-waits in every cycle from cycle T on therefore expires in cycle T +
-``DMA_TIMEOUT``, which raises a bus fault. The fault is recorded within 8 cycles
-after the count expires. Each count is compared with the value that
+expires in the first waiting cycle in which it is at least ``DMA_TIMEOUT``. A
+channel that waits in every cycle from cycle T on therefore expires in cycle
+T + ``DMA_TIMEOUT``, which raises a bus fault. The fault is recorded within 8
+cycles after the count expires. Each count is compared with the value that
 ``DMA_TIMEOUT`` held in the previous cycle, so a new value applies from the
 cycle after the register holds it. A ``DMA_TIMEOUT`` of 0 disables every count.
 
@@ -1926,6 +1932,8 @@ clear pass of the work memory at one row of every bank a cycle
 (2^(MAX_LOGN+2) / FP_PIPES rows in all) and the refill of the tape buffer,
 which run side by side. The NTT clears are the longest at every build, and
 the wipe after a job takes 2^MAX_LOGN + 18 cycles, the same after every job.
+With the writer idle, ``m_axi_awvalid`` rises for the entry 6 cycles after the
+hand-over, and ``STATUS.IDLE`` is set 2^MAX_LOGN + 13 cycles after that rise.
 
 .. list-table::
    :header-rows: 1
@@ -2059,9 +2067,10 @@ has left reset and completes normally, and a read returns the reset value.
 ``rst_n`` must be asserted together with the reset of the AXI interconnect port
 that the master connects to, because the engine cannot finish a burst that was
 cut by an engine reset. Before a planned reset firmware clears ``CTRL.DISPATCH``
-and waits for ``STATUS.IDLE``, which is set only once the wipe of context F
-after its last job has finished, or after a bus fault once the fault wipe has
-finished (see `Bus timeout`_).
+and, unless ``STATUS.CPL_ERROR`` is set (see `Errors`_), waits for
+``STATUS.IDLE``, which is set only once the wipe of context F after its last
+job has finished, or after a bus fault once the fault wipe has finished (see
+`Bus timeout`_).
 
 Ordering between requests
 -------------------------
