@@ -1308,8 +1308,10 @@ The ``cycles`` field of the completion entry is the sum of the counts of the
 phases that the job ran, plus the cycles outside the phases. The cycles of a
 ``KEYGEN`` therefore follow from the model's list of its candidates with
 their reasons. The counts below were measured by ``make
-perf-keygen-measure`` with the memory always ready at a read latency of 2
-cycles, on the default build.
+perf-keygen-measure`` on the default build, with ``m_axi_arready`` and
+``m_axi_awready`` high, ``m_axi_wready`` high from the cycle after the AW
+handshake of its burst, and the first R beat and each B response in the third
+cycle after the AR handshake and the last W handshake.
 
 .. list-table::
    :header-rows: 1
