@@ -140,7 +140,7 @@ takes from tens of minutes to hours:
 | `make sweep-lite-rw` | `lite_read_write_together` over `LITE_SWEEP_SEEDS` (100) case and simulator seeds |
 | `make mutants-full` | each row of `dv/mutants/mutants.tsv` on a path between units applied to a copy of the tree and run against the top-level test of its row |
 | `make coverage` | `make test` and `make test-slow` again with line, branch and user coverage, one job of each opcode at logn 9 and 10, and the merged per-unit summary with the hit counts of the functional cover points |
-| `make synth` | synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), timing at the slow corner, cells per unit, macros and the worst paths. With `BLOCK=name` the same for one unit alone, with the paths from its `rst_n` port left out |
+| `make synth` | synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), timing at the slow corner, cells per unit, macros and the worst paths, and fails on any negative setup slack at the slow corner. With `BLOCK=name` the same for one unit alone, with the paths from its `rst_n` port left out |
 | `make pnr BLOCK=name` | the flow through detailed routing of `rf_fp_mul`, `rf_ntt`, `rf_keyx`, `rf_ntru` or one of its units `rf_ntru_core`, `rf_ntru_gcd`, `rf_ntru_babai` and `rf_ntru_ctrl`, then `make pnr-report`, which gives the slack at WC and BC, the router DRC count and the wire length and fails on any negative slack or DRC violation |
 | `make pnr-boundary BOUNDARY_NETLIST=file` | the arrival and required times at the boundary of the three units in a whole-engine netlist, as `constraint.sdc` lines |
 | `make gls BLOCK=name` | records a unit's ports in its unit test on the RTL and replays the first `GLS_CYCLES` (10,000) cycles from X on its routed netlist in Icarus with the platform's cell models |
