@@ -302,7 +302,9 @@ Unit tests
        register at 300 offsets, where the read must return the old value up
        to the later write handshake and the new one after it. LOAD_KEYs held
        by a ZEROIZE of a region they overwrite while other F jobs go ahead,
-       the completion writer turnaround of at most 6 cycles, a completion
+       and a LOAD_KEY of slot 3, a KEYGEN of slot 5 and a LOAD_KEY of half 2,
+       which name no region, dispatched while that ZEROIZE holds slot 1, the
+       completion writer turnaround of at most 6 cycles, a completion
        address that waits behind another client's address held on AW
        following in the cycle after that address's handshake, and head-buffer
        aborts entering the FIFO no earlier than ta. Completion writes whose
@@ -323,10 +325,12 @@ Unit tests
        MAX_LOGN key across both regions, ZEROIZE and abort during LOAD_KEY and
        SIGN, a LOAD_KEY offered in the cycle a ZEROIZE of its region is taken
        (refused, and held until the ZEROIZE's entry leaves the context), a
-       failed key check, VERIFY operands and statuses, a VERIFY abort
-       in mid-message (no DMA command after the abort, completion within 100
-       cycles, all four quarters of the partition cleared), a constant write
-       that empties every region, reset in mid-traffic, and a bus fault during
+       LOAD_KEY of slot 3, which names no region, taken in the cycle a ZEROIZE
+       of slot 1 is taken and completing ``INVALID``, a failed key check,
+       VERIFY operands and statuses, a VERIFY abort in mid-message (no DMA
+       command after the abort, completion within 100 cycles, all four
+       quarters of the partition cleared), a constant write that empties
+       every region, reset in mid-traffic, and a bus fault during
        a VERIFY (no completion, partition cleared, sponge 1 flushed, context
        held until reset). A ZEROIZE sent 0 to 7 cycles after the last row of
        a LOAD_KEY's first wipe, so that one claim lands as the wipe ends and

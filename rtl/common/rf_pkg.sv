@@ -155,13 +155,15 @@ package rf_pkg;
   endfunction
 
   // key regions of a job: the named region, and its partner when the named region
-  // holds a key of logn max_logn or the job builds one. Index bits above the
-  // build's region count are dropped, as the region tables drop them.
+  // holds a key of logn max_logn or the job builds one. A slot or half outside the
+  // build names no region, because folding it onto a real one would hold the job
+  // behind a ZEROIZE of another key.
   function automatic rf_region_mask_t rf_job_regions(rf_cfg_t cfg, rf_desc_t desc,
                                                      rf_region_mask_t max_key);
     logic [2:0] named;
     logic pair;
-    named = {desc.slot[1:0], desc.half[0]} & 3'((1 << $clog2(rf_regions(cfg))) - 1);
+    if (32'(desc.slot) >= cfg.key_slots || desc.half > 8'd1) return '0;
+    named = {desc.slot[1:0], desc.half[0]};
     pair = max_key[named] || (rf_builds_key(desc.opcode) && desc.logn == 8'(cfg.max_logn));
     if (pair) return (rf_region_mask_t'(1) << named) | (rf_region_mask_t'(1) << (named ^ 3'd1));
     return rf_region_mask_t'(1) << named;

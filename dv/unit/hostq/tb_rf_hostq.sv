@@ -1351,6 +1351,47 @@ module tb_rf_hostq;
     check_priority = priority_checked;
   endtask
 
+  function automatic rf_desc_t invalid_desc(rf_desc_t desc);
+    rf_desc_t bad;
+    bad = desc;
+    bad.reserved[35:32] = RF_ST_INVALID;
+    return bad;
+  endfunction
+
+  // a slot or half outside the build names no region, so a ZEROIZE never holds it
+  task automatic test_load_hold_outside();
+    int unsigned slot_seq;
+    int unsigned wide_seq;
+    int unsigned half_seq;
+    int unsigned held_seq;
+    bit priority_checked;
+    ready_pct = 100;
+    consume_enabled = 1'b1;
+    priority_checked = check_priority;
+    check_priority = 1'b0;
+
+    // slot 3 and slot 5 would fold onto slot 1, half 2 onto half 0
+    zeroize_hold = 4'b0100;
+    region_max_key = '0;
+    slot_seq = posted[0];
+    post(0, invalid_desc(key_desc(RF_OP_LOAD_KEY, 3, 0, 9)));
+    wide_seq = posted[1];
+    post(1, invalid_desc(key_desc(RF_OP_KEYGEN, 5, 0, 9)));
+    half_seq = posted[2];
+    post(2, invalid_desc(key_desc(RF_OP_LOAD_KEY, 1, 2, 9)));
+    held_seq = posted[3];
+    post(3, key_desc(RF_OP_LOAD_KEY, 1, 0, 9));
+    for (int q = 0; q < QUEUES; q++) doorbell(q);
+    repeat (400) @(negedge clk);
+    if (!rec[key(0, slot_seq)].dispatched) fail("LOAD_KEY of slot 3 held by a ZEROIZE of slot 1");
+    if (!rec[key(1, wide_seq)].dispatched) fail("KEYGEN of slot 5 held by a ZEROIZE of slot 1");
+    if (!rec[key(2, half_seq)].dispatched) fail("LOAD_KEY of half 2 held by a ZEROIZE of half 0");
+    if (rec[key(3, held_seq)].dispatched) fail("LOAD_KEY of a held region dispatched");
+    zeroize_hold = '0;
+    drain(20000);
+    check_priority = priority_checked;
+  endtask
+
   // turnaround of the completion writer: from the B handshake of one entry to the address of
   // the next entry already waiting in the FIFO
   // an address of another client that the slave still holds on AW in the last cycle of the
@@ -1750,6 +1791,7 @@ module tb_rf_hostq;
     test_aborts();
     test_abort_race();
     test_load_hold();
+    test_load_hold_outside();
     test_fetch_error();
     test_weighted();
     test_full_ring();

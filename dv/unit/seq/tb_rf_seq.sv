@@ -702,6 +702,7 @@ module tb_rf_seq;
     rf_job_t k;
     int starts;
     int dma_before;
+    bit taken;
 
     job_valid = '0;
     for (int c = 0; c < 3; c++) job[c] = '0;
@@ -1259,6 +1260,29 @@ module tb_rf_seq;
     send(j);
     expect_done(j, RF_ST_OK, 0);
     $display("completion wait and constant writes during background wipes done");
+
+    // slot 3 lies outside the build and names no region, so a ZEROIZE of slot 1 does not
+    // refuse it
+    k = make_job(RF_OP_ZEROIZE, 0, 1, 0, 2, 32'hC500_0001);
+    j = make_job(RF_OP_LOAD_KEY, 5, 3, 0, 0, 32'hC500_0002);
+    @(negedge clk);
+    job[2] = k;
+    job[0] = j;
+    do @(posedge clk); while (!(job_ready[0] && job_ready[2]));
+    @(negedge clk);
+    job_valid[2] = 1'b1;
+    job_valid[0] = 1'b1;
+    @(posedge clk);
+    taken = job_ready[0];
+    if (!job_ready[2]) fail("ZEROIZE of slot 1 not taken");
+    if (!taken) fail("LOAD_KEY of slot 3 refused beside a ZEROIZE of slot 1");
+    @(negedge clk);
+    job_valid[2] = 1'b0;
+    job_valid[0] = 1'b0;
+    if (!taken) send(j);
+    expect_done(j, RF_ST_INVALID, 0);
+    expect_done(k, RF_ST_OK, 0);
+    $display("LOAD_KEY of a slot outside the build beside a ZEROIZE done");
 
     repeat (20) @(posedge clk);
     if (dones.size() != 0) fail($sformatf("%0d unexpected completions", dones.size()));
