@@ -336,7 +336,7 @@ Number-theoretic transform
 Integer work is done modulo ``q`` (12,289 for Falcon, any odd prime below
 ``2^14`` with a primitive ``2n``-th root of unity) on rf_ntt. The constant store
 holds the forward table ``NTT_TW[k] = 7^rev10(k) mod q`` and the inverse table
-``NTT_ITW[k] = 7^(-rev10(k)) mod q`` for ``k = 0 .. 1023``, in plain form, with
+``NTT_ITW[k] = 7^(-rev10(k)) mod q`` for ``k = 0 .. 2^MAX_LOGN - 1``, in plain form, with
 ``rev10`` as for the twiddle factors.
 
 The forward transform is Cooley-Tukey with its output in bit-reversed order. A

@@ -59,6 +59,7 @@ module rf_const #(
   localparam int unsigned TW_ENTRIES = 1024;
   localparam int unsigned TW_ADDR_W = $clog2(TW_ENTRIES);
   localparam int unsigned NTT_ENTRIES = 2 ** CFG.max_logn;
+  localparam int unsigned NTT_ADDR_W = $clog2(NTT_ENTRIES);
   localparam int unsigned SHARED_WORDS = RF_CW_ROW;
   localparam int unsigned ROWS = CFG.max_logn - RF_MIN_LOGN + 1;
   localparam int unsigned ROW_WORDS = 6;
@@ -629,12 +630,12 @@ module rf_const #(
 
     rf_ram_sp #(
         .WIDTH(32),
-        .DEPTH(TW_ENTRIES)
+        .DEPTH(NTT_ENTRIES)
     ) u_ntt (
         .clk(clk),
         .enable(ntt_tw_req_valid[l] || host_here),
         .write(!ntt_tw_req_valid[l] && host_ram_write && host_here),
-        .addr(ntt_tw_req_valid[l] ? ntt_tw_index[l] : host_entry),
+        .addr(ntt_tw_req_valid[l] ? ntt_tw_index[l][NTT_ADDR_W-1:0] : host_entry[NTT_ADDR_W-1:0]),
         .wdata(merged[31:0]),
         .rdata(ntt_rdata[l])
     );
@@ -726,6 +727,11 @@ module rf_const #(
     assert property (@(posedge clk) disable iff (!rst_n)
       tw_req_valid[0] && tw_req_valid[1] |->
         tw_index[0] == tw_index[1] || tw_index[0][0] != tw_index[1][0]);
+  end
+  for (genvar l = 0; l < NTT_LANES; l++) begin : g_ntt_tw_check
+    a_ntt_tw_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ntt_tw_req_valid[l] |-> 32'(ntt_tw_index[l]) < NTT_ENTRIES);
   end
   a_tw_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
