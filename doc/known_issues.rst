@@ -369,6 +369,12 @@ Verification gaps
        such figure is stated for a job dropped by a bus fault, and the
        testbench checks instead that no new address appears later than 8
        cycles after the fault is recorded.
+   * - The aborted ``VERIFY`` check of ``seq_unit`` counts every operation
+     - ``make seq_unit`` fails when an aborted ``VERIFY`` issued more than
+       nine NTT operations, and does not tell the operations issued before
+       the abort from those after it. A case placed ahead of it in the
+       sequence shifts the timing of the stand-ins enough to trip it, so the
+       case of a slot outside the build runs last.
    * - Crafted centers use the work-memory layout
      - ``make test-centers`` places the crafted target by a hierarchical
        write into the flop model of the work memory, so it depends on the
