@@ -239,7 +239,14 @@ Unit tests
        writes on both pages and keeps its contents, a rewritten table or
        prime word keeps its neighbours, bits outside a page 1 field and
        words outside its tables read as zero, and every accepted write
-       clears ``CONST_VALID`` and requests the region wipe.
+       clears ``CONST_VALID`` and requests the region wipe. The test runs
+       again on a build of ``MAX_LOGN`` 9 with that build's image. On both
+       builds the page 0 words outside every item (word 511, the first word
+       after each NTT table, word 2560, the unused words among the scalars
+       and a random spread up to word 4095) read as zero before and after a
+       write of 0x00005A5A, and every NTT twiddle keeps its value. At
+       ``MAX_LOGN`` 9 every word from 1024 to 1535 and from 2048 to 2559,
+       which the model image also writes, must read as zero after the load.
      - passes
    * - ``rf_sampz``
      - ``test-sampz-fp``

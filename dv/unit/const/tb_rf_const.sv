@@ -1,10 +1,17 @@
 `timescale 1ns / 1ps
 
-module tb_rf_const;
-
+module tb_rf_const
   import rf_pkg::*;
+#(
+    parameter int unsigned MAX_LOGN = RF_CFG_DEFAULT.max_logn
+);
 
-  localparam rf_cfg_t CFG = RF_CFG_DEFAULT;
+  localparam rf_cfg_t CFG = '{
+      sampler_lanes: RF_CFG_DEFAULT.sampler_lanes,
+      fp_pipes: RF_CFG_DEFAULT.fp_pipes,
+      key_slots: RF_CFG_DEFAULT.key_slots,
+      max_logn: MAX_LOGN
+  };
   localparam int unsigned PIPES = CFG.fp_pipes;
   localparam int unsigned ADDR_W = RF_CONST_ADDR_W;
   localparam int unsigned PAGE = 1 << RF_CONST_WORD_W;
@@ -12,6 +19,8 @@ module tb_rf_const;
   localparam int unsigned KG = RF_CW_KG_PAGE * PAGE;
   localparam int unsigned PRIMES = rf_kg_primes(CFG);
   localparam int unsigned LANE_CYCLES = 3000;
+  localparam int unsigned NTT_ENTRIES = 1 << CFG.max_logn;
+  localparam int unsigned ROWS_END = RF_CW_ROW + RF_CW_ROW_STRIDE * (CFG.max_logn - RF_MIN_LOGN + 1);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -134,6 +143,23 @@ module tb_rf_const;
     return image[addr];
   endfunction
 
+  // page 0 words that belong to an item of the build, the rest discard writes and read zero
+  function automatic bit held(int unsigned addr);
+    int unsigned offset;
+    if (addr >= PAGE) return 1'b1;
+    if (addr < RF_CW_ROW) begin
+      return addr <= RF_CW_HASH_KQ || (addr >= RF_CW_SIGMA_MAX && addr < RF_CW_EXP_COEF + 2 * RF_CW_EXP_COEFS) ||
+             (addr >= RF_CW_CDT && addr < RF_CW_CDT + 3 * RF_CW_CDT_ENTRIES);
+    end
+    if (addr < ROWS_END) begin
+      offset = (addr - RF_CW_ROW) % RF_CW_ROW_STRIDE;
+      return offset <= RF_CW_ROW_NINV;
+    end
+    if (addr >= RF_CW_NTT_TW && addr < RF_CW_NTT_TW + NTT_ENTRIES) return 1'b1;
+    if (addr >= RF_CW_NTT_ITW && addr < RF_CW_NTT_ITW + NTT_ENTRIES) return 1'b1;
+    return addr >= RF_CW_FFT_TW;
+  endfunction
+
   function automatic logic [63:0] pair(int unsigned addr);
     return {image[addr+1], image[addr]};
   endfunction
@@ -227,7 +253,7 @@ module tb_rf_const;
       for (int unsigned l = 0; l < 2; l++) begin
         ntt_tw_req_valid[l] = (c < LANE_CYCLES) && ($urandom_range(4) != 0);
         ntt_tw_inverse[l] = 1'($urandom_range(1));
-        ntt_tw_index[l] = 10'($urandom_range(1023));
+        ntt_tw_index[l] = 10'($urandom_range(NTT_ENTRIES - 1));
       end
       prime_req_valid = (c < LANE_CYCLES) && ($urandom_range(4) != 0);
       prime_req.index = $bits(prime_req.index)'($urandom_range(PRIMES - 1));
@@ -327,13 +353,13 @@ module tb_rf_const;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "TEST FAILED rf_const: cannot open %s", path);
     while ($fscanf(fd, "%h %h", addr, value) == 2) begin
-      image[addr] = value;
+      if (held(addr)) image[addr] = value;
       write_word(addr, value, err);
       if (err) fail($sformatf("write of word %0d returned an error", addr));
       written++;
     end
     $fclose(fd);
-    if (written < 9000) fail($sformatf("image holds only %0d words", written));
+    if (written < (CFG.max_logn == 10 ? 9000 : 7900)) fail($sformatf("image holds only %0d words", written));
     repeat (2) @(posedge clk);
     if (wipes != accepted) fail($sformatf("%0d region wipes for %0d writes", wipes, accepted));
 
@@ -491,7 +517,58 @@ module tb_rf_const;
       check_kg_view(kg_scalars_f, 5);
     end
 
+    // words past the tables of page 0 read zero before and after a write
+    begin
+      int unsigned candidates[$];
+      bit outside[int unsigned];
+      int unsigned wipes_before;
+      // probes inside the tables of the build are dropped, so at MAX_LOGN 10 words 1535 and 2559 are read as twiddles
+      candidates = '{RF_CW_NTT_TW + NTT_ENTRIES, RF_CW_NTT_ITW + NTT_ENTRIES, 511, 1024, 1100, 1535, 2048, 2300, 2559,
+                     2560, RF_CW_FFT_TW - 1, ROWS_END, ROWS_END + RF_CW_ROW_NINV, ROWS_END - 1, RF_CW_HASH_KQ + 1,
+                     RF_CW_EXP_COEF + 2 * RF_CW_EXP_COEFS, RF_CW_CDT - 1, RF_CW_CDT + 3 * RF_CW_CDT_ENTRIES,
+                     RF_CW_ROW - 1, RF_CW_ROW + RF_CW_ROW_NINV + 1};
+      for (int k = 0; k < 8; k++) begin
+        candidates.push_back($urandom_range(RF_CW_NTT_TW + NTT_ENTRIES, RF_CW_NTT_ITW - 1));
+        candidates.push_back($urandom_range(RF_CW_NTT_ITW + NTT_ENTRIES, RF_CW_FFT_TW - 1));
+        candidates.push_back($urandom_range(ROWS_END, RF_CW_NTT_TW - 1));
+      end
+      foreach (candidates[i]) if (!held(candidates[i])) outside[candidates[i]] = 1'b1;
+      if (outside.num() < 20) fail($sformatf("only %0d words outside the tables to probe", outside.num()));
+      foreach (outside[a]) begin
+        read_word(a, got, err);
+        if (err || got !== '0) fail($sformatf("word %0d past a table reads %h (error %0b)", a, got, err));
+        @(negedge clk);
+        set_valid = 1'b1;
+        @(negedge clk);
+        set_valid = 1'b0;
+        wipes_before = wipes;
+        write_word(a, 32'h0000_5A5A, err);
+        if (err) fail($sformatf("write of word %0d past a table refused", a));
+        repeat (2) @(posedge clk);
+        if (const_valid) fail($sformatf("write of word %0d past a table left the flag set", a));
+        if (wipes != wipes_before + 1) begin
+          fail($sformatf("write of word %0d past a table made %0d region wipes", a, wipes - wipes_before));
+        end
+        read_word(a, got, err);
+        if (err || got !== '0) fail($sformatf("word %0d past a table reads %h after a write", a, got));
+      end
+
+      // every NTT twiddle keeps its value
+      for (int unsigned k = 0; k < NTT_ENTRIES; k++) begin
+        read_word(RF_CW_NTT_TW + k, got, err);
+        if (err || got !== image[RF_CW_NTT_TW+k]) fail($sformatf("NTT_TW[%0d] reads %h", k, got));
+        read_word(RF_CW_NTT_ITW + k, got, err);
+        if (err || got !== image[RF_CW_NTT_ITW+k]) fail($sformatf("NTT_ITW[%0d] reads %h", k, got));
+      end
+      read_word(RF_CW_FFT_TW, got, err);
+      if (err || got !== image[RF_CW_FFT_TW]) fail($sformatf("first FFT twiddle word reads %h", got));
+      $display("page 0: %0d words past the tables probed", outside.num());
+    end
+
     @(negedge clk);
+    set_valid = 1'b1;
+    @(negedge clk);
+    set_valid = 1'b0;
     lock = 1'b1;
     run_lanes();
 
