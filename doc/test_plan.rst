@@ -1476,7 +1476,7 @@ build. Every boot checks the ``BUILD`` register against the parameters.
      - ``top-1-1-1-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
        ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
-       ``max_logn_half_one``
+       ``max_logn_half_one``, ``const_table_bounds``
      - ``degree_4`` to ``degree_9``
    * - 4, 2, 3, 10
      - ``top-4-2-3-10``
@@ -1487,7 +1487,7 @@ build. Every boot checks the ``BUILD`` register against the parameters.
      - ``top-4-1-4-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
        ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
-       ``max_logn_half_one``
+       ``max_logn_half_one``, ``const_table_bounds``
      - ``degree_4`` to ``degree_9``
 
 ``wipe_after_jobs`` and ``reset_wipe`` check the wipe lengths that
@@ -1495,7 +1495,8 @@ Interface, section Wipe after a job, states for the build they run on,
 which ``gen_cases.py``
 writes into their cases, and are left out of the comparison below. ``make
 test-top-wipe-<build>`` runs the two on a corner build that is already
-built.
+built. ``make test-top-one-<build> TEST=<test>`` builds one corner build and
+runs one test on it, where any failure counts.
 
 Each SIGN_DET of ``build_sign_det``, of the degree tests and of
 ``tape_flush_between_jobs`` carries a name made of its key and message. A
@@ -1584,6 +1585,22 @@ where the table names ``make test-full``.
        INVALID. On the ``MAX_LOGN`` 9 builds in ``make test``, on the default
        build in ``make test-full``.
      - passes
+   * - ``const_table_bounds``
+     - After the image is loaded, with ``CTRL.DISPATCH`` clear, no job
+       running and ``CONST_PAGE`` 0, window words of page 0 past the rows and
+       the NTT tables of the build are read, written with 0x00005A5A and read
+       again, and must read zero both times with ``OKAY`` responses. The words
+       are the first and last word of every gap, six random words in each
+       gap, and 1024, 1100, 1535, 2048, 2300, 2559 and 2560 where they lie in
+       a gap. Every NTT twiddle and the first FFT twiddle word must then read
+       as the image wrote them, ``CONST_VALID`` must be clear, and a VERIFY at
+       logn ``MAX_LOGN`` returns OK with the model signature and VERIFY_FAIL
+       with its last byte changed. On the ``MAX_LOGN`` 9 builds in ``make
+       test-slow`` as well.
+     - passes at the default build (``make
+       test-top-const_table_bounds``, 2 jobs, 103,591 cycles) and on 1, 1,
+       1, 9 (``make test-top-one-1-1-1-9 TEST=const_table_bounds``, 70,503
+       cycles), not run on 4, 1, 4, 9
    * - ``leaf_out_of_range``
      - LOAD_KEY at logn 2 and 3 of a key scaled by 2 (every leaf above its
        range) and of f = 1, g = 0, F = 0, G = q (leaves on both sides). Both

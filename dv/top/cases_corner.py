@@ -245,6 +245,39 @@ def verify_during_f_jobs(case):
         case.param("target_%d" % logn, target)
 
 
+def const_table_bounds(case):
+    # window words past the NTT tables of the build read zero and discard writes, the twiddles stay whole
+    entries = 1 << CFG["max_logn"]
+    rows_end = consts.CW_ROW + consts.CW_ROW_STRIDE * (CFG["max_logn"] - consts.MIN_LOGN + 1)
+    gaps = [(rows_end, consts.CW_NTT_TW - 1), (consts.CW_NTT_TW + entries, consts.CW_NTT_ITW - 1),
+            (consts.CW_NTT_ITW + entries, consts.CW_FFT_TW - 1)]
+    gaps = [(first, last) for first, last in gaps if first <= last]
+    words = set()
+    for first, last in gaps:
+        words.update((first, last))
+        words.update(case.rng.randint(first, last) for _ in range(6))
+    words.update(word for word in (1024, 1100, 1535, 2048, 2300, 2559, 2560)
+                 if any(first <= word <= last for first, last in gaps))
+    for number, word in enumerate(sorted(words)):
+        case.param("outside_%d" % number, word)
+    case.param("outside", len(words))
+    image = consts.image(CFG)
+    tables = [consts.CW_NTT_TW + k for k in range(entries)] + [consts.CW_NTT_ITW + k for k in range(entries)]
+    for number, word in enumerate(tables + [consts.CW_FFT_TW]):
+        case.param("table_%d" % number, word)
+        case.param("table_value_%d" % number, image[word])
+    case.param("tables", len(tables) + 1)
+    # every twiddle of the largest degree in use afterwards
+    logn = CFG["max_logn"]
+    h = case.public_key(logn)
+    msg = bytes(case.rng.getrandbits(8) for _ in range(48))
+    sig = case.model_signature(logn, msg)
+    case.verify(1, logn, h, msg, sig)
+    tampered = bytearray(sig)
+    tampered[-1] ^= 0x01
+    case.verify(1, logn, h, msg, bytes(tampered))
+
+
 SHAPE_LENGTHS = (0, 1, 15, 16, 17, 300)
 
 
@@ -327,6 +360,7 @@ TESTS = {
     "strict_dispatch": strict_dispatch,
     "reset_first_cycle": reset_first_cycle,
     "max_logn_half_one": max_logn_half_one,
+    "const_table_bounds": const_table_bounds,
     "verify_during_f_jobs": verify_during_f_jobs,
     "message_shapes": message_shapes,
     "sign_limit": sign_limit,

@@ -3,7 +3,7 @@ function automatic bit corner_test_known(string name);
     "restart_during_verify", "leaf_out_of_range", "fetch_and_completion_errors", "lite_read_write_together",
     "load_key_queued_sign", "weighted_dispatch", "strict_dispatch", "reset_first_cycle", "max_logn_half_one",
     "verify_during_f_jobs", "message_shapes", "sign_limit", "zeroize_every_degree",
-    "read_slave_errors":
+    "read_slave_errors", "const_table_bounds":
       return 1'b1;
     default: return 1'b0;
   endcase
@@ -431,6 +431,42 @@ task automatic test_max_logn_half_one();
   if (trng_taken != 0) fail($sformatf("%0d TRNG words taken by a SIGN naming half 1 of a MAX_LOGN key", trng_taken));
 endtask
 
+task automatic test_const_table_bounds();
+  logic [31:0] data;
+  step = "window words past the NTT tables";
+  hold_off();
+  poll(RF_REG_STATUS, 32'h1 << RF_STATUS_IDLE, 32'h1 << RF_STATUS_IDLE, 20_000, "idle before the window accesses");
+  reg_expect(RF_REG_CONST_PAGE, '1, 32'h0, "CONST_PAGE after boot");
+  for (int k = 0; k < int'(param("outside")); k++) begin
+    int word;
+    logic [15:0] addr;
+    word = int'(param($sformatf("outside_%0d", k)));
+    addr = RF_REG_CONST_WINDOW + 16'(4 * word);
+    reg_read_resp(addr, 2'b00, "window read past a table", data);
+    if (data != 0) fail($sformatf("word %0d (offset %h) reads %h after the image", word, addr, data));
+    reg_write_resp(addr, 32'h0000_5A5A, 2'b00, "window write past a table");
+    reg_read_resp(addr, 2'b00, "window read past a table", data);
+    if (data != 0) fail($sformatf("word %0d (offset %h) reads %h after a write of 00005a5a", word, addr, data));
+  end
+  reg_expect(RF_REG_CONST_VALID, '1, 32'h0, "CONST_VALID after the window writes");
+
+  step = "NTT twiddles after the writes";
+  for (int k = 0; k < int'(param("tables")); k++) begin
+    int word;
+    logic [31:0] want;
+    word = int'(param($sformatf("table_%0d", k)));
+    want = 32'(param($sformatf("table_value_%0d", k)));
+    reg_read_resp(RF_REG_CONST_WINDOW + 16'(4 * word), 2'b00, "window read of a table word", data);
+    if (data != want) fail($sformatf("word %0d reads %h, the image wrote %h", word, data, want));
+  end
+
+  step = "VERIFY at MAX_LOGN after the writes";
+  poll(RF_REG_STATUS, 32'h1 << RF_STATUS_WIPE_DONE, 32'h1 << RF_STATUS_WIPE_DONE, 200_000, "wipe after the writes");
+  enable_dispatch();
+  run_serial(0, job_count);
+  check_heads();
+endtask
+
 task automatic test_verify_during_f_jobs();
   int next;
   int covered[2];
@@ -548,6 +584,7 @@ task automatic run_corner_test();
     "strict_dispatch": fork test_strict_dispatch(); join
     "reset_first_cycle": fork test_reset_first_cycle(); join
     "max_logn_half_one": fork test_max_logn_half_one(); join
+    "const_table_bounds": fork test_const_table_bounds(); join
     default: fork test_verify_during_f_jobs(); join
   endcase
 endtask

@@ -11,7 +11,7 @@ TOP_TESTS += build_sign_det degree_2 degree_3 degree_4 degree_5 degree_6 degree_
   strict_dispatch reset_first_cycle message_shapes sign_limit zeroize_every_degree read_slave_errors
 TOP_TESTS += keygen_memory_seed keygen_trng_seed keygen_abort keygen_zeroize_during_solve keygen_slave_errors \
   keygen_bus_timeout keygen_limit keygen_invalid_descriptors keygen_slots keygen_beside_verify keygen_expansion_fail \
-  keygen_build
+  keygen_build const_table_bounds
 TOP_JOBS ?= 2
 
 # builds as lanes-pipes-slots-max_logn, the default build first
@@ -20,7 +20,7 @@ TOP_VARIANTS := 1-1-1-9 4-2-3-10 4-1-4-9
 
 # test sets of the corner builds in make test-slow, and of make test-full
 TOP_MATRIX_TESTS := build_sign_det degree_2 degree_3 tape_flush_between_jobs keygen_build
-TOP_MATRIX_TESTS_9 := max_logn_half_one
+TOP_MATRIX_TESTS_9 := max_logn_half_one const_table_bounds
 # the wipe lengths differ by build, so these run on every corner build but stay out of the comparison
 TOP_MATRIX_OWN := wipe_after_jobs reset_wipe
 TOP_FULL_TESTS += degree_9 degree_10 max_logn_half_one verify_during_f_jobs keygen_logn9 keygen_logn10
@@ -55,7 +55,7 @@ TOP_RUN := $(call top_run,$(TOP_DEFAULT))
 
 .PHONY: test-full test-top test-top-cases test-top-build test-top-builds test-top-full test-top-signatures \
   $(addprefix test-top-,$(TOP_TESTS)) $(foreach v,$(TOP_VARIANTS),test-top-matrix-$(v) test-top-full-$(v) \
-  test-top-build-$(v) test-top-wipe-$(v))
+  test-top-build-$(v) test-top-wipe-$(v) test-top-one-$(v))
 
 test-full: test test-slow test-top-full
 
@@ -99,6 +99,12 @@ $(addprefix test-top-matrix-,$(TOP_VARIANTS)): test-top-matrix-%:
 $(addprefix test-top-wipe-,$(TOP_VARIANTS)): test-top-wipe-%:
 	$(call top_cases,$*) --only $(TOP_MATRIX_OWN)
 	$(call top_run,$*) --strict $(TOP_MATRIX_OWN)
+
+# one test on a corner build, built first, where any failure counts (make test-top-one-<build> TEST=<name>)
+$(addprefix test-top-one-,$(TOP_VARIANTS)): test-top-one-%: test-top-build-%
+	$(if $(TEST),,$(error TEST names no test))
+	$(call top_cases,$*) --only $(TEST)
+	$(call top_run,$*) --strict $(TEST)
 
 # outside make test
 test-top-full: test-top $(addprefix test-top-full-,$(TOP_VARIANTS))
