@@ -235,9 +235,9 @@ Key generation
        the solver memory and four fakeram_256x64 of ``rf_ntru_gcd``) and a
        worst setup slack of +323.6 ps, ``rf_kgen_check`` 1,683 cells and
        +1,041.2 ps and ``rf_kgen_image`` 1,989 cells and +1,099.4 ps.
-       ``rf_kgen_sample`` has 8,437 cells (four fakeram7_256x32) and
-       +870.6 ps on the RTL before an always-true condition of its word
-       buffer was removed. TNS is 0 for each.
+       ``rf_kgen_sample`` has 8,384 cells (four fakeram7_256x32) and
+       +864.6 ps. TNS is 0 for each, and each run passes the slack check of
+       ``make synth``.
        Of these only the solver's units ``rf_ntru_babai`` and ``rf_ntru_ctrl``
        are laid out. ``rf_ntru_gcd`` (88,738 cells) and ``rf_ntru_core``
        (214,574 cells) are past the size that routes here in the time
