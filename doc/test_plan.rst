@@ -2158,19 +2158,33 @@ it starts. ``scripts/coverage_report.py`` then merges every file with
 ``verilator_coverage`` into ``build/coverage/report/merged.dat``, writes the
 annotated sources into ``build/coverage/report/annotated``, the uncovered
 points into ``uncovered.txt`` and the summary into ``summary.txt``. The
-summary gives each unit (one folder of ``rtl/``) and each file in it. The
-target fails when a test fails, when a coverage file of the run list is
-missing or cannot be read, when a unit reports no points, or when no
-functional point is found. A unit below the target is marked in the summary
-and does not fail the target. Like ``make test``, it needs the Python packages
-of ``dv/requirements.txt`` (the environment that ``.ci/run`` sets up).
+summary gives each unit and each file in it. A unit is one folder of
+``rtl/``, and the script holds the list of units (``UNITS``). The target
+fails in each of these cases:
+
+* a test fails, or a coverage file of the run list is missing or cannot be
+  read;
+* a folder of ``rtl/`` is not in the unit list, or a listed unit has no
+  folder;
+* a unit has no line point or no branch point;
+* a file of a unit contains an ``always`` block but has no point in any run,
+  because no instrumented build compiled it;
+* a unit is below the target in lines or in branches;
+* no functional point is found.
+
+The summary ends with one ``FAIL`` line per failure, or with a ``PASS`` line.
+It is written in full in every case. When coverage files are missing, it is
+made from those present and its figures are partial. Like ``make test``, the
+target needs the Python packages of ``dv/requirements.txt`` (the environment
+that ``.ci/run`` sets up).
 Under an outer ``make -j`` each Verilator build takes its compile jobs from
 the outer job slots.
 
 Verilator block points are counted as lines, and its ``if``/``else`` and
 ``?:`` points as branches. A point counts as hit when any instance hit it in
-any run. Line and branch coverage must reach 90 % in every unit. Two kinds of
-point are left out of the figures and counted in columns of their own:
+any run. Line and branch coverage must each reach 90 % in every unit. No
+point is excluded by hand, and two kinds of point are left out of the figures
+and counted in columns of their own:
 
 * points inside an `` `ifndef SYNTHESIS`` block, which holds the assertions
   and the other simulation-only checks of a module;
