@@ -122,8 +122,6 @@ def main():
         if not files:
             raise CoverageError("the run list %s is empty" % args.runs)
         missing = [path for path in files if not os.path.exists(path)]
-        for path in missing:
-            print("missing coverage file %s" % path)
         if missing:
             # the summary is still written from the files present, and is partial
             failures.append("%d of %d coverage files are missing, so the figures are partial" % (len(missing),
@@ -247,6 +245,7 @@ def main():
     report.append("")
     report.append("%d coverage files merged into %s, annotated sources in %s" % (len(files), merged_file, annotated))
     report.append("")
+    report.extend("missing coverage file %s" % path for path in missing)
     if failures:
         report.extend("FAIL %s" % failure for failure in failures)
     else:
