@@ -2192,9 +2192,10 @@ and counted in columns of their own:
   three-arm function called on every clock edge reads zero on every arm. The
   logic that uses a function's result is counted.
 
-The figures below come from one run of ``make coverage`` on the RTL of the
-current tree, made before the last changes to tests and documents. It merges
-102 coverage files: the 59 top-level tests of ``make test-top`` at the
+The figures below come from one run of ``make coverage`` on the RTL before
+``rtl/ntru`` and ``rtl/kgen`` were added, so these two folders have no row.
+No complete run of ``make coverage`` has been made on the current tree. The
+run merges 102 coverage files: the 59 top-level tests of ``make test-top`` at the
 default build, ``degree_9_each_opcode`` and ``degree_10_each_opcode`` of
 ``make coverage-degrees``, the 14 tests of the three corner builds of
 ``make test-top-builds`` (``build_sign_det``, ``degree_2``, ``degree_3`` and
@@ -2306,8 +2307,9 @@ Unreachable points
 ~~~~~~~~~~~~~~~~~~
 
 The points below were not hit in the run above, and no directed case can
-reach them, for the reason given. ``build/coverage/report/uncovered.txt``
-lists every point that was not hit.
+reach them, for the reason given. They are named by their lines in the
+current sources. ``build/coverage/report/uncovered.txt`` lists every point
+that was not hit.
 
 .. list-table::
    :header-rows: 1
@@ -2315,34 +2317,34 @@ lists every point that was not hit.
 
    * - Points
      - Reason
-   * - ``default`` arms: ``rf_const.sv`` 321, ``rf_fpu_divsqrt.sv`` 195,
-       ``rf_hostq.sv`` 341, ``rf_keccak_sponge.sv`` 384, ``rf_ntt_core.sv``
-       293, 419 and 521, ``rf_seq.sv`` 501 and 609, ``rf_seq_vctx.sv`` 166,
-       ``rf_seq_verify.sv`` 284, ``rf_tree.sv`` 364, ``rf_tree_leaf.sv`` 365
+   * - ``default`` arms: ``rf_const.sv`` 327, ``rf_fpu_divsqrt.sv`` 195,
+       ``rf_hostq.sv`` 344, ``rf_keccak_sponge.sv`` 384, ``rf_ntt_core.sv``
+       293, 429 and 531, ``rf_seq.sv`` 510 and 622, ``rf_seq_vctx.sv`` 170,
+       ``rf_seq_verify.sv`` 286, ``rf_tree.sv`` 364, ``rf_tree_leaf.sv`` 365
        and 407
      - Each ``case`` names every value its state or step register can take
        after reset, so the ``default`` arm never runs.
-   * - ``rf_dma_timer.sv`` 16 (``else`` of the saturation test)
+   * - ``rf_dma_timer.sv`` 14 (the held value of the saturating count)
      - The stall counter saturates only after 2^32 - 1 stalled cycles.
-   * - ``rf_hostq_cpl.sv`` 138 (``then`` arm of the cycle saturation)
+   * - ``rf_hostq_cpl.sv`` 141 (``then`` arm of the cycle saturation)
      - The cycle count saturates only for a job of 2^32 or more cycles.
-   * - ``rf_seq_vctx.sv`` 138 (``aborted`` check of a VERIFY)
+   * - ``rf_seq_vctx.sv`` 140 (``aborted`` check of a VERIFY)
      - Unreachable in the engine, because ``rf_hostq`` completes an aborted
        descriptor before dispatch itself and always hands jobs over with
        ``aborted`` low. ``seq_unit`` does not send an aborted VERIFY.
-   * - ``rf_const.sv`` 318 (``else``, a window write waiting for the table
+   * - ``rf_const.sv`` 324 (``else``, a window write waiting for the table
        port)
      - The port is busy only during a twiddle lookup, which rf_fft makes
        for the FFT, split, merge and constant-operand passes and rf_ntt for
        its transforms. Those run only within a job, while rf_hostq holds the
        window locked, and the wipe after an F job issues clear passes only.
        ``test-const`` makes its lookups with the lock held.
-   * - ``rf_const.sv`` 320 (``else``, a window read withdrawn before its
+   * - ``rf_const.sv`` 326 (``else``, a window read withdrawn before its
        reply)
      - rf_hostq holds a window read until it is taken (assertion
        ``a_const_rd_hold`` of ``rf_hostq_lite``, also proved by
        ``formal-lite``).
-   * - ``rf_hostq.sv`` 330 and ``rf_hostq_cpl.sv`` 135 (``else`` of the
+   * - ``rf_hostq.sv`` 331 and ``rf_hostq_cpl.sv`` 136 (``else`` of the
        command handshake of a descriptor fetch and of a completion write)
      - The host client of rf_dma has one read and one write at a time. The
        next command comes only after the burst of the previous one has left
@@ -2350,7 +2352,7 @@ lists every point that was not hit.
        command, so the ready is low only in the first cycle after reset,
        when neither the fetch nor the completion writer is in its command
        state.
-   * - ``rf_fctx.sv`` 249 (full pass owner FIFO)
+   * - ``rf_fctx.sv`` 298 (full pass owner FIFO)
      - The FIFO holds one entry per pass open in rf_fft and is flushed with
        it. rf_fft keeps at most 7 passes open (assertion ``a_open_bound``),
        so the FIFO of depth 8 always has room.
@@ -2381,15 +2383,15 @@ lists every point that was not hit.
      - Bytes are added only while fewer than 16 are held, 8 for a salt word
        and 2 for a coefficient, starting from zero, so the count reaches
        exactly 16 and a beat never leaves more behind.
-   * - ``rf_seq.sv`` 698 (``then`` arm, region pending at the release of an
-       F job) and 736 (``else`` arm, ZEROIZE claim during a constant write)
+   * - ``rf_seq.sv`` 711 (``then`` arm, region pending at the release of an
+       F job) and 749 (``else`` arm, ZEROIZE claim during a constant write)
      - ``wipe_regions`` comes from a constant-window write, which rf_hostq
        refuses while ``CTRL.DISPATCH`` is set or any context is busy
        (``const_lock``), and rf_seq takes no job until every pending wipe
        has started. No region is therefore pending while context F holds it,
        and no ZEROIZE claims a region in the cycle of such a write.
        ``seq_unit`` drives ``wipe_regions`` itself and does not do either.
-   * - ``rf_seq.sv`` 717 and both arms of 719 (a region returned by an F job
+   * - ``rf_seq.sv`` 730 and both arms of 732 (a region returned by an F job
        cut before its start)
      - When a job is cut before its start, it holds only the regions of its
        own key, because the end of the first wipe of a LOAD_KEY has already
