@@ -48,6 +48,19 @@ Targets and measurements
      - ``make perf`` gives LOAD_KEY at logn 10 within the 600,000-cycle
        requirement but above the 440,000-cycle budget of Architecture,
        section Cycle budgets (README, Measured results).
+   * - ``make coverage`` has no complete run on the current tree
+     - The run of ``make coverage`` with the unit list of every ``rtl/``
+       folder did not end in the time available, because its three corner
+       builds took about 55 minutes to compile. It ran on the RTL before the
+       region decode mend for slots outside the build and the sizing of the
+       NTT twiddle RAMs. A merge of the 88 coverage files written by then
+       (every unit run, the 23 corner-build tests and 17 of the top-level
+       tests of the default build, without ``make coverage-degrees``) gave
+       every folder at least 95.6 % of its lines and 95.5 % of its branches,
+       with ``rtl/ntru`` at 98.9 % and 99.1 % and ``rtl/kgen`` at 99.1 % and
+       97.5 %. Every test that ran passed. The merge hit 158 of the 223
+       functional bins, and the table of Test plan, section Coverage, is of
+       an earlier tree.
    * - A keccak round point is counted without a known cause
      - The ``else`` arm of the round number test of ``rf_keccak_round.sv``
        (line 80), which no sponge should reach after reset, was counted once
@@ -67,9 +80,9 @@ Targets and measurements
        ``make mutants-full`` (before the clear of the F read buffer of
        rf_dma), ``make sweep-loadkey`` and ``make sweep-lite-rw`` (before
        the wipe after every F job). ``make test-centers-full`` and
-       ``make test-fctx-small`` have no recorded result. ``make perf`` and
-       ``make coverage`` ran on the RTL before the end of the fault wipe was
-       shown in ``STATUS``, ``make test-slow`` has not run on the current RTL,
+       ``make test-fctx-small`` have no recorded result. ``make perf`` ran
+       on the RTL before the end of the fault wipe was shown in ``STATUS``,
+       ``make test-slow`` has not run on the current RTL,
        and the figure of a fault on the 4-2-3-10 and 4-1-4-9 builds is derived from
        the design (Interface, section Bus timeout).
 

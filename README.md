@@ -241,11 +241,15 @@ Verilator. Verilator took 929 s and 6.0 GB, the C++ compile with three jobs
 519 s and 2.8 GB in its largest process, and the simulation 47 s. The
 netlist of the default build has not been simulated (Known issues).
 
-`make coverage` on the RTL before the end of the fault wipe was shown in
-`STATUS` reached at least 95.5 % of line points and
-95.5 % of branch points in every `rtl/` folder then in the tree (`rtl/ntru/`
-came later), against the 90 % target, and
-hit all 198 functional bins (Test plan, section Coverage). In `make mutants`
+`make coverage` measures every folder of `rtl/` and fails when a folder is
+missing from its unit list or a unit is below 90 % of its line or branch
+points. It has no complete run on the current tree (Known issues). A partial
+merge of 88 coverage files of a run on the RTL before the region decode mend
+for slots outside the build and the sizing of the NTT twiddle RAMs (every
+unit run, the corner-build tests of `make test-slow` and 17 top-level tests
+of the default build) gave at least 95.6 % of line points and 95.5 % of branch
+points in every folder, `rtl/ntru/` at 98.9 % and 99.1 % and `rtl/kgen/` at
+99.1 % and 97.5 %, and hit 158 of the 223 functional bins. In `make mutants`
 (`.ci/run` above) every one of the 108 unit rows, those of `rtl/ntru/` and
 `rtl/kgen/` among them, is killed except M31 and M32, which are waived as equivalent. `make mutants-full` killed all 12 top rows on the RTL before
 the F read buffer of rf_dma was cleared between F jobs.
