@@ -3109,8 +3109,8 @@ open:
 * The performance run of the job (the phase sums and the 20-seed mean of
   the ``KEYGEN`` target in Solve budget) is not built, and no ``KEYGEN``
   figure is measured.
-* ``rf_kgen`` is not synthesized alone, the whole engine has not been
-  synthesized with it, and neither ``rf_kgen`` nor ``rf_ntru`` is laid out.
+* ``rf_kgen`` is synthesized only within the whole engine (``make synth``),
+  and neither ``rf_kgen`` nor ``rf_ntru`` is laid out.
 * No formal proof covers ``rf_kgen`` and its flow units
   (``rf_kgen_seed``, ``rf_kgen_feed``, ``rf_kgen_out``).
 

@@ -15,7 +15,7 @@ Targets and measurements
    * - Item
      - Reason
    * - The whole engine is laid out only unit by unit
-     - At about 969,000 cells the engine is beyond this machine, where about
+     - At about 1,394,000 cells the engine is beyond this machine, where about
        30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.
        rf_fp_mul, rf_ntt and rf_keyx are laid out and routed alone
        (``make pnr``) under the delays at their boundary in the whole-engine
@@ -197,10 +197,17 @@ Key generation
      - The file has about 1,000 lines, past the guide of about 600 lines of
        logic for one file. It holds the phase sequencer, the port
        sharing among the units, the write client and the wipe.
-   * - ``rf_kgen`` and the whole engine with it are not synthesized
-     - ``make synth`` does not list ``rf_kgen``, and no synthesis or layout
-       of ``rf_falcon`` with ``KEYGEN`` has been run, so README gives no
-       whole-engine figure of version 1.1.
+   * - The whole-engine setup margin before placement is small
+     - ``make synth`` of the default build with ``KEYGEN`` passes with a
+       worst setup slack of +7.8 ps, on a path of 65 cells from the job
+       state of ``rf_fctx_job`` to the norm accumulator of the F port of
+       ``rf_ntt``. The solver's worst path, from the conversion unit to the
+       bank address of its memory, has +52.1 ps. Both are timed before
+       placement with high-fanout nets unbuffered, and the wires after
+       placement will take part of that margin. The boundary delays of
+       ``syn/constraint.sdc`` come from an earlier synthesis without
+       ``rf_kgen``, and no unit has been laid out under the delays of this
+       one.
    * - The solver top is simulated only at ``MAX_LOGN`` 10
      - The memory map serves ``MAX_LOGN`` 9 and 10 alike (it plans logn 9
        and below within 1,024 rows). Only the controller runs at

@@ -164,7 +164,7 @@ defines them.
 | Wipe of context F after a job | 1,042 cycles at the default build | `make test-top-wipe_after_jobs` | none |
 | Wipe after reset | `STATUS.WIPE_DONE` 2,054 cycles after `rst_n` rises at the default build | `make test-top-reset_wipe` | none |
 | `STATUS.IDLE` after a bus fault | set 1,046 cycles after the timeout count expires at the default build, on every AXI channel, during a job, a descriptor fetch and a completion write | `make test-top-fault_idle_job`, `make test-top-fault_idle_fetch`, `make test-top-fault_idle_completion` | none |
-| Synthesis, default build at full size | 968,553 cells, 248,932 um2, 89 macros, worst setup slack +635.4 ps (TNS 0) at the slow corner before placement, reset synchronizer paths left out, on the RTL before the key generation passes of rf_fft | `make synth` | no negative slack at 3.0 ns |
+| Synthesis, default build at full size | 1,394,116 cells, 325,951.5 um2, 108 macros, worst setup slack +7.8 ps (TNS 0) at the slow corner before placement, reset synchronizer paths left out. Synthesis took 2 h 27 min and 4.5 GB | `make synth` | no negative slack at 3.0 ns |
 | Layout of rf_fp_mul | 22,875 cells, 45.4 % of a 6,357 um2 core, no router DRC violation, 79,843 um of wire. Setup +618.5 ps at WC and +891.0 ps at BC, hold +49.8 and +41.2 ps, TNS 0 (no reset, so no recovery or removal check) | `make pnr-report BLOCK=rf_fp_mul PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
 | Layout of rf_ntt | 42,907 cells and 16 fakeregfile_128x64 macros, 46.9 % of a 20,889 um2 core, no router DRC violation, 214,715 um of wire. Setup +331.9 ps at WC and +1,347.9 ps at BC, hold +51.4 and +10.9 ps, recovery +1,457.8 and +1,803.5 ps, removal +105.2 and +72.0 ps, TNS 0 | `make pnr BLOCK=rf_ntt` | as above |
 | Layout of rf_keyx | 20,277 cells, 15.2 % of a 14,249 um2 core sized for its 4,061 ports, no router DRC violation, 170,338 um of wire. Setup +360.2 ps at WC and +616.3 ps at BC, hold +62.8 and +37.5 ps, recovery +1,492.3 and +1,842.2 ps, removal +65.9 and +63.9 ps, TNS 0 | `make pnr-report BLOCK=rf_keyx PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | as above |
@@ -260,17 +260,18 @@ macro area.
 
 | Unit | Cells | Area um2 | Share of area |
 |---|---|---|---|
-| rf_fctx (F context, all below) | 695,561 | 111,115.9 | 44.6 % |
-| rf_fpu (two pipes, divider) | 344,876 | 45,183.8 | 18.2 % |
-| rf_sampz (two lanes) | 161,197 | 19,565.6 | 7.9 % |
-| rf_fft (with the work memory) | 108,360 | 36,249.2 | 14.6 % |
-| rf_tree | 29,268 | 3,833.8 | 1.5 % |
-| rf_sign | 29,191 | 3,658.1 | 1.5 % |
-| rf_keyx | 15,965 | 1,844.6 | 0.7 % |
-| rf_key_regions | 17,431 | 91,154.8 | 36.6 % |
-| rf_keccak | 98,300 | 12,232.4 | 4.9 % |
-| rf_const | 34,734 | 12,948.3 | 5.2 % |
-| rf_dma | 43,158 | 6,618.1 | 2.7 % |
-| rf_hostq | 29,892 | 3,882.2 | 1.6 % |
-| rf_ntt (core, two ports, two memories) | 39,015 | 9,438.8 | 3.8 % |
-| rf_seq | 10,395 | 1,535.1 | 0.6 % |
+| rf_fctx (F context, all below) | 1,098,773 | 176,659.8 | 54.2 % |
+| rf_fpu (two pipes, divider) | 344,907 | 45,143.3 | 13.8 % |
+| rf_sampz (two lanes) | 161,916 | 19,596.4 | 6.0 % |
+| rf_fft (with the work memory) | 112,592 | 36,763.4 | 11.3 % |
+| rf_kgen (with rf_ntru) | 395,437 | 64,782.1 | 19.9 % |
+| rf_tree | 29,329 | 3,842.6 | 1.2 % |
+| rf_sign | 29,104 | 3,664.4 | 1.1 % |
+| rf_keyx | 16,098 | 1,840.5 | 0.6 % |
+| rf_key_regions | 17,431 | 91,154.8 | 28.0 % |
+| rf_keccak | 99,308 | 12,290.8 | 3.8 % |
+| rf_const | 56,062 | 24,316.5 | 7.5 % |
+| rf_dma | 43,729 | 6,687.5 | 2.1 % |
+| rf_hostq | 29,991 | 3,876.7 | 1.2 % |
+| rf_ntt (core, two ports, two memories) | 38,714 | 9,407.0 | 2.9 % |
+| rf_seq | 10,041 | 1,551.8 | 0.5 % |
