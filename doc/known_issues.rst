@@ -30,12 +30,14 @@ Targets and measurements
        each recording (rf_fp_mul 251,392 recorded cycles, rf_ntt 138,086,
        rf_keyx 132,449). rf_keyx is replayed for 23,000 cycles, because the
        F-context test leaves it idle until cycle 20,500.
-   * - ``make gls-top`` has run on the smallest build only
+   * - ``make gls-top`` has run on the smallest build only, and not with ``KEYGEN``
      - ``make gls-top SYNTH_BUILD=1-1-1-9`` passed ``degree_2`` on the netlist
-       of ``make synth SYNTH_BUILD=1-1-1-9`` of the current RTL. The netlist
-       of the default build has not been simulated, because its Verilator
-       run and C++ compile were not tried beside the other runs of the
-       machine.
+       of ``make synth SYNTH_BUILD=1-1-1-9`` of the RTL before the key
+       generation passes of rf_fft. No netlist with ``rf_kgen`` has run a
+       top-level test. The default-build netlist of the current RTL
+       (1,394,116 cells) passed ``make gls-top-reset`` only, because its
+       Verilator run and C++ compile did not fit beside the other runs of the
+       machine in the time available.
    * - The gate-level top-level test checks less than the RTL run
      - ``make gls-top`` cannot see the F-context busy flag, so the
        ``cycles`` field of every LOAD_KEY, SIGN and SIGN_DET is checked

@@ -207,9 +207,9 @@ rf_keyx for 23,000 (`GLS_CYCLES=23000`, 22,996 compared), which take in its
 first busy stretch of the F-context test. `make gls-cells` found no
 difference between the 192 cell models that Yosys builds from the RVT Liberty
 files and the platform's UDP models. `make gls-top-reset` passed on the
-default-build netlist of `make synth` of the RTL before the key generation passes of rf_fft (968,553 cells): all
+default-build netlist of `make synth` in the Results table (1,394,116 cells): all
 16 control bits were 0 or 1 in each of the 200 cycles after reset, with an
-Icarus build of 86 s and 7.0 GB and a simulation of 74 s and 2.1 GB.
+Icarus build of 140 s and 10.0 GB and a simulation of 110 s and 2.9 GB.
 
 The solver rf_ntru is ten times the size that routes in an hour here.
 `make pnr BLOCK=rf_ntru` was run once at full size, under a 12 GB address
