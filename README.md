@@ -92,8 +92,8 @@ phase and the `KEYGEN` performance figures.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/rf_falcon.f` is the whole engine) |
-| `rtl/ntru/` | the NTRU solver of key generation, built and unit-tested, not yet part of the engine |
-| `rtl/kgen/` | the candidate sampler, the Gram-Schmidt and invertibility checks and the key image unit of key generation, built and unit-tested, not yet part of the engine |
+| `rtl/ntru/` | the NTRU solver of key generation |
+| `rtl/kgen/` | the key generation flow unit with its candidate sampler, Gram-Schmidt and invertibility checks and key image unit |
 | `dv/model/` | Python transaction-level reference model (`rfmodel`) and its self-test |
 | `dv/unit/`, `dv/top/` | unit testbenches and the top-level testbench |
 | `dv/gls/` | gate-level testbenches, the port recorder and the netlist and cell-model scripts |
