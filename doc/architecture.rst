@@ -3088,8 +3088,9 @@ A ``flush`` idles the controller, the core, ``rf_ntru_gcd`` (its kill) and
 ``solve_done`` follows the flush cycle, and the row-port engine drops its
 job and the responses still in flight. The registers of the controller
 that hold a value of the solve are clear from the cycle after the flush,
-apart from the six stages of its Montgomery unit, which hold prime
-constants for at most 6 more cycles, and the lanes of the core hold operand
+apart from the six data stages of its Montgomery unit, which hold prime
+constants for at most 6 more cycles. The scale product in flight is dropped
+at the flush, and so is one in flight at the idle step or the wipe. The lanes of the core hold operand
 values for at most 8 more cycles (Stopping and wiping). The solver memory, the RAMs and last words of
 ``rf_ntru_gcd`` and the state of ``rf_ntru_babai`` and ``rf_fft`` are left
 for the wipe.

@@ -165,6 +165,7 @@ module rf_formal_ntru
     rf_ntru_mont u_mont (
         .clk(clk),
         .rst_n(rst_n),
+        .clear(1'b0),
         .in_valid(mont_valid),
         .a(mont_a[c]),
         .b(mont_b[c]),

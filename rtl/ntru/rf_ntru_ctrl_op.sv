@@ -66,6 +66,7 @@ module rf_ntru_ctrl_op #(
   logic [3:0] scale_left_q;
   logic scale_run_q;
   logic scale_pending_q;
+  logic clear;
   logic mont_valid;
   word_t mont_y;
 
@@ -207,10 +208,14 @@ module rf_ntru_ctrl_op #(
     endcase
   end
 
+  // a flush, idle or wipe clears the step state and drops the product in flight with it
+  assign clear = flush || step == ST_IDLE || step == ST_WIPE;
+
   // inverse transform scale R^2 / 2^logm, halved by a montgomery product with 2^-1 R
   rf_ntru_mont u_mont (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(clear),
       .in_valid(scale_run_q && !scale_pending_q),
       .a(scale_q),
       .b(prime_q.half),
@@ -234,7 +239,7 @@ module rf_ntru_ctrl_op #(
       crt_logm_q <= '0;
       crt_primes_q <= '0;
       crt_bits_q <= '0;
-    end else if (flush || step == ST_IDLE || step == ST_WIPE) begin
+    end else if (clear) begin
       prime_q <= '0;
       scale_q <= '0;
       scale_left_q <= '0;

@@ -88,6 +88,7 @@ module rf_ntru_lane (
   rf_ntru_mont u_mont (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(1'b0),
       .in_valid(pre_valid),
       .a(mul_a_q),
       .b(mul_b_q),

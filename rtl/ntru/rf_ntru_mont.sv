@@ -1,6 +1,7 @@
 module rf_ntru_mont (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     input logic in_valid,
     input rf_ntru_pkg::word_t a,
@@ -115,8 +116,10 @@ module rf_ntru_mont (
     for (int unsigned s = 1; s < MONT_LATENCY - 1; s++) p_q[s] <= p_q[s-1];
   end
 
+  // a clear drops every product in flight, including one issued in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= '0;
+    else if (clear) valid_q <= '0;
     else valid_q <= {valid_q[MONT_LATENCY-2:0], in_valid};
   end
 
@@ -124,9 +127,12 @@ module rf_ntru_mont (
 
 `ifndef SYNTHESIS
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ##MONT_LATENCY out_valid == $past(
-      in_valid, MONT_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !clear ##1 !clear [* MONT_LATENCY - 1] |=> out_valid);
+  a_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, MONT_LATENCY));
+  a_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> !out_valid [* MONT_LATENCY]);
   a_operands :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_valid |-> a < p && b < p && p[0] && p < 32'h8000_0000 && p * p0i == 32'hFFFF_FFFF);
