@@ -613,15 +613,20 @@ Unit tests
        random ready and a wipe follow each solve. A third key of each logn
        is cut off by a flush at a random cycle of its first 4,000 after the
        intake, after which the controller and the stand-ins must stay idle
-       for 20 cycles and a wipe must complete. The stand-in core reads
-       rows back as zero, so the copies of F and G are replayed from the
-       logged job and the range check always passes in this test.
+       for 20 cycles and a wipe must complete. One more key at logn 2 and 4
+       is solved again 14 times and cut off by a flush in the cycle of the
+       first scale product issued in ``ST_D_TWID`` or ``ST_L_TWID``, or 1 to 6
+       cycles after it, so that every cycle of ``MONT_LATENCY`` with the
+       product in flight is cut, with the same checks after the flush. The
+       stand-in core reads rows back as zero, so the copies of F and G are
+       replayed from the logged job and the range check always passes in
+       this test.
      - passes
    * - ``rf_ntru_ctrl``
      - ``test-ntru-ctrl-max9``
      - The build of ``MAX_LOGN`` 9, one key each at logn 2, 5 and 9, with
-       the checks of ``test-ntru-ctrl`` and no flush, and the wipe length
-       of that build.
+       the checks of ``test-ntru-ctrl``, the 14 cut-off solves of a key at
+       logn 2 and no other flush, and the wipe length of that build.
      - passes
    * - ``rf_ntru_ctrl``
      - ``test-ntru-ctrl-slow``

@@ -326,12 +326,9 @@ module tb_rf_ntru_ctrl #(
       );
   end
 
-  // one case: logn then 2n coefficients, f first
-  task automatic run_case(int fd, int logn, int stall);
+  // solve command and intake of one key
+  task automatic start_solve(int key[$], int logn, int stall);
     int n;
-    int value;
-    int count;
-    longint unsigned start;
     n = 1 << logn;
     logn_now = 4'(logn);
     // every case ends within twice its solve, its intake, two reads and a wipe
@@ -346,16 +343,73 @@ module tb_rf_ntru_ctrl #(
     solve_valid = 1'b0;
     $fdisplay(log_fd, "SOLVE %0d", logn);
     for (int i = 0; i < 2 * n; i++) begin
-      void'($fscanf(fd, "%d", value));
       while (stall != 0 && $urandom_range(3) == 0) @(negedge clk);
       small_in_valid = 1'b1;
-      small_in.value = 16'(value);
+      small_in.value = 16'(key[i]);
       small_in.last  = i == 2 * n - 1;
-      $fdisplay(log_fd, "IN %0d", value);
+      $fdisplay(log_fd, "IN %0d", key[i]);
       do @(posedge clk); while (!small_in_ready);
       @(negedge clk);
       small_in_valid = 1'b0;
     end
+  endtask
+
+  // flush in this cycle, check that everything stops, then wipe
+  task automatic flush_and_wipe();
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    $fdisplay(log_fd, "FLUSH %0d", cycle);
+    if (busy || core_cmd_valid || core_row_valid || gcd_start || reduce_valid)
+      fail("controller active in the cycle after a flush");
+    repeat (20) begin
+      @(negedge clk);
+      if (busy || core_cmd_valid || core_row_valid || solve_done_valid)
+        fail("controller active after a flush");
+    end
+    wipe = 1'b1;
+    @(negedge clk);
+    wipe = 1'b0;
+    while (!wipe_done) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // a solve cut off by a flush in the cycle of its first scale product issued in step, or
+  // offset cycles later while the product is in flight
+  task automatic cut_case(int key[$], int logn, rf_ntru_solve_pkg::step_e step, int offset);
+    start_solve(key, logn, 0);
+    while (!(dut.u_op.u_mont.in_valid && dut.step_q == step)) begin
+      @(negedge clk);
+      if (solve_done_valid) begin
+        fail($sformatf("no scale product issued in step %s", step.name()));
+        break;
+      end
+    end
+    repeat (offset) @(negedge clk);
+    flush_and_wipe();
+  endtask
+
+  // one case: logn then 2n coefficients, f first
+  task automatic run_case(int fd, int logn, int stall);
+    int n;
+    int key[$];
+    int value;
+    int count;
+    longint unsigned start;
+    n = 1 << logn;
+    for (int i = 0; i < 2 * n; i++) begin
+      void'($fscanf(fd, "%d", value));
+      key.push_back(value);
+    end
+    if (stall == 3) begin
+      // the scale runs of the descent and of the lift, cut off over the product latency
+      for (int offset = 0; offset <= int'(MONT_LATENCY); offset++) begin
+        cut_case(key, logn, rf_ntru_solve_pkg::ST_D_TWID, offset);
+        cut_case(key, logn, rf_ntru_solve_pkg::ST_L_TWID, offset);
+      end
+      return;
+    end
+    start_solve(key, logn, stall);
     start = cycle;
     if (stall == 2) begin
       // abandon the solve at a random cycle, then check that everything stops
@@ -366,22 +420,7 @@ module tb_rf_ntru_ctrl #(
         if (solve_done_valid) break;
       end
       @(negedge clk);
-      flush = 1'b1;
-      @(negedge clk);
-      flush = 1'b0;
-      $fdisplay(log_fd, "FLUSH %0d", cycle);
-      if (busy || core_cmd_valid || core_row_valid || gcd_start || reduce_valid)
-        fail("controller active in the cycle after a flush");
-      repeat (20) begin
-        @(negedge clk);
-        if (busy || core_cmd_valid || core_row_valid || solve_done_valid)
-          fail("controller active after a flush");
-      end
-      wipe = 1'b1;
-      @(negedge clk);
-      wipe = 1'b0;
-      while (!wipe_done) @(posedge clk);
-      @(negedge clk);
+      flush_and_wipe();
       return;
     end
     // a solve that runs past twice its stated length has hung
