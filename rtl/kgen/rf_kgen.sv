@@ -572,7 +572,8 @@ module rf_kgen
       .done(out_done),
       .region_valid(region_valid),
       .region_req(region_req),
-      .region_rsp_valid(region_rsp_valid),
+      // a row asked for in the cycle before a stop is answered after it and dropped here
+      .region_rsp_valid(region_rsp_valid && state == ST_OUT_H),
       .region_rsp(region_rsp),
       .ntt_cmd_valid(out_ntt_valid),
       .ntt_cmd_ready(ntt_cmd_ready),

@@ -69,6 +69,15 @@ CASES = [
     ("kill_expand", 2, 2, FLAG_MEMORY, 1024, None, "expand", 4, 0, 0, 0),
 ]
 
+# The region row of h is asked for in cycle 1 of OUT_H and answered REGION_LATENCY cycles later,
+# so an abort or a kill in each cycle from the request to the answer leaves a row in flight.
+REGION_LATENCY = 2
+for delay in range(1, REGION_LATENCY + 2):
+    CASES.append(("abort_out_h_row%d" % delay, 2, 2, FLAG_MEMORY, 1024, "ABORTED", "out_h", delay,
+                  0, 0, 0))
+    CASES.append(("kill_out_h_row%d" % delay, 2, 2, FLAG_MEMORY, 1024, None, "out_h", delay, 0, 0,
+                  0))
+
 
 def seed_of(logn, number):
     return hashlib.shake_256(("kgflow-%d-%d" % (logn, number)).encode()).digest(keygen.SEED_BYTES)
