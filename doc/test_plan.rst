@@ -468,7 +468,7 @@ Unit tests
      - passes (``make test-slow``)
    * - ``rf_kgen_sample``
      - ``test-kgen-sample``
-     - 117 candidates in 25 runs at logn 2 to 10, from keygen streams of
+     - 129 candidates in 37 runs at logn 2 to 10, from keygen streams of
        ``rfmodel.keygen.Stream`` drawn as ``generate()`` draws them and from
        words written in the generator. Every coefficient of f and g read
        back through the read port or, for candidates started back to back,
@@ -483,11 +483,13 @@ Unit tests
        interval and coefficients on plus and minus 2^(b-1) - 1 and
        2^(b-1) at logn 2 and 10, and a logn 10 candidate of squared norm
        16823 with the parity met is run at the bounds 16822 and 16823. A
-       flush partway through a candidate at logn 2 and 10, after which the
-       unit must be idle with no store access, and a wipe after reset and
-       after every run, after which every store row, the RAM outputs and every
-       register that held a sample or a stream word are zero, with the
-       ``wipe_done`` count checked. The runs of logn 2 to 9 (93 candidates)
+       flush partway through a candidate at logn 2 and 10, and at logn 2 a
+       flush in each cycle from 2,045 to 2,056 after the start of a steady
+       candidate, which spans the take of its last word and its done. After
+       every flush the unit must be idle with no store access and give no
+       done. A wipe follows reset and every run, after which every store
+       row, the RAM outputs and every register that held a sample or a stream
+       word are zero, with the ``wipe_done`` count checked. The runs of logn 2 to 9 (105 candidates)
        then run again on a build of ``MAX_LOGN`` 9.
      - passes
    * - ``rf_kgen_check``

@@ -20,6 +20,9 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from rfmodel import keygen  # noqa: E402
 
 WORDS = 2048
+# rf_kgen_sample_pkg: take of the last word to done, and start to done without stalls
+DONE_DELAY = 8
+SAMPLE_LATENCY = WORDS - 1 + DONE_DELAY
 SAMPLE_LIMIT = 26
 REASONS = {"pass": 0, "range": 1, "parity": 2, "norm": 3}
 SAMPLER_REASONS = ("range", "parity", "norm")
@@ -170,6 +173,12 @@ def plan(args):
         if logn in args.logn:
             label = "%s-flush-%d" % (args.tag, logn)
             runs.append((label, logn, 2, mode, cycles, keygen.NORM_BOUND, None))
+    # a flush in each cycle from the last word of a steady candidate to its done
+    if 2 in args.logn:
+        last = SAMPLE_LATENCY - DONE_DELAY
+        for cycles in range(last - 2, SAMPLE_LATENCY + 2):
+            label = "%s-flush-tail-%d" % (args.tag, cycles)
+            runs.append((label, 2, 1, STEADY, cycles, keygen.NORM_BOUND, None))
     for logn in (2, 10):
         if logn not in args.logn:
             continue
