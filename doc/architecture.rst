@@ -2643,8 +2643,10 @@ A ``flush`` of ``rf_ntru`` takes effect at the next clock edge. The sequencer
 is idle and ``cmd_ready`` is high in the cycle after the flush, no
 ``done_valid`` is raised, the groups in flight are dropped and no memory
 request is issued after the flush cycle. A write requested in the flush
-cycle itself completes. Each sequencer clears its registers that can hold a
-residue or a word (read, hold, result and write buffers, in
+cycle itself completes, and the rows that a sequencer reads in it are dropped
+on arrival, also when a command is taken in the cycle after the flush. Each
+sequencer clears its registers that can hold a residue or a word (read, hold,
+result and write buffers, in
 ``rf_ntru_conv`` the mixed-radix digits, the G values, the fold weights, TW[0], the product row
 and the carries and signs of the word units, and in ``rf_ntru_msub`` the
 signs and words of k, the rows of f, b and y, the multiplier operands, the

@@ -169,7 +169,8 @@ module rf_ntru_conv_read #(
     end
   end
 
-  // arrivals, two cycles after the request
+  // arrivals, two cycles after the request. A read issued in the flush cycle is dropped in the
+  // idle cycle after it, so its row cannot land in a command taken in that cycle.
 
   logic   [READ_LATENCY-1:0] block_pipe;
   block_t [READ_LATENCY-1:0] block_index;
@@ -179,6 +180,9 @@ module rf_ntru_conv_read #(
     if (!rst_n) begin
       block_pipe  <= '0;
       block_index <= '0;
+      single_pipe <= '0;
+    end else if (clear) begin
+      block_pipe  <= '0;
       single_pipe <= '0;
     end else begin
       block_pipe  <= {block_pipe[0], block_read};
