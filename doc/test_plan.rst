@@ -429,8 +429,17 @@ Unit tests
        lower with values over it (size flag set), on bases that are not
        multiples of four rows, in place and over their own residues, and a
        flush of a split residue chain at logn 0 in its segment rounds and at
-       logn 1 in its fold, each followed by the whole command. The cycle
-       count of every command against ``op_cycles``. 1,800 operations.
+       logn 1 in its fold, each followed by the whole command. Commands
+       cut off by a flush in each of their first 40 cycles (48 for
+       ``NTRU_MSUB``), each followed in the cycle after the flush by a
+       command whose result is checked: a forward transform or a pointwise
+       product at logn 4 followed by a pointwise product, residues at logn 4
+       of one word and at logn 2 of five followed by the same residue, the
+       centering at logn 4 over three primes followed by the same centering,
+       and ``NTRU_MSUB`` at logn 2 followed by the same operation on a copy
+       of y. In the first two cycles of the following command the read
+       stages of the sequencers must hold zero. The cycle count of every
+       command against ``op_cycles``. 2,296 operations.
        Expected values come from Python integers in the generator, which
        forms the prime list and the reduction steps again.
      - passes

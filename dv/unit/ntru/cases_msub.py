@@ -276,3 +276,30 @@ def msub_flush(script, rng, logn, after):
     script.lines.append(line("subsh", logn, 0, b_at, y_at, 3, 2, 92, 50, size))
     script.check(y_at, layout([wrapped(v, 3) for v in second], 3, n, noise),
                  f"msub after flush at cycle {after} and subsh logn {logn}")
+
+
+def msub_cut(script, rng, logn, cycles):
+    """NTRU_MSUB cut off by a flush in each of its first cycles, each followed in the next cycle
+    by the same operation on a copy of y"""
+    n = 1 << logn
+    regions = Regions(rng)
+    victim_at = regions.take(3 * plane_rows(n))
+    y_at = regions.take(3 * plane_rows(n))
+    f_at = regions.take(2 * plane_rows(n))
+    k_at = regions.take(2 * plane_rows(n))
+    y = signed_random(rng, 90, n)
+    f = signed_random(rng, 20, n)
+    k = signed_random(rng, 30, n)
+    noise = noise_of(rng, 3)
+    script.load(f_at, layout(f, 2, n, noise_of(rng, 2)))
+    script.load(k_at, layout(k, 2, n, noise_of(rng, 2)))
+    result = [yc - (pc << 40) for yc, pc in zip(y, negacyclic(k, f))]
+    size = int(any(not -(1 << 92) <= v < (1 << 92) for v in result))
+    for after in range(cycles):
+        script.load(victim_at, layout(y, 3, n, noise))
+        script.load(y_at, layout(y, 3, n, noise))
+        script.cut(after)
+        script.lines.append(line("msub", logn, f_at, k_at, victim_at, 3, 2, 92, 40, 0))
+        script.lines.append(line("msub", logn, f_at, k_at, y_at, 3, 2, 92, 40, size))
+        script.check(y_at, layout([wrapped(v, 3) for v in result], 3, n, noise),
+                     f"msub logn {logn} after a cut at cycle {after}")

@@ -25,6 +25,8 @@ OPS = {"fwd": 0, "inv": 1, "pmul": 2, "pscale": 3, "twiddle": 4, "residue": 5, "
 DIGIT_BITS = 31
 DIGIT_MASK = (1 << DIGIT_BITS) - 1
 ROOT_LOG = 11
+CUT_CYCLES = 40
+MSUB_CUT_CYCLES = 48
 SMALL_PRIMES = [2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37]
 
 
@@ -162,6 +164,11 @@ class Script:
 
     def op(self, name, logn, a=0, b=0, y=0, tw=0, scale=0, words=0, bits=0, radix=0, size=0):
         self.lines.append(f"op {OPS[name]} {logn} {a} {b} {y} {tw} {scale} {words} {bits} {radix} {size}")
+
+    def cut(self, after):
+        """the next command is flushed after the given cycles, and the one after it is taken in
+        the cycle after the flush"""
+        self.lines.append(f"cut {after}")
 
     def flush(self, name, logn, after, a=0, tw=0, scale=0, y=None, words=0, radix=0):
         y = a if y is None else y
@@ -364,6 +371,78 @@ def conversion_cases(script, rng, logns):
         crt_case(script, rng, 2, 314, 9706, fit=True, in_place=True, over_residues=True)
 
 
+def cut_cases(script, rng, prime):
+    """commands cut off by a flush in each of their first CUT_CYCLES cycles, each followed in
+    the next cycle by a command whose result is checked"""
+    logn = 4
+    n = 1 << logn
+    p = prime.p
+    rows = Rows()
+    tw_at, x_at, a_at, b_at, y_at = (rows.take(plane_rows(logn)) for _ in range(5))
+    script.prime(prime)
+    script.load(tw_at, prime.table[:n])
+    script.load(x_at, operand(rng, p, n))
+    a = operand(rng, p, n)
+    b = operand(rng, p, n)
+    script.load(a_at, a)
+    script.load(b_at, b)
+    product = [prime.mont(u, w) for u, w in zip(a, b)]
+    for victim in ("fwd", "pmul"):
+        for after in range(CUT_CYCLES):
+            script.load(y_at, operand(rng, p, n))
+            script.cut(after)
+            if victim == "fwd":
+                script.op("fwd", logn, a=x_at, tw=tw_at)
+            else:
+                script.op("pmul", logn, a=a_at, b=b_at, y=y_at)
+            script.op("pmul", logn, a=a_at, b=b_at, y=y_at)
+            script.check(y_at, product, f"pmul after a cut {victim} at cycle {after}")
+
+    # residues of one word start on digit rounds, of five on the squarings
+    for logn, words in ((4, 1), (2, 5)):
+        n = 1 << logn
+        solver = Prime(prime_list(1)[0])
+        top = 1 << (DIGIT_BITS * words - 1)
+        values = [rng.randrange(-top, top) for _ in range(n)]
+        rows = Rows()
+        a_at = rows.take(words * plane_rows(logn))
+        y_at = rows.take(plane_rows(logn))
+        radix = (1 << DIGIT_BITS) * R % solver.p
+        script.prime(solver)
+        script.load(a_at, planes(values, words, True))
+        for after in range(CUT_CYCLES):
+            script.cut(after)
+            for _ in range(2):
+                script.op("residue", logn, a=a_at, y=y_at, words=words, radix=radix)
+            script.check(y_at, [v % solver.p for v in values],
+                         f"residue logn {logn} words {words} after a cut at cycle {after}")
+
+    # the centering reads a single row in every round
+    logn = 4
+    n = 1 << logn
+    count = 3
+    total = math_product(count)
+    bits = total.bit_length() - 2
+    words = bits // DIGIT_BITS + 1
+    values = [rng.randrange(-(1 << bits), 1 << bits) for _ in range(n)]
+    rows = Rows()
+    x_at = rows.take(count * plane_rows(logn))
+    v_at = rows.take(1)
+    y_at = rows.take(words * plane_rows(logn))
+    script.load(x_at, planes([v % total for v in values], count, False))
+    script.load(v_at, digits(total, count, False))
+    expected = [centered_words(v, words) for v in values]
+    for after in range(CUT_CYCLES):
+        script.cut(after)
+        for _ in range(2):
+            script.op("center", logn, a=x_at, b=v_at, y=y_at, words=count, bits=bits)
+        script.check(y_at, [expected[c][i] for i in range(words) for c in range(n)],
+                     f"center logn {logn} after a cut at cycle {after}")
+
+    # the multiply-subtract up to its first result writes
+    cases_msub.msub_cut(script, rng, 2, MSUB_CUT_CYCLES)
+
+
 def math_product(count):
     value = 1
     for p in prime_list(count):
@@ -415,6 +494,7 @@ def build(seed, logns):
         script.op("fwd", logn, a=a_at, tw=tw_at)
         script.check(a_at, prime.evaluate(a), f"fwd after flush logn {logn}")
     residue_case(script, rng, Prime(prime_list(1)[0]), logns[-1], 3, flush_after=101)
+    cut_cases(script, random.Random(seed + 200), primes[2])
     cases_approx.add(script, seed, logns)
     cases_msub.add_cases(script, random.Random(seed + 100), logns)
     script.lines.append("end")

@@ -236,14 +236,60 @@ module tb_rf_ntru_core;
     end
   endtask
 
-  task automatic run_op(rf_ntru_cmd_t request, logic size);
-    int unsigned cycles = 0;
+  // a command cut off by a flush, and the command that follows it, offered in the cycle after
+  // the flush
+  int cut_after = -1;
+  bit cut_pending = 1'b0;
+  int unsigned follow_left = 0;
+
+  task automatic cut_op(rf_ntru_cmd_t request, int after);
     @(negedge clk);
     cmd = request;
     cmd_valid = 1'b1;
     do @(posedge clk); while (!cmd_ready);
     @(negedge clk);
     cmd_valid = 1'b0;
+    repeat (after) @(negedge clk);
+    flush = 1'b1;
+    cut_pending = 1'b1;
+    commands++;
+  endtask
+
+  // the registers that take read data hold nothing of the cut command while the reads of the
+  // next one are still on their way
+  always @(posedge clk) begin
+    #0.1;
+    if (follow_left != 0) begin
+      follow_left--;
+      if (dut.u_conv.u_read.stage != '0 || dut.u_conv.u_read.single_q != '0 ||
+          dut.u_ntt.data_q != '0 || dut.u_msub.current_stage != '0 || dut.u_msub.next != '0 ||
+          dut.u_msub.result_data != '0 || dut.u_approx.lanes != '0) begin
+        fail($sformatf("op %0d holds read data of the command cut off before it", cmd.op));
+      end
+    end
+  end
+
+  task automatic run_op(rf_ntru_cmd_t request, logic size);
+    int unsigned cycles = 0;
+    int unsigned waited = 0;
+    if (cut_after >= 0) begin
+      cut_op(request, cut_after);
+      cut_after = -1;
+      return;
+    end
+    @(negedge clk);
+    flush = 1'b0;
+    cmd = request;
+    cmd_valid = 1'b1;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!cmd_ready);
+    if (cut_pending && waited != 1) fail("not ready the cycle after a flush");
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    if (cut_pending) follow_left = 2;
+    cut_pending = 1'b0;
     do begin
       @(posedge clk);
       cycles++;
@@ -350,6 +396,10 @@ module tb_rf_ntru_core;
         fail("script ended without end");
         break;
       end
+      if (cut_pending && word != "op" && word != "msub") begin
+        fail({"a cut command is followed by ", word});
+        break;
+      end
       if (word == "end") break;
       if (word == "prime") begin
         longint unsigned p;
@@ -408,6 +458,8 @@ module tb_rf_ntru_core;
             dut.u_mem.g_bank[3].u_bank.rdata != '0) begin
           fail("a bank read register holds a row after the clear");
         end
+      end else if (word == "cut") begin
+        void'($fscanf(fd, "%d", cut_after));
       end else if (word == "stream") begin
         int mode;
         int count;
