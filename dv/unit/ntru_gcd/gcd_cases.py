@@ -94,14 +94,20 @@ def main():
     for logn in args.logn:
         w = words_of(logn)
         count = args.count if w < 100 else max(4, args.count // 8)
+        sweep = None
         for name, rf, rg in cases_for(logn, rng, count):
             ok, u, v = bezout(rf, rg, schedule.plan(logn).rows[logn].gcd_steps)
-            fields = ["case", name, str(logn), str(w), str(int(ok))]
+            fields = [name, str(logn), str(w), str(int(ok))]
             fields += ["%08x" % x for x in to_words(rf, w) + to_words(rg, w) + to_words(u, w) + to_words(v, w)]
-            lines.append(" ".join(fields))
+            lines.append(" ".join(["case"] + fields))
             total += 1
+            if ok and sweep is None:
+                sweep = fields
         # a wipe after the last case, a kill part way through, then the next cases
         lines.append("wipe")
+        # the first solvable case of logn 2, killed in every cycle of its run
+        if logn == 2 and sweep is not None:
+            lines.append(" ".join(["sweep", "1"] + sweep))
         lines.append("kill %d %d %d" % (logn, w, rng.randint(1, 40 * w)))
     lines.append("end")
     Path(args.out).write_text("\n".join(lines) + "\n")

@@ -64,8 +64,12 @@ module tb_rf_ntru_gcd;
       rsp_pipe_valid[i] <= rsp_pipe_valid[i-1];
       rsp_pipe_data[i]  <= rsp_pipe_data[i-1];
     end
-    rsp_pipe_valid[0] <= mem_req_valid && !mem_req.write;
-    rsp_pipe_data[0]  <= 'x;
+    // rf_ntru_ctrl_rows drops the reads in flight on a flush, and the model does the same on a kill
+    rsp_pipe_valid[0] <= mem_req_valid && !mem_req.write && !kill;
+    if (kill) begin
+      for (int i = 1; i < MEM_LATENCY; i++) rsp_pipe_valid[i] <= 1'b0;
+    end
+    rsp_pipe_data[0] <= 'x;
     if (mem_req_valid && watch_kill) requests_after_kill++;
     if (mem_req_valid && !mem_req.write) begin
       case (mem_req.value)
@@ -122,55 +126,66 @@ module tb_rf_ntru_gcd;
   // cycle count per logn, the same for every operand
   int unsigned latency_of[16];
 
-  task automatic run_case(int fd);
-    string name;
-    int unsigned job_logn;
-    int unsigned words;
-    int unsigned ok;
-    int unsigned cycles;
-    logic [WORD_W-1:0] expect_u[MAX_WORDS];
-    logic [WORD_W-1:0] expect_v[MAX_WORDS];
-    void'($fscanf(fd, "%s %d %d %d", name, job_logn, words, ok));
-    for (int i = 0; i < words; i++) void'($fscanf(fd, "%h", value_rf[i]));
-    for (int i = 0; i < words; i++) void'($fscanf(fd, "%h", value_rg[i]));
-    for (int i = 0; i < words; i++) void'($fscanf(fd, "%h", expect_u[i]));
-    for (int i = 0; i < words; i++) void'($fscanf(fd, "%h", expect_v[i]));
+  // the case in hand
+  string case_name;
+  int unsigned case_logn;
+  int unsigned case_words;
+  int unsigned case_ok;
+  logic [WORD_W-1:0] expect_u[MAX_WORDS];
+  logic [WORD_W-1:0] expect_v[MAX_WORDS];
+
+  task automatic read_case(int fd);
+    void'($fscanf(fd, "%s %d %d %d", case_name, case_logn, case_words, case_ok));
+    for (int i = 0; i < case_words; i++) void'($fscanf(fd, "%h", value_rf[i]));
+    for (int i = 0; i < case_words; i++) void'($fscanf(fd, "%h", value_rg[i]));
+    for (int i = 0; i < case_words; i++) void'($fscanf(fd, "%h", expect_u[i]));
+    for (int i = 0; i < case_words; i++) void'($fscanf(fd, "%h", expect_v[i]));
+  endtask
+
+  function automatic void clear_writes();
     for (int i = 0; i < MAX_WORDS; i++) begin
       writes_u[i] = 0;
       writes_v[i] = 0;
     end
-    launch(job_logn);
+  endfunction
+
+  // the job started by the caller runs to its done, then its count, flag and words are checked
+  task automatic finish_case(string name);
+    int unsigned cycles;
     wait_done(cycles);
 
     // done comes with the last write request, which the memory takes at the next edge
     @(posedge clk);
     @(negedge clk);
-    if (latency_of[job_logn] == 0) begin
-      latency_of[job_logn] = cycles;
-      $display("logn %0d words %0d: %0d cycles", job_logn, words, cycles);
-    end else if (cycles != latency_of[job_logn]) begin
-      fail(
-          $sformatf(
-          "%s logn %0d: %0d cycles, earlier cases %0d", name, job_logn, cycles, latency_of[job_logn]
-          ));
+    if (latency_of[case_logn] == 0) begin
+      latency_of[case_logn] = cycles;
+      $display("logn %0d words %0d: %0d cycles", case_logn, case_words, cycles);
+    end else if (cycles != latency_of[case_logn]) begin
+      fail($sformatf(
+           "%s logn %0d: %0d cycles, earlier cases %0d",
+           name,
+           case_logn,
+           cycles,
+           latency_of[case_logn]
+           ));
     end
-    if (gcd_ok !== 1'(ok))
-      fail($sformatf("%s logn %0d: gcd flag %0d expected %0d", name, job_logn, gcd_ok, ok));
-    for (int i = 0; i < words; i++) begin
+    if (gcd_ok !== 1'(case_ok))
+      fail($sformatf("%s logn %0d: gcd flag %0d expected %0d", name, case_logn, gcd_ok, case_ok));
+    for (int i = 0; i < case_words; i++) begin
       if (writes_u[i] != 1 || writes_v[i] != 1)
         fail($sformatf(
              "%s logn %0d: word %0d written %0d, %0d times",
              name,
-             job_logn,
+             case_logn,
              i,
              writes_u[i],
              writes_v[i]
              ));
-      if (ok != 0 && (value_u[i] !== expect_u[i] || value_v[i] !== expect_v[i])) begin
+      if (case_ok != 0 && (value_u[i] !== expect_u[i] || value_v[i] !== expect_v[i])) begin
         fail($sformatf(
              "%s logn %0d word %0d: u %08x v %08x expected %08x %08x",
              name,
-             job_logn,
+             case_logn,
              i,
              value_u[i],
              value_v[i],
@@ -179,10 +194,17 @@ module tb_rf_ntru_gcd;
              ));
       end
     end
-    for (int i = words; i < MAX_WORDS; i++) begin
+    for (int i = case_words; i < MAX_WORDS; i++) begin
       if (writes_u[i] != 0 || writes_v[i] != 0)
         fail($sformatf("%s: write past the words at %0d", name, i));
     end
+  endtask
+
+  task automatic run_case(int fd);
+    read_case(fd);
+    clear_writes();
+    launch(case_logn);
+    finish_case(case_name);
   endtask
 
   // lane registers seen from the testbench
@@ -198,7 +220,6 @@ module tb_rf_ntru_gcd;
 
   // after a wipe every RAM row and every datapath register that held an operand is zero
   task automatic run_wipe();
-    int unsigned cycles;
     int unsigned held = 0;
     for (int r = 0; r <= gcd_words(CFG.max_logn); r++) begin
       if (dut.u_e.g_flops.array[r] != '0 || dut.u_o.g_flops.array[r] != '0) held++;
@@ -208,6 +229,11 @@ module tb_rf_ntru_gcd;
     wipe = 1'b1;
     @(negedge clk);
     wipe = 1'b0;
+    check_wipe();
+  endtask
+
+  task automatic check_wipe();
+    int unsigned cycles;
     wait_done(cycles);
     @(negedge clk);
     if (cycles != gcd_wipe_latency(gcd_words(CFG.max_logn)))
@@ -253,6 +279,45 @@ module tb_rf_ntru_gcd;
     if (done) fail("done after a kill");
   endtask
 
+  // a case killed after each count of cycles from first to one past its done, restarted in the
+  // cycle after the kill, then killed again at the same count and wiped from the cycle after it
+  task automatic run_sweep(int fd);
+    int unsigned first;
+    int unsigned last;
+    void'($fscanf(fd, "%d", first));
+    read_case(fd);
+    last = gcd_latency(case_words, MEM_LATENCY) + 1;
+    for (int unsigned after = first; after <= last; after++) begin
+      launch(case_logn);
+      repeat (after) @(negedge clk);
+      kill = 1'b1;
+      @(negedge clk);
+      kill  = 1'b0;
+      start = 1'b1;
+      clear_writes();
+      @(negedge clk);
+      start = 1'b0;
+      finish_case($sformatf("%s killed after %0d", case_name, after));
+
+      launch(case_logn);
+      repeat (after) @(negedge clk);
+      kill = 1'b1;
+      @(negedge clk);
+      kill = 1'b0;
+      wipe = 1'b1;
+      watch_kill = 1'b1;
+      @(negedge clk);
+      wipe = 1'b0;
+      check_wipe();
+      watch_kill = 1'b0;
+      if (requests_after_kill != 0)
+        fail($sformatf("%s: %0d requests after a kill at %0d", case_name, requests_after_kill, after
+             ));
+      requests_after_kill = 0;
+    end
+    $display("%s logn %0d: killed after %0d to %0d cycles", case_name, case_logn, first, last);
+  endtask
+
   initial begin
     string path;
     string word;
@@ -279,6 +344,8 @@ module tb_rf_ntru_gcd;
         cases++;
       end else if (word == "kill") begin
         run_kill(fd);
+      end else if (word == "sweep") begin
+        run_sweep(fd);
       end else if (word == "wipe") begin
         run_wipe();
       end else begin
