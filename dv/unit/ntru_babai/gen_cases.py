@@ -254,7 +254,7 @@ def check_against_solve(red, trace):
             raise SystemExit(f"step {t} of depth {red.depth} differs from the model's solve")
 
 
-def build(out, seed, logns):
+def build(out, seed, logns, sweep):
     rng = random.Random(seed)
     names = []
     for logn in logns:
@@ -299,6 +299,9 @@ def build(out, seed, logns):
                      ("logn6_depth0", 1200)):
         if name in names:
             flushed += [f"flush {name} {at}", name]
+    # a flush in each cycle of a whole case, each followed at once by the case again
+    if sweep and sweep[0] in names:
+        flushed.append(f"sweep {sweep[0]} {sweep[1]} {sweep[2]}")
     (out / "cases.txt").write_text("".join(f"{n}\n" for n in names + flushed))
     (out.parent / "twiddles.hex").write_text(
         "".join(f"{f64_bits(re):016x}{f64_bits(im):016x}\n" for re, im in fm.twiddles()))
@@ -319,9 +322,11 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--logn", type=int, nargs="+", default=list(range(2, 9)))
+    parser.add_argument("--sweep", nargs=3, metavar=("CASE", "FIRST", "LAST"),
+                        help="flush CASE after each count of cycles from FIRST to LAST")
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
-    build(args.out, args.seed, args.logn)
+    build(args.out, args.seed, args.logn, args.sweep)
 
 
 if __name__ == "__main__":

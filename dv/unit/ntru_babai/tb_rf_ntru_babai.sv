@@ -173,10 +173,12 @@ module tb_rf_ntru_babai;
         32'(c.words) != e.words ||
         (e.op == NTRU_MSUB && (32'(c.y) != e.y || 32'(c.b) != e.b || 32'(c.words2) != e.words2 ||
                                32'(c.shift) != e.shift || 32'(c.bits) != e.bits))) begin
-      $display("ERROR core command %s logn %0d a %0d b %0d y %0d words %0d words2 %0d shift %0d bits %0d",
-               c.op.name(), c.logn, c.a, c.b, c.y, c.words, c.words2, c.shift, c.bits);
-      $display("      expected %s logn %0d a %0d b %0d y %0d words %0d words2 %0d shift %0d bits %0d",
-               e.op.name(), e.logm, e.a, e.b, e.y, e.words, e.words2, e.shift, e.bits);
+      $display(
+          "ERROR core command %s logn %0d a %0d b %0d y %0d words %0d words2 %0d shift %0d bits %0d",
+          c.op.name(), c.logn, c.a, c.b, c.y, c.words, c.words2, c.shift, c.bits);
+      $display(
+          "      expected %s logn %0d a %0d b %0d y %0d words %0d words2 %0d shift %0d bits %0d",
+          e.op.name(), e.logm, e.a, e.b, e.y, e.words, e.words2, e.shift, e.bits);
       errors++;
     end
   endfunction
@@ -190,8 +192,8 @@ module tb_rf_ntru_babai;
         c.src_a != RF_SRC_WORK || c.src_b != RF_SRC_WORK || c.dst_sel != RF_SRC_WORK) begin
       $display("ERROR pass %s logn %0d a %0d b %0d y0 %0d scalar %h", c.op.name(), c.logn, c.a,
                c.b, c.y0, c.scalar);
-      $display("      expected %s logn %0d a %0d b %0d y0 %0d scalar %h", e.op.name(), e.logm,
-               e.a, e.b, e.y, e.scalar);
+      $display("      expected %s logn %0d a %0d b %0d y0 %0d scalar %h", e.op.name(), e.logm, e.a,
+               e.b, e.y, e.scalar);
       errors++;
     end
   endfunction
@@ -299,8 +301,13 @@ module tb_rf_ntru_babai;
       core_busy <= 1'b0;
     end else if (core_cmd_valid && core_cmd_ready) begin
       core_now = core_inflight[$];
-      core_latency <= op_cycles(core_cmd.op, 32'(core_cmd.logn), 32'(core_cmd.words),
-                                32'(core_cmd.words2), 32'(core_cmd.shift));
+      core_latency <= op_cycles(
+          core_cmd.op,
+          32'(core_cmd.logn),
+          32'(core_cmd.words),
+          32'(core_cmd.words2),
+          32'(core_cmd.shift)
+      );
       core_elapsed <= 1;
       beat_index <= 0;
       core_busy <= 1'b1;
@@ -370,7 +377,7 @@ module tb_rf_ntru_babai;
     pass_done_valid <= 1'b0;
     if (flush) begin
       pass_queue = {};
-      tag_queue = {};
+      tag_queue  = {};
       pass_busy <= 1'b0;
     end else if (pass_valid && pass_ready) begin
       pass_queue.push_back(pass_inflight[$]);
@@ -441,12 +448,12 @@ module tb_rf_ntru_babai;
   always_comb begin
     unit_row_valid = row_valid;
     unit_row_write = row_write;
-    unit_row_addr = row_addr;
+    unit_row_addr  = row_addr;
     unit_row_wdata = row_wdata;
     if (loading) begin
       unit_row_valid = load_valid;
       unit_row_write = 1'b1;
-      unit_row_addr = load_addr;
+      unit_row_addr  = load_addr;
       unit_row_wdata = load_data;
     end
   end
@@ -479,9 +486,11 @@ module tb_rf_ntru_babai;
   function automatic row_t read_row(int unsigned r);
     logic odd;
     logic even;
-    odd = ^(r & 32'h2aa);
+    odd  = ^(r & 32'h2aa);
     even = ^(r & 32'h555);
-    unique case ({odd, even})
+    unique case ({
+      odd, even
+    })
       2'd0: return u_core.u_mem.g_bank[0].u_bank.g_flops.array[r>>2];
       2'd1: return u_core.u_mem.g_bank[1].u_bank.g_flops.array[r>>2];
       2'd2: return u_core.u_mem.g_bank[2].u_bank.g_flops.array[r>>2];
@@ -611,8 +620,8 @@ module tb_rf_ntru_babai;
       checks++;
       if ((read_row(want.base + r) & want.mask) !== (want.rows[r] & want.mask)) begin
         if (errors < 20) begin
-          $display("ERROR %s row %0d seen %h expected %h", what, want.base + r,
-                   read_row(want.base + r), want.rows[r]);
+          $display("ERROR %s row %0d seen %h expected %h", what, want.base + r, read_row(
+                   want.base + r), want.rows[r]);
         end
         errors++;
       end
@@ -643,11 +652,12 @@ module tb_rf_ntru_babai;
     if (core_cmd_valid && core_cmd_ready) begin
       op_start <= now;
       op_logm <= 32'(core_cmd.logn);
-      op_expected <= (core_cmd.op == NTRU_APPROX) ?
-          op_cycles(NTRU_APPROX, 32'(core_cmd.logn), 32'(core_cmd.words)) : 0;
+      op_expected <= (core_cmd.op == NTRU_APPROX) ? op_cycles(
+          NTRU_APPROX, 32'(core_cmd.logn), 32'(core_cmd.words)
+      ) : 0;
     end
     if (core_done_valid && !flush && core_done.op == NTRU_APPROX) begin
-      approx_hold[$sformatf("logm %2d: %0d", op_logm, now - op_start - op_expected)] = 1'b1;
+      approx_hold[$sformatf("logm %2d: %0d", op_logm, now-op_start-op_expected)] = 1'b1;
     end
   end
 
@@ -853,8 +863,8 @@ module tb_rf_ntru_babai;
     loading = 1'b1;
     foreach (loads[i]) begin
       foreach (loads[i].rows[r]) begin
-        load_addr = row_addr_t'(loads[i].base + r);
-        load_data = loads[i].rows[r];
+        load_addr  = row_addr_t'(loads[i].base + r);
+        load_data  = loads[i].rows[r];
         load_valid = 1'b1;
         #2;
         while (!unit_row_ready) begin
@@ -870,13 +880,15 @@ module tb_rf_ntru_babai;
     loads = {};
   endtask
 
-  task automatic run_case(string name, string dir);
+  task automatic run_case(string name, string dir, bit at_once = 1'b0);
     int unsigned started;
     int unsigned limit;
     read_case({dir, "/", name, ".txt"});
     load_case();
+`ifndef BABAI_UNITS
+    if (!at_once) @(negedge clk);
+`else
     @(negedge clk);
-`ifdef BABAI_UNITS
     // a run again of a case starts on the other parity of the cycle count
     if (start_parity.exists(name) && start_parity[name] == now[0]) @(negedge clk);
     start_parity[name] = now[0];
@@ -909,10 +921,10 @@ module tb_rf_ntru_babai;
                core_expect.size(), pass_expect.size(), trace_expect.size() + trace_due.size());
       errors++;
     end
-    core_expect = {};
-    pass_expect = {};
+    core_expect  = {};
+    pass_expect  = {};
     trace_expect = {};
-    load_values = {};
+    load_values  = {};
 `ifdef BABAI_UNITS
     // a depth takes the same count whatever the parity of its start cycle
     if (aligned_count.exists(name) && aligned_count[name] != now - started) begin
@@ -922,8 +934,8 @@ module tb_rf_ntru_babai;
     end
     aligned_count[name] = now - started;
 `endif
-    $write("case %s: result %0d, %0d cycles, prologue %0d (passes %0d), steps", name,
-           done_result, now - started, prologue_end - started,
+    $write("case %s: result %0d, %0d cycles, prologue %0d (passes %0d), steps", name, done_result,
+           now - started, prologue_end - started,
            prologue_end - started - prologue_core - PROLOGUE_OWN);
     foreach (step_cycles[i]) $write(" %0d", step_cycles[i]);
     $write(", passes");
@@ -962,6 +974,11 @@ module tb_rf_ntru_babai;
       quiet++;
       @(negedge clk);
     end
+    forget_case();
+    $display("case %s: flushed after %0d cycles", name, at);
+  endtask
+
+  function automatic void forget_case();
     core_expect = {};
     pass_expect = {};
     trace_expect = {};
@@ -972,7 +989,32 @@ module tb_rf_ntru_babai;
     core_inflight = {};
     pass_inflight = {};
     case_done = 1'b0;
-    $display("case %s: flushed after %0d cycles", name, at);
+  endfunction
+
+  // a case flushed after each count of cycles from first to last and run again from the cycle
+  // after the flush, so that a request or completion left over from the flushed run meets the next
+  task automatic sweep_case(string name, string dir, int unsigned first, int unsigned last);
+    for (int unsigned at = first; at <= last; at++) begin
+      read_case({dir, "/", name, ".txt"});
+      load_case();
+      @(negedge clk);
+      start = start_cmd;
+      start_valid = 1'b1;
+      #2;
+      while (!start_ready) begin
+        @(negedge clk);
+        #2;
+      end
+      @(negedge clk);
+      start_valid = 1'b0;
+      repeat (at) @(negedge clk);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      forget_case();
+      run_case(name, dir, 1'b1);
+    end
+    $display("case %s: flushed after %0d to %0d cycles, each run again", name, first, last);
   endtask
 
   initial begin
@@ -987,11 +1029,17 @@ module tb_rf_ntru_babai;
     rst_n = 1'b1;
     fd = $fopen({dir, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "TEST FAILED: no case list %s/cases.txt", dir);
-    while ($fscanf(fd, "%s", name) == 1) begin
+    while ($fscanf(
+        fd, "%s", name
+    ) == 1) begin
       int unsigned at;
+      int unsigned last;
       if (name == "flush") begin
         void'($fscanf(fd, "%s %d", name, at));
         flush_case(name, dir, at);
+      end else if (name == "sweep") begin
+        void'($fscanf(fd, "%s %d %d", name, at, last));
+        sweep_case(name, dir, at, last);
       end else begin
         run_case(name, dir);
       end
