@@ -460,7 +460,11 @@ Unit tests
        case against ``gcd_latency``. A wipe, after which every RAM row and
        the datapath registers read back as zero and the wipe count is
        checked, and a kill at a random cycle at each logn followed by more
-       jobs.
+       jobs. One case of logn 2 is killed in each cycle of its run and one
+       past its done, and after each kill it runs again from the next cycle
+       and is checked in full, then is killed at the same point and wiped
+       from the next cycle. The memory model drops the reads in flight on a
+       kill, as ``rf_ntru_ctrl_rows`` does on a flush.
      - passes
    * - ``rf_ntru_gcd``
      - ``test-ntru-gcd-slow``
@@ -574,6 +578,10 @@ Unit tests
        prologue and inside the steps of logn 8 depths 7 and 0 and logn 6
        depth 0), after which the unit must issue nothing and complete nothing
        for 200 cycles, and each is followed by the whole case. 62 runs.
+       The case of logn 2 and depth 1 is then flushed after each count of
+       1 to 1,010 cycles from its start, which covers its whole run, and
+       each time runs again from the cycle after the flush with every check
+       above.
      - passes
    * - ``rf_ntru_babai``
      - ``test-ntru-babai-units``
