@@ -762,6 +762,18 @@ def group_tests(full=True):
     return found
 
 
+def write_constants(out_dir):
+    os.makedirs(out_dir, exist_ok=True)
+    image = consts.image(CFG)
+    keygen_page = consts.keygen_image(consts.keygen_tables(CFG["max_logn"]), CFG)
+    with open(os.path.join(out_dir, "const.txt"), "w") as out:
+        for word in sorted(image):
+            out.write("%x %08x\n" % (word, image[word]))
+        # page 1 as page * 8192 + index, which the testbench writes through CONST_PAGE
+        for word in sorted(keygen_page):
+            out.write("%x %08x\n" % (consts.CW_KG_PAGE * consts.CONST_PAGE_WORDS + word, keygen_page[word]))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--out", required=True)
@@ -775,16 +787,7 @@ def main():
         print("\n".join(list(TESTS) + list(group_tests())))
         return
     CFG.update(zip(BUILD_FIELDS, (int(value) for value in args.build.split(","))))
-    os.makedirs(args.out, exist_ok=True)
-
-    image = consts.image(CFG)
-    keygen_page = consts.keygen_image(consts.keygen_tables(CFG["max_logn"]), CFG)
-    with open(os.path.join(args.out, "const.txt"), "w") as out:
-        for word in sorted(image):
-            out.write("%x %08x\n" % (word, image[word]))
-        # page 1 as page * 8192 + index, which the testbench writes through CONST_PAGE
-        for word in sorted(keygen_page):
-            out.write("%x %08x\n" % (consts.CW_KG_PAGE * consts.CONST_PAGE_WORDS + word, keygen_page[word]))
+    write_constants(args.out)
 
     tests = dict(TESTS)
     tests.update(group_tests(full=bool(args.only)))

@@ -1595,6 +1595,7 @@ module tb_rf_falcon #(
   `include "top_tests.svh"
 `ifndef RF_GATE_LEVEL
   `include "keygen_tests.svh"
+  `include "cutoff_tests.svh"
 `endif
 
   task automatic finish_test();
@@ -1651,6 +1652,7 @@ module tb_rf_falcon #(
     boot();
 `ifndef RF_GATE_LEVEL
     if (keygen_test_known(test_name)) run_keygen_test();
+    else if (cutoff_test_known(test_name)) fork run_cutoff_test(); join
     else run_test();
 `else
     run_test();
