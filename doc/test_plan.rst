@@ -1198,6 +1198,35 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        the ZEROIZE and every F store is zero at the ZEROIZE's entry. A
        ZEROIZE of another region during the solve stops nothing.
      - passes (13 jobs, 209,239 cycles)
+   * - ``keygen_cutoff_lift``
+     - A logn 2 ``KEYGEN`` of slot 0, half 0 from a memory seed with the
+       image exported, posted on queue 2, and a ZEROIZE of that region on
+       queue 3 whose last descriptor beat lands exactly 8,527 cycles after
+       the ``KEYGEN``'s, in the lift of its solve on the 4, 1, 4, 9 build. The
+       memory is always ready and answers in the cycle after each handshake,
+       and the register port never waits, so each run of the ``KEYGEN`` takes
+       the same cycles. A reference run of the same seed comes first and
+       gives the cycle in which context F hands over the entry. The
+       ``KEYGEN`` must complete ``ABORTED`` within the bounds of a stop, take
+       no transfer after it, and have every F store zero at its entry. The
+       ZEROIZE completes OK after it with the F stores zero, a SIGN_DET of the
+       region then returns INVALID, and no assertion of the design may fail.
+       On the 4, 1, 4, 9 build in ``make test-slow``.
+     - fails on the current RTL with ``a_core_ready`` (``rf_ntru_ctrl``) and
+       ``a_mont_result`` (``rf_ntru_ctrl_op``) (``make test-top-one-4-1-4-9
+       TEST=keygen_cutoff_lift``)
+   * - ``keygen_cutoff_points``
+     - The checks of ``keygen_cutoff_lift`` at 19 points, each given as a
+       cycle from the last descriptor beat, from the start of a phase of
+       ``rf_kgen`` on the reference run or from its hand-over: the first
+       wipe, the seed read, the sampling, the checks, the solve at 300, 1,500,
+       2,497, 2,613, 2,614, 2,617, 2,618 and 2,619 cycles, the expansion, both
+       output writes and 8 cycles before, at and 40 cycles after the
+       hand-over. A ZEROIZE dispatched before the hand-over (t0 + 6 ahead of
+       it) must cut the ``KEYGEN`` off, one whose t0 + 1 lies after the
+       hand-over must leave it ``OK`` with its outputs equal to the model's,
+       and either outcome is accepted between the two. On every build.
+     - fails on the current RTL with ``a_core_ready`` (``rf_ntru_ctrl``)
    * - ``keygen_slave_errors``
      - SLVERR and DECERR on the seed read, the public key write and the
        image write complete ``DMA_ERROR``, leave the region empty and the F
@@ -1451,6 +1480,32 @@ an unparsed line, on a missing ``PERF`` line or job, on a nonzero mismatch and
 on a missed target. It lists the waited jobs without failing on them, because
 the testbench has checked each one to lie within its interval.
 
+KEYGEN cut-off sweep
+--------------------
+
+``make sweep-cutoff`` runs outside CI. It times a ``KEYGEN`` alone at each
+logn with the stimulus of ``keygen_cutoff_lift``, then cuts the same
+``KEYGEN`` off with a ZEROIZE of its region at every ``SWEEP_CUTOFF_STEP``
+cycles from its last descriptor beat to 200 cycles past its entry, and at
+every cycle of the windows of ``SWEEP_CUTOFF_DENSE`` (by default 2,400 to
+2,900 cycles after the start of the solve). Each point runs the checks of
+``keygen_cutoff_points``. Points are run 20 to a testbench run, in
+``SWEEP_CUTOFF_JOBS`` processes, with ``+verilator+error+limit`` raised so
+that a failed assertion is counted against its point and the run goes on. A
+run that stops early is started again after the point it stopped in, which
+counts as failed. ``summary.txt`` lists every point, and the failing points
+are printed by phase.
+
+Note that the landing cycle does not fix the cycle in which the ZEROIZE is
+dispatched, which may lie up to 6 cycles later and is not seen at the ports,
+so a point near the edge of a failing window can pass in one run and fail in
+another.
+
+The run on the 4, 1, 4, 9 build (``make sweep-cutoff-4-1-4-9``, logn 2 and 4,
+step 50 and the default window) found every failing point in the solve.
+They fail ``a_core_ready`` (``rf_ntru_ctrl``) or ``a_mont_result``
+(``rf_ntru_ctrl_op``), and every other point passes.
+
 Builds, degrees and corner cases
 --------------------------------
 
@@ -1480,18 +1535,21 @@ build. Every boot checks the ``BUILD`` register against the parameters.
      - ``top-1-1-1-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
        ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
-       ``max_logn_half_one``, ``const_table_bounds``
+       ``keygen_cutoff_points``, ``max_logn_half_one``,
+       ``const_table_bounds``
      - ``degree_4`` to ``degree_9``
    * - 4, 2, 3, 10
      - ``top-4-2-3-10``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
-       ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``
+       ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
+       ``keygen_cutoff_points``
      - ``degree_4`` to ``degree_10``
    * - 4, 1, 4, 9
      - ``top-4-1-4-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
        ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
-       ``max_logn_half_one``, ``const_table_bounds``
+       ``keygen_cutoff_points``, ``max_logn_half_one``,
+       ``const_table_bounds``, ``keygen_cutoff_lift``
      - ``degree_4`` to ``degree_9``
 
 ``wipe_after_jobs`` and ``reset_wipe`` check the wipe lengths that

@@ -62,12 +62,13 @@ def cut_points(case, logn, points, slot=0, half=0, exact=False):
 # the cut-off of the lift step on the 4-1-4-9 build, 8,527 cycles after the KEYGEN's last descriptor beat
 LIFT_OFFSET = 8527
 
-# one point in each phase, the solve at several depths, a run of cycles around the lift cut-off and the
-# cycles next to the hand-over
+# one point in each phase, the solve at several steps, the cycles of the lift cut-off counted from the start of
+# the solve (2,617 on the 4-1-4-9 build) with their neighbours, and the cycles next to the hand-over
+LIFT_IN_SOLVE = 2617
 CI_POINTS = ((ANCHOR_DESCRIPTOR, 20), (ANCHOR_SEED, 10), (ANCHOR_SAMPLE, 2000), (ANCHOR_CHECK, 100),
-             (ANCHOR_SOLVE, 300), (ANCHOR_SOLVE, 1500), (ANCHOR_DESCRIPTOR, LIFT_OFFSET - 2),
-             (ANCHOR_DESCRIPTOR, LIFT_OFFSET - 1), (ANCHOR_DESCRIPTOR, LIFT_OFFSET),
-             (ANCHOR_DESCRIPTOR, LIFT_OFFSET + 1), (ANCHOR_DESCRIPTOR, LIFT_OFFSET + 2), (ANCHOR_SOLVE, 6000),
+             (ANCHOR_SOLVE, 300), (ANCHOR_SOLVE, 1500), (ANCHOR_SOLVE, 2497), (ANCHOR_SOLVE, LIFT_IN_SOLVE - 4),
+             (ANCHOR_SOLVE, LIFT_IN_SOLVE - 3), (ANCHOR_SOLVE, LIFT_IN_SOLVE),
+             (ANCHOR_SOLVE, LIFT_IN_SOLVE + 1), (ANCHOR_SOLVE, LIFT_IN_SOLVE + 2), (ANCHOR_SOLVE, 6000),
              (ANCHOR_EXPAND, 1000), (ANCHOR_OUT_H, 20), (ANCHOR_OUT_IMAGE, 10), (ANCHOR_HANDOVER, -8),
              (ANCHOR_HANDOVER, 0), (ANCHOR_HANDOVER, 40))
 

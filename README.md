@@ -121,7 +121,7 @@ compiles from make's job slots instead.
 | `make lint` | Verilator `-Wall` and slang on every unit and on the engine at the default and corner builds, with the waivers of `rtl/lint.vlt`, each with its reason |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
-| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on six lane and pipe counts, and the 76 top-level tests of `make test-top` at the default build (Test plan) |
+| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on six lane and pipe counts, and the 77 top-level tests of `make test-top` at the default build (Test plan) |
 | `make formal` | the SymbiYosys proofs at logn 2 and 3 (also at logn 1 for the NTRU op engine, and at every logn up to 10 for the latency of the GCD unit and of the multiply-subtract sequencer of the NTRU solver) and their cover tasks |
 | `make mutants` | each unit row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its unit test |
 
@@ -138,6 +138,7 @@ takes from tens of minutes to hours:
 | `make test-centers-full` | the crafted-center test with logn 9 added |
 | `make sweep-loadkey` | LOAD_KEY at every logn from 2 to 10 over `SWEEP_SEEDS` random initial states and three keys |
 | `make sweep-lite-rw` | `lite_read_write_together` over `LITE_SWEEP_SEEDS` (100) case and simulator seeds |
+| `make sweep-cutoff` | a KEYGEN at logn 2 and 4 cut off by a ZEROIZE of its region every `SWEEP_CUTOFF_STEP` (50) cycles of the job and at every cycle of a window in the solve, on the default and the 4-1-4-9 build, in `SWEEP_CUTOFF_JOBS` (2) processes (`make sweep-cutoff-default`, `make sweep-cutoff-4-1-4-9` for one build) |
 | `make mutants-full` | each row of `dv/mutants/mutants.tsv` on a path between units applied to a copy of the tree and run against the top-level test of its row |
 | `make coverage` | `make test` and `make test-slow` again with line, branch and user coverage, one job of each opcode at logn 9 and 10, and the merged per-unit summary with the hit counts of the functional cover points |
 | `make synth` | synthesis of the default build at full size (`syn/config.mk`, `syn/constraint.sdc`), timing at the slow corner, cells per unit, macros and the worst paths, and fails on any negative setup slack at the slow corner. With `BLOCK=name` the same for one unit alone, with the paths from its `rst_n` port left out |
