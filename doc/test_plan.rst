@@ -1501,10 +1501,12 @@ dispatched, which may lie up to 6 cycles later and is not seen at the ports,
 so a point near the edge of a failing window can pass in one run and fail in
 another.
 
-The run on the 4, 1, 4, 9 build (``make sweep-cutoff-4-1-4-9``, logn 2 and 4,
-step 50 and the default window) found every failing point in the solve.
-They fail ``a_core_ready`` (``rf_ntru_ctrl``) or ``a_mont_result``
-(``rf_ntru_ctrl_op``), and every other point passes.
+A run on the 4, 1, 4, 9 build (``make sweep-cutoff-4-1-4-9``, logn 2 and 4,
+step 50 and the default window) had finished 1,805 of its 2,296 points when
+this was written. Its 47 failing points all lie in the solve and fail
+``a_core_ready`` (``rf_ntru_ctrl``) or ``a_mont_result``
+(``rf_ntru_ctrl_op``) with the documented outcome otherwise met. The sweep has
+not run on the default build.
 
 Builds, degrees and corner cases
 --------------------------------
