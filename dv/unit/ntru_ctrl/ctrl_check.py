@@ -43,15 +43,16 @@ def gen(args):
                 out.write("%d %d\n" % (logn, 2 if found == 0 and args.flush else found % 2))
                 out.write(" ".join(str(v) for v in f + g) + "\n")
                 found += 1
-        for logn in args.cut:
-            while True:
-                seed = bytes(rng.getrandbits(8) for _ in range(48))
-                result = keygen.generate(logn, seed, limit=64)
-                if result.key is not None:
-                    break
-            f, g, _, _ = result.key
-            out.write("%d 3\n" % logn)
-            out.write(" ".join(str(v) for v in f + g) + "\n")
+        for kind, lognes in ((3, args.cut), (4, args.sched_cut)):
+            for logn in lognes:
+                while True:
+                    seed = bytes(rng.getrandbits(8) for _ in range(48))
+                    result = keygen.generate(logn, seed, limit=64)
+                    if result.key is not None:
+                        break
+                f, g, _, _ = result.key
+                out.write("%d %d\n" % (logn, kind))
+                out.write(" ".join(str(v) for v in f + g) + "\n")
     with open(args.out + ".primes", "w") as out:
         for entry in schedule.prime_table(rf_primes()):
             for name in schedule.PRIME_FIELDS:
@@ -424,6 +425,9 @@ def main():
     g.add_argument("--cut", type=int, nargs="*", default=[],
                    help="one key of each logn, solved again and cut off by a flush in each cycle "
                    "from a scale product issue to its result")
+    g.add_argument("--sched-cut", type=int, nargs="*", default=[],
+                   help="one key of each logn, cut off by a flush in each cycle of a schedule "
+                   "fetch and followed at once by a solve of another logn, then wipes cut off")
     c = sub.add_parser("check")
     c.add_argument("--log", required=True)
     args = parser.parse_args()

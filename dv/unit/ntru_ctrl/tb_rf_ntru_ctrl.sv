@@ -180,17 +180,22 @@ module tb_rf_ntru_ctrl #(
   // constant store: prime and schedule two cycles after the request
   rf_pkg::rf_prime_req_t prime_req_q[2];
   logic [3:0] sched_depth_q[2];
+  logic [3:0] sched_logn_q[2];
 
+  // the schedule row is addressed with the logn of the job at the request, as in rf_const, so a
+  // row requested before a flush still belongs to the solve cut off
   always @(posedge clk) begin
     prime_req_q[0]   <= prime_req;
     prime_req_q[1]   <= prime_req_q[0];
     sched_depth_q[0] <= sched_req.depth;
     sched_depth_q[1] <= sched_depth_q[0];
+    sched_logn_q[0]  <= logn_now;
+    sched_logn_q[1]  <= sched_logn_q[0];
   end
 
   always_comb begin
     for (int w = 0; w < 8; w++) prime[32*w+:32] = prime_rom[8*int'(prime_req_q[1].index)+w];
-    sched = rf_ntru_map_pkg::sched_of(32'(logn_now), 32'(sched_depth_q[1]));
+    sched = rf_ntru_map_pkg::sched_of(32'(sched_logn_q[1]), 32'(sched_depth_q[1]));
   end
 
   // core: fixed latency per command, rows read back as zero
@@ -326,6 +331,10 @@ module tb_rf_ntru_ctrl #(
       );
   end
 
+  function automatic int other_logn(int logn);
+    return (logn < int'(MAX_LOGN)) ? logn + 1 : logn - 1;
+  endfunction
+
   // solve command and intake of one key
   task automatic start_solve(int key[$], int logn, int stall);
     int n;
@@ -389,6 +398,47 @@ module tb_rf_ntru_ctrl #(
     flush_and_wipe();
   endtask
 
+  // a solve cut off by a flush offset cycles after the first schedule request of step, and a
+  // solve of logn other taken in the cycle after the flush while the rows are still due
+  task automatic sched_cut_case(int key[$], int logn, rf_ntru_solve_pkg::step_e step, int offset,
+                                int other);
+    start_solve(key, logn, 0);
+    while (!(sched_req_valid && dut.step_q == step)) begin
+      @(negedge clk);
+      if (solve_done_valid) begin
+        fail($sformatf("no schedule request in step %s", step.name()));
+        break;
+      end
+    end
+    repeat (offset) @(negedge clk);
+
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    $fdisplay(log_fd, "FLUSH %0d", cycle);
+    logn_now = 4'(other);
+    solve_valid = 1'b1;
+    solve_cmd.logn = 4'(other);
+    solve_cmd.tag = 8'(other);
+    @(posedge clk);
+    if (!solve_ready) fail("solve not taken in the cycle after a flush");
+    @(negedge clk);
+    solve_valid = 1'b0;
+    $fdisplay(log_fd, "SOLVE %0d", other);
+
+    repeat (4) @(negedge clk);
+    flush_and_wipe();
+  endtask
+
+  // a wipe cut off by a flush offset cycles after it starts, then a whole wipe
+  task automatic wipe_cut_case(int offset);
+    wipe = 1'b1;
+    @(negedge clk);
+    wipe = 1'b0;
+    repeat (offset) @(negedge clk);
+    flush_and_wipe();
+  endtask
+
   // one case: logn then 2n coefficients, f first
   task automatic run_case(int fd, int logn, int stall);
     int n;
@@ -407,6 +457,19 @@ module tb_rf_ntru_ctrl #(
         cut_case(key, logn, rf_ntru_solve_pkg::ST_D_TWID, offset);
         cut_case(key, logn, rf_ntru_solve_pkg::ST_L_TWID, offset);
       end
+      return;
+    end
+    if (stall == 4) begin
+      // the schedule fetches of the descent, the gcd and the ascent, cut off in each cycle from
+      // the first request to the second row, then wipes cut off early and halfway
+      for (int offset = 0; offset < 4; offset++) begin
+        sched_cut_case(key, logn, rf_ntru_solve_pkg::ST_D_SCHED, offset, other_logn(logn));
+        sched_cut_case(key, logn, rf_ntru_solve_pkg::ST_G_SCHED, offset, other_logn(logn));
+        sched_cut_case(key, logn, rf_ntru_solve_pkg::ST_A_SCHED, offset, other_logn(logn));
+      end
+      wipe_cut_case(0);
+      wipe_cut_case(1);
+      wipe_cut_case(rf_ntru_solve_pkg::wipe_cycles(CFG.max_logn) / 2);
       return;
     end
     start_solve(key, logn, stall);
