@@ -903,9 +903,11 @@ module rf_ntru_ctrl #(
   ));
   a_gcd_idle :
   assert property (@(posedge clk) disable iff (!rst_n) gcd_start || gcd_wipe |-> !gcd_busy);
+  // the row is that of the logn held at the request, because a solve taken in the cycle after a
+  // flush replaces logn_q before the rows of a fetch cut off arrive
   a_sched_table :
   assert property (@(posedge clk) disable iff (!rst_n) sched_req_valid |-> ##2 sched == sched_of(
-      32'(logn_q), 32'($past(sched_req.depth, 2))
+      32'($past(logn_q, 2)), 32'($past(sched_req.depth, 2))
   ));
   a_solve_logn :
   assert property (@(posedge clk) disable iff (!rst_n) solve_fire |-> solve_cmd.logn >= 4'(rf_pkg::RF_MIN_LOGN) && 32'(solve_cmd.logn) <= CFG.max_logn);
