@@ -915,10 +915,11 @@ module rf_ntru_ctrl #(
   assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_R_WAIT && reduce_done_valid && reduce_done.result == rf_pkg::RF_SOLVE_OK |-> reduce_done.words == asched_q.fg_big_words);
   a_wipe_alone :
   assert property (@(posedge clk) disable iff (!rst_n) wipe |-> step_q == ST_IDLE && !solve_valid);
+  // a flush abandons the wipe, so only a wipe with no flush before its last cycle is timed
   a_wipe_length :
-  assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_IDLE && wipe |-> ##(wipe_cycles(
+  assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_IDLE && wipe && !flush ##1 !flush [* wipe_cycles(
       CFG.max_logn
-  )) wipe_done);
+  ) - 1] |=> wipe_done);
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) solve_done_valid |=> !solve_done_valid);
   a_flush_idle :
