@@ -903,9 +903,11 @@ module rf_ntru_ctrl #(
   ));
   a_gcd_idle :
   assert property (@(posedge clk) disable iff (!rst_n) gcd_start || gcd_wipe |-> !gcd_busy);
+  // the row is that of the logn held at the request, because a solve taken in the cycle after a
+  // flush replaces logn_q before the rows of a fetch cut off arrive
   a_sched_table :
   assert property (@(posedge clk) disable iff (!rst_n) sched_req_valid |-> ##2 sched == sched_of(
-      32'(logn_q), 32'($past(sched_req.depth, 2))
+      32'($past(logn_q, 2)), 32'($past(sched_req.depth, 2))
   ));
   a_solve_logn :
   assert property (@(posedge clk) disable iff (!rst_n) solve_fire |-> solve_cmd.logn >= 4'(rf_pkg::RF_MIN_LOGN) && 32'(solve_cmd.logn) <= CFG.max_logn);
@@ -913,10 +915,11 @@ module rf_ntru_ctrl #(
   assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_R_WAIT && reduce_done_valid && reduce_done.result == rf_pkg::RF_SOLVE_OK |-> reduce_done.words == asched_q.fg_big_words);
   a_wipe_alone :
   assert property (@(posedge clk) disable iff (!rst_n) wipe |-> step_q == ST_IDLE && !solve_valid);
+  // a flush abandons the wipe, so only a wipe with no flush before its last cycle is timed
   a_wipe_length :
-  assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_IDLE && wipe |-> ##(wipe_cycles(
+  assert property (@(posedge clk) disable iff (!rst_n) step_q == ST_IDLE && wipe && !flush ##1 !flush [* wipe_cycles(
       CFG.max_logn
-  )) wipe_done);
+  ) - 1] |=> wipe_done);
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) solve_done_valid |=> !solve_done_valid);
   a_flush_idle :
