@@ -175,10 +175,10 @@ defines them.
 | Layout of rf_ntru at full size | not routed, stopped by a 75-minute cap in clock tree synthesis. 317,976 cells and 12 macros placed at 45 % of a 121,351 um2 core, setup +4.4 ps at WC (TNS 0) after detailed placement, with placement parasitics and an ideal clock. After the clock tree (1,723 buffers, 25,484 register sinks) setup was repaired to +1.5 ps, and hold repair started at -714.6 ps on 10,513 endpoints and had reached -636.7 ps when the cap ended the run. Synthesis took 17 min, floorplan 11 min and placement 43 min, with a peak of 4.1 GB in global placement | `make pnr BLOCK=rf_ntru` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
 | Synthesis of rf_ntru_core alone | 214,574 cells, 38,235.7 um2, 8 fakeram_256x128 macros, worst setup slack +353.4 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru_core` | no negative slack at 3.0 ns |
 | Synthesis of rf_ntru_gcd alone | 88,738 cells, 13,885.8 um2, 4 fakeram_256x64 macros, worst setup slack +1,099.1 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru_gcd` | no negative slack at 3.0 ns |
-| Synthesis of rf_ntru_ctrl alone | 25,844 cells, 3,302.6 um2, no macro, worst setup slack +494.1 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_ctrl` | as above |
+| Synthesis of rf_ntru_ctrl alone | 26,114 cells, 3,320.3 um2, no macro, worst setup slack +488.3 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_ctrl` | as above |
 | Synthesis of rf_ntru_babai alone | 4,673 cells, 623.3 um2, no macro, worst setup slack +1,336.8 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_babai` | as above |
 | Layout of rf_ntru_babai | 5,451 cells, 48.5 % of a 1,374 um2 core, no router DRC violation, 17,036 um of wire. Setup +1,110.5 ps at WC and +1,644.4 ps at BC, hold +15.0 and +35.4 ps, recovery +1,724.9 and +1,939.6 ps, removal +23.9 and +54.9 ps, TNS 0. The flow took 7 min 41 s and 2.9 GB | `make pnr BLOCK=rf_ntru_babai` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
-| Layout of rf_ntru_ctrl | 29,109 cells, 48.9 % of a 7,303 um2 core, no router DRC violation, 119,164 um of wire. Setup +313.2 ps at WC and +792.6 ps at BC, hold +49.6 and +23.1 ps, recovery +1,516.3 and +1,838.6 ps, removal +69.3 and +60.9 ps, TNS 0. The flow took 61 min and 8.4 GB | `make pnr BLOCK=rf_ntru_ctrl` | as above |
+| Layout of rf_ntru_ctrl | 29,391 cells, 48.8 % of a 7,349 um2 core, no router DRC violation, 118,513 um of wire. Setup +277.7 ps at WC and +781.9 ps at BC, hold +44.9 and +28.0 ps, recovery +1,550.8 and +1,837.7 ps, removal +76.3 and +64.7 ps, TNS 0. The flow took 57 min and 8.3 GB | `make pnr BLOCK=rf_ntru_ctrl` | as above |
 | `.ci/run` on a clean clone, empty HOME, eight cores | passed in 31.9 minutes of wall-clock time, 144 processor-minutes | `.ci/run` (`make ci`) | none |
 
 `make perf PERF_JOBS=5` simulated 349,928,728 cycles in 9,694 s on five
