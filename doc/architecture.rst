@@ -2639,7 +2639,8 @@ those rows.
 Stopping and wiping
 ~~~~~~~~~~~~~~~~~~~
 
-A ``flush`` of ``rf_ntru`` takes effect at the next clock edge. The sequencer
+A ``flush`` of ``rf_ntru`` takes effect at the next clock edge. ``cmd_ready``
+is low in the flush cycle, so no command is taken in it. The sequencer
 is idle and ``cmd_ready`` is high in the cycle after the flush, no
 ``done_valid`` is raised, the groups in flight are dropped and no memory
 request is issued after the flush cycle. A write requested in the flush
@@ -3086,7 +3087,8 @@ rows of F and G of depth 0 and the flag that allows a read are kept after a
 solve, until the next solve or a wipe.
 
 A ``flush`` idles the controller, the core, ``rf_ntru_gcd`` (its kill) and
-``rf_ntru_babai`` at the next edge. No command, row request, gcd start or
+``rf_ntru_babai`` at the next edge. A command offered in the flush cycle is
+not taken by the core, no command, row request, gcd start or
 ``solve_done`` follows the flush cycle, and the row-port engine drops its
 job and the responses still in flight. The registers of the controller
 that hold a value of the solve are clear from the cycle after the flush,

@@ -636,8 +636,11 @@ Unit tests
        is solved again 14 times and cut off by a flush in the cycle of the
        first scale product issued in ``ST_D_TWID`` or ``ST_L_TWID``, or 1 to 6
        cycles after it, so that every cycle of ``MONT_LATENCY`` with the
-       product in flight is cut, with the same checks after the flush. The
-       stand-in core reads rows back as zero, so the copies of F and G are
+       product in flight is cut, with the same checks after the flush. One
+       more key at logn 2 and 3 is solved again and cut off by a flush in the
+       issue cycle of each command of the controller in turn, and in the cycle
+       after it. Like the core, the stand-in core takes no command in a flush
+       cycle. It reads rows back as zero, so the copies of F and G are
        replayed from the logged job and the range check always passes in
        this test.
      - passes

@@ -890,7 +890,7 @@ module rf_ntru_ctrl #(
       32'(logn_q)
   ));
   a_core_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) core_cmd_valid && !reducing |-> core_cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) core_cmd_valid && !reducing && !flush |-> core_cmd_ready);
   a_row_ready :
   assert property (@(posedge clk) disable iff (!rst_n) core_row_valid && !reducing |-> core_row_ready);
   a_scale_ready :

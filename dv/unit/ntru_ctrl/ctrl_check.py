@@ -43,14 +43,14 @@ def gen(args):
                 out.write("%d %d\n" % (logn, 2 if found == 0 and args.flush else found % 2))
                 out.write(" ".join(str(v) for v in f + g) + "\n")
                 found += 1
-        for logn in args.cut:
+        for kind, logn in [(3, n) for n in args.cut] + [(4, n) for n in args.cut_command]:
             while True:
                 seed = bytes(rng.getrandbits(8) for _ in range(48))
                 result = keygen.generate(logn, seed, limit=64)
                 if result.key is not None:
                     break
             f, g, _, _ = result.key
-            out.write("%d 3\n" % logn)
+            out.write("%d %d\n" % (logn, kind))
             out.write(" ".join(str(v) for v in f + g) + "\n")
     with open(args.out + ".primes", "w") as out:
         for entry in schedule.prime_table(rf_primes()):
@@ -424,6 +424,9 @@ def main():
     g.add_argument("--cut", type=int, nargs="*", default=[],
                    help="one key of each logn, solved again and cut off by a flush in each cycle "
                    "from a scale product issue to its result")
+    g.add_argument("--cut-command", type=int, nargs="*", default=[],
+                   help="one key of each logn, solved again and cut off by a flush in the issue "
+                   "cycle of each command and in the cycle after it")
     c = sub.add_parser("check")
     c.add_argument("--log", required=True)
     args = parser.parse_args()

@@ -197,7 +197,8 @@ module tb_rf_ntru_ctrl #(
   int unsigned core_left = 0;
   logic [1:0] row_read_q = '0;
 
-  assign core_cmd_ready  = core_left == 0 && !core_done_valid;
+  // as in rf_ntru_core, no command is taken in a flush cycle
+  assign core_cmd_ready  = core_left == 0 && !core_done_valid && !flush;
   assign core_row_ready  = core_left == 0 && !core_cmd_valid;
   assign core_row_rvalid = row_read_q[1];
   assign core_row_rdata  = '0;
@@ -389,6 +390,34 @@ module tb_rf_ntru_ctrl #(
     flush_and_wipe();
   endtask
 
+  // a solve cut off by a flush in the issue cycle of each of its commands in turn, or in the
+  // cycle after it, then run in full
+  task automatic command_cut_case(int key[$], int logn);
+    int seen;
+    for (int index = 0;; index++) begin
+      for (int offset = 0; offset < 2; offset++) begin
+        start_solve(key, logn, 0);
+        seen = 0;
+        while (!solve_done_valid && !(core_cmd_valid && seen == index)) begin
+          if (core_cmd_valid) seen++;
+          @(negedge clk);
+        end
+        if (solve_done_valid) begin
+          if (index == 0) fail("no command in the solve");
+          @(negedge clk);
+          wipe = 1'b1;
+          @(negedge clk);
+          wipe = 1'b0;
+          while (!wipe_done) @(posedge clk);
+          @(negedge clk);
+          return;
+        end
+        repeat (offset) @(negedge clk);
+        flush_and_wipe();
+      end
+    end
+  endtask
+
   // one case: logn then 2n coefficients, f first
   task automatic run_case(int fd, int logn, int stall);
     int n;
@@ -407,6 +436,10 @@ module tb_rf_ntru_ctrl #(
         cut_case(key, logn, rf_ntru_solve_pkg::ST_D_TWID, offset);
         cut_case(key, logn, rf_ntru_solve_pkg::ST_L_TWID, offset);
       end
+      return;
+    end
+    if (stall == 4) begin
+      command_cut_case(key, logn);
       return;
     end
     start_solve(key, logn, stall);

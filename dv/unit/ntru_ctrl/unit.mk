@@ -9,7 +9,7 @@ NTRU_CTRL_DV := $(ROOT)/dv/unit/ntru_ctrl
 
 test-ntru-ctrl:
 	mkdir -p $(BUILD)/ntru_ctrl
-	$(PYTHON) $(NTRU_CTRL_DV)/ctrl_check.py gen --out $(BUILD)/ntru_ctrl/cases.txt --logn 2 3 4 5 6 7 --count 2 --flush --cut 2 4
+	$(PYTHON) $(NTRU_CTRL_DV)/ctrl_check.py gen --out $(BUILD)/ntru_ctrl/cases.txt --logn 2 3 4 5 6 7 --count 2 --flush --cut 2 4 --cut-command 2 3
 	$(call rf_verilate,ntru_ctrl,-f $(ROOT)/rtl/ntru.f $(NTRU_CTRL_DV)/tb_rf_ntru_ctrl.sv,tb_rf_ntru_ctrl,,+cases=$(BUILD)/ntru_ctrl/cases.txt +log=$(BUILD)/ntru_ctrl/run.trace)
 	$(PYTHON) $(NTRU_CTRL_DV)/ctrl_check.py check --log $(BUILD)/ntru_ctrl/run.trace | tee $(BUILD)/ntru_ctrl/check.log
 	grep -q "^TEST PASSED" $(BUILD)/ntru_ctrl/check.log
