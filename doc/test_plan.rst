@@ -1239,9 +1239,7 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        ZEROIZE completes OK after it with the F stores zero, a SIGN_DET of the
        region then returns INVALID, and no assertion of the design may fail.
        On the 4, 1, 4, 9 build in ``make test-slow``.
-     - fails on the current RTL with ``a_core_ready`` (``rf_ntru_ctrl``) and
-       ``a_mont_result`` (``rf_ntru_ctrl_op``) (``make test-top-one-4-1-4-9
-       TEST=keygen_cutoff_lift``)
+     - passes on the 4, 1, 4, 9 build (6 jobs, 80,166 cycles)
    * - ``keygen_cutoff_points``
      - The checks of ``keygen_cutoff_lift`` at 19 points, each given as a
        cycle from the last descriptor beat, from the start of a phase of
@@ -1253,7 +1251,9 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        it) must cut the ``KEYGEN`` off, one whose t0 + 1 lies after the
        hand-over must leave it ``OK`` with its outputs equal to the model's,
        and either outcome is accepted between the two. On every build.
-     - fails on the current RTL with ``a_core_ready`` (``rf_ntru_ctrl``)
+     - fails on the 4, 1, 4, 9 build: at 8 cycles before the hand-over the
+       ``KEYGEN`` is ``ABORTED`` but ``flow_registers`` is not zero at its
+       entry
    * - ``keygen_slave_errors``
      - SLVERR and DECERR on the seed read, the public key write and the
        image write complete ``DMA_ERROR``, leave the region empty and the F
