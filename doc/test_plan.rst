@@ -636,8 +636,15 @@ Unit tests
        is solved again 14 times and cut off by a flush in the cycle of the
        first scale product issued in ``ST_D_TWID`` or ``ST_L_TWID``, or 1 to 6
        cycles after it, so that every cycle of ``MONT_LATENCY`` with the
-       product in flight is cut, with the same checks after the flush. The
-       stand-in core reads rows back as zero, so the copies of F and G are
+       product in flight is cut, with the same checks after the flush. One
+       more key at logn 2 and 3 is solved again and cut off by a flush in the
+       issue cycle of each command of the controller in turn, and in the cycle
+       after it. A key at logn 4 is cut off in each cycle of the schedule
+       fetch of ``ST_D_SCHED``, ``ST_G_SCHED`` and ``ST_A_SCHED`` and followed
+       at once by a solve of another logn, and three wipes are cut off in
+       their first, second and middle cycle. Like the core, the stand-in core
+       takes no command in a flush cycle, and the stand-in schedule store
+       answers for the logn held at the request. It reads rows back as zero, so the copies of F and G are
        replayed from the logged job and the range check always passes in
        this test.
      - passes
@@ -1236,9 +1243,7 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        ZEROIZE completes OK after it with the F stores zero, a SIGN_DET of the
        region then returns INVALID, and no assertion of the design may fail.
        On the 4, 1, 4, 9 build in ``make test-slow``.
-     - fails on the current RTL with ``a_core_ready`` (``rf_ntru_ctrl``) and
-       ``a_mont_result`` (``rf_ntru_ctrl_op``) (``make test-top-one-4-1-4-9
-       TEST=keygen_cutoff_lift``)
+     - passes on the 4, 1, 4, 9 build (6 jobs, 80,166 cycles)
    * - ``keygen_cutoff_points``
      - The checks of ``keygen_cutoff_lift`` at 19 points, each given as a
        cycle from the last descriptor beat, from the start of a phase of
@@ -1250,7 +1255,9 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        it) must cut the ``KEYGEN`` off, one whose t0 + 1 lies after the
        hand-over must leave it ``OK`` with its outputs equal to the model's,
        and either outcome is accepted between the two. On every build.
-     - fails on the current RTL with ``a_core_ready`` (``rf_ntru_ctrl``)
+     - fails on the 4, 1, 4, 9 build: at 8 cycles before the hand-over the
+       ``KEYGEN`` is ``ABORTED`` but ``flow_registers`` is not zero at its
+       entry
    * - ``keygen_slave_errors``
      - SLVERR and DECERR on the seed read, the public key write and the
        image write complete ``DMA_ERROR``, leave the region empty and the F

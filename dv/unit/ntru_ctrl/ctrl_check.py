@@ -43,7 +43,7 @@ def gen(args):
                 out.write("%d %d\n" % (logn, 2 if found == 0 and args.flush else found % 2))
                 out.write(" ".join(str(v) for v in f + g) + "\n")
                 found += 1
-        for kind, lognes in ((3, args.cut), (4, args.sched_cut)):
+        for kind, lognes in ((3, args.cut), (4, args.sched_cut), (5, args.cut_command)):
             for logn in lognes:
                 while True:
                     seed = bytes(rng.getrandbits(8) for _ in range(48))
@@ -428,6 +428,9 @@ def main():
     g.add_argument("--sched-cut", type=int, nargs="*", default=[],
                    help="one key of each logn, cut off by a flush in each cycle of a schedule "
                    "fetch and followed at once by a solve of another logn, then wipes cut off")
+    g.add_argument("--cut-command", type=int, nargs="*", default=[],
+                   help="one key of each logn, solved again and cut off by a flush in the issue "
+                   "cycle of each command and in the cycle after it")
     c = sub.add_parser("check")
     c.add_argument("--log", required=True)
     args = parser.parse_args()
