@@ -90,7 +90,9 @@ module rf_ntru_mem #(
       end else begin
         enable_q <= enable;
         write_q  <= write;
-        if (enable) addr_q <= addr;
+        // the address loads with no request too, when the bank ignores it, so that the enable
+        // stays off the read path from the conversion counters
+        addr_q   <= addr;
       end
     end
 
