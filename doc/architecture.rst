@@ -1345,7 +1345,9 @@ shifted right by two. Four rows that differ in one even and one odd address
 bit, which is the shape of a butterfly group, fall in four different banks, as
 do four consecutive rows from a multiple of four. Each bank registers its
 request after the bank decode, so the macro inputs come from flops, and read
-data returns two cycles after the request. A bank must take at most one
+data returns two cycles after the request. The address flops load every
+cycle, zero when the bank has no request, so that no hold enable sits on the
+read path. A bank must take at most one
 request a cycle, which is asserted over the four read and four write ports.
 The macros have no write mask, so every write is a whole row.
 
