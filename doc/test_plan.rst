@@ -1252,12 +1252,27 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        2,497, 2,613, 2,614, 2,617, 2,618 and 2,619 cycles, the expansion, both
        output writes and 8 cycles before, at and 40 cycles after the
        hand-over. A ZEROIZE dispatched before the hand-over (t0 + 6 ahead of
-       it) must cut the ``KEYGEN`` off, one whose t0 + 1 lies after the
-       hand-over must leave it ``OK`` with its outputs equal to the model's,
-       and either outcome is accepted between the two. On every build.
+       it) must cut the ``KEYGEN`` off, unless the ``KEYGEN`` completes
+       ``OK`` with its own hand-over by t0 + 6, because a run may hand over
+       one cycle off the reference: the EXPAND phase took 2,268 cycles in
+       some runs and 2,269 in others on the 4, 1, 4, 9 build (``make
+       test-top-one-4-1-4-9 TEST=keygen_cutoff_handover``). One whose
+       t0 + 1 lies after the hand-over must leave it ``OK`` with its outputs
+       equal to the model's, and either outcome is accepted between the
+       two. On every build.
      - fails on the 4, 1, 4, 9 build: at 8 cycles before the hand-over the
        ``KEYGEN`` is ``ABORTED`` but ``flow_registers`` is not zero at its
        entry
+   * - ``keygen_cutoff_handover``
+     - The checks of ``keygen_cutoff_points`` at every cycle from 40 cycles
+       before the hand-over of the reference run to the cycle after it, so
+       that the ZEROIZE is dispatched in each cycle of the last phases and
+       of the hand-over itself. A ``KEYGEN`` cut off there has ended its
+       flow, and its entry must still find every F store zero. On every
+       build.
+     - fails on the 4, 1, 4, 9 build: at 8 cycles before the hand-over the
+       ``KEYGEN`` is ``ABORTED`` but ``flow_registers`` is not zero at its
+       entry (``make test-top-one-4-1-4-9 TEST=keygen_cutoff_handover``)
    * - ``keygen_slave_errors``
      - SLVERR and DECERR on the seed read, the public key write and the
        image write complete ``DMA_ERROR``, leave the region empty and the F
@@ -1568,21 +1583,21 @@ build. Every boot checks the ``BUILD`` register against the parameters.
      - ``top-1-1-1-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
        ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
-       ``keygen_cutoff_points``, ``max_logn_half_one``,
-       ``const_table_bounds``
+       ``keygen_cutoff_points``, ``keygen_cutoff_handover``,
+       ``max_logn_half_one``, ``const_table_bounds``
      - ``degree_4`` to ``degree_9``
    * - 4, 2, 3, 10
      - ``top-4-2-3-10``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
        ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
-       ``keygen_cutoff_points``
+       ``keygen_cutoff_points``, ``keygen_cutoff_handover``
      - ``degree_4`` to ``degree_10``
    * - 4, 1, 4, 9
      - ``top-4-1-4-9``
      - ``build_sign_det``, ``degree_2``, ``degree_3``,
        ``tape_flush_between_jobs``, ``wipe_after_jobs``, ``reset_wipe``,
-       ``keygen_cutoff_points``, ``max_logn_half_one``,
-       ``const_table_bounds``, ``keygen_cutoff_lift``
+       ``keygen_cutoff_points``, ``keygen_cutoff_handover``,
+       ``max_logn_half_one``, ``const_table_bounds``, ``keygen_cutoff_lift``
      - ``degree_4`` to ``degree_9``
 
 ``wipe_after_jobs`` and ``reset_wipe`` check the wipe lengths that

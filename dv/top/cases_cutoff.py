@@ -72,11 +72,15 @@ CI_POINTS = ((ANCHOR_DESCRIPTOR, 20), (ANCHOR_SEED, 10), (ANCHOR_SAMPLE, 2000), 
              (ANCHOR_EXPAND, 1000), (ANCHOR_OUT_H, 20), (ANCHOR_OUT_IMAGE, 10), (ANCHOR_HANDOVER, -8),
              (ANCHOR_HANDOVER, 0), (ANCHOR_HANDOVER, 40))
 
+# every cycle from 40 before the hand-over to the cycle after it
+HANDOVER_POINTS = tuple((ANCHOR_HANDOVER, delta) for delta in range(-40, 2))
+
 TESTS = {
     "keygen_cutoff_sweep": functools.partial(cut_points, logn=2, points=()),
     "keygen_cutoff_lift": functools.partial(cut_points, logn=2, points=((ANCHOR_DESCRIPTOR, LIFT_OFFSET),),
                                             exact=True),
     "keygen_cutoff_points": functools.partial(cut_points, logn=2, points=CI_POINTS),
+    "keygen_cutoff_handover": functools.partial(cut_points, logn=2, points=HANDOVER_POINTS),
 }
 
 # make sweep-cutoff writes its own cases of this test

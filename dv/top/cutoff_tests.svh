@@ -1,5 +1,6 @@
 function automatic bit cutoff_test_known(string name);
-  return name inside {"keygen_cutoff_lift", "keygen_cutoff_points", "keygen_cutoff_sweep"};
+  return name inside {"keygen_cutoff_handover", "keygen_cutoff_lift", "keygen_cutoff_points",
+                      "keygen_cutoff_sweep"};
 endfunction
 
 localparam int CUTOFF_ANCHORS = 10;
@@ -113,9 +114,13 @@ task automatic cutoff_point(int number, bit exact);
   wait_done(keygen, keygen_wait_limit);
   outcome = "either";
   if (t0 + ZEROIZE_DISPATCH_LATEST < r0 + cutoff_anchor[CUTOFF_HANDOVER]) begin
+    // the hand-over of this run may lie a cycle off the reference, and an OK one must come by t0 + 6
     outcome = "ABORTED";
-    if (j_status_seen[keygen] != 3) fail($sformatf("the KEYGEN completed %s, not ABORTED",
-                                                   status_name(j_status_seen[keygen])));
+    if (j_status_seen[keygen] == 0 && wiperule_done_cycle <= t0 + ZEROIZE_DISPATCH_LATEST) begin
+      outcome = $sformatf("ABORTED, or OK after a hand-over at offset %0d", wiperule_done_cycle - r0);
+    end else if (j_status_seen[keygen] != 3) begin
+      fail($sformatf("the KEYGEN completed %s, not ABORTED", status_name(j_status_seen[keygen])));
+    end
   end else if (t0 + 1 > r0 + cutoff_handover_last) begin
     outcome = "OK";
     if (j_status_seen[keygen] != 0) fail($sformatf("the KEYGEN completed %s after its hand-over, not OK",

@@ -11,7 +11,7 @@ TOP_TESTS += build_sign_det degree_2 degree_3 degree_4 degree_5 degree_6 degree_
   strict_dispatch reset_first_cycle message_shapes sign_limit zeroize_every_degree read_slave_errors
 TOP_TESTS += keygen_memory_seed keygen_trng_seed keygen_abort keygen_zeroize_during_solve keygen_slave_errors \
   keygen_bus_timeout keygen_limit keygen_invalid_descriptors keygen_slots keygen_beside_verify keygen_expansion_fail \
-  keygen_build const_table_bounds keygen_cutoff_points
+  keygen_build const_table_bounds keygen_cutoff_points keygen_cutoff_handover
 TOP_JOBS ?= 2
 
 # builds as lanes-pipes-slots-max_logn, the default build first
@@ -21,9 +21,10 @@ TOP_VARIANTS := 1-1-1-9 4-2-3-10 4-1-4-9
 # test sets of the corner builds in make test-slow, and of make test-full
 TOP_MATRIX_TESTS := build_sign_det degree_2 degree_3 tape_flush_between_jobs keygen_build
 TOP_MATRIX_TESTS_9 := max_logn_half_one const_table_bounds
-# the cut-off of the lift step is timed on the 4-1-4-9 build, and the fixed cut-off points run on every build
+# the cut-off of the lift step is timed on the 4-1-4-9 build, and the fixed cut-off points and the hand-over
+# window run on every build
 TOP_MATRIX_TESTS_4-1-4-9 := keygen_cutoff_lift
-TOP_MATRIX_CUTOFF := keygen_cutoff_points
+TOP_MATRIX_CUTOFF := keygen_cutoff_points keygen_cutoff_handover
 # the wipe lengths differ by build, so these run on every corner build but stay out of the comparison
 TOP_MATRIX_OWN := wipe_after_jobs reset_wipe
 TOP_FULL_TESTS += degree_9 degree_10 max_logn_half_one verify_during_f_jobs keygen_logn9 keygen_logn10
