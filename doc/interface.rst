@@ -1773,7 +1773,8 @@ region empty and wiped.
 
 A ``ZEROIZE`` of a region of an F job that is dispatched before the cycle in
 which context F hands over the job's entry cuts the job off, and the job
-completes ``ABORTED`` even if its flow had already ended. A ``ZEROIZE``
+completes ``ABORTED`` even if its flow had already ended. Its entry then
+waits for the wipe of context F after the flow. A ``ZEROIZE``
 dispatched in that cycle or later stops no job and waits for the wipe after
 it (see `Key slots`_).
 

@@ -492,13 +492,17 @@ module rf_seq #(
           if (f_done_valid) begin
             f_restarts <= (f_job_q.desc.opcode == RF_OP_LOAD_KEY) ? '0 : f_done.restarts;
             f_status   <= f_cut_now ? RF_ST_ABORTED : f_done.status;
-            if (f_load && (f_cut_now || f_done.status != RF_ST_OK)) f_state <= F_POSTWIPE;
+            if (f_cut_now || (f_load && f_done.status != RF_ST_OK)) f_state <= F_POSTWIPE;
             else f_state <= F_DONE;
           end
         end
 
+        // rf_fctx wipes a job cut at its hand-over after the entry, so that entry waits for it
         F_POSTWIPE: begin
-          if (!f_wipes_left && !(|(f_own & region_wipe_start))) f_state <= F_DONE;
+          if ((!f_load || (!f_wipes_left && !(|(f_own & region_wipe_start)))) &&
+              !(f_status == RF_ST_ABORTED && f_busy)) begin
+            f_state <= F_DONE;
+          end
         end
 
         F_DONE: begin
