@@ -1260,7 +1260,8 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        t0 + 1 lies after the hand-over must leave it ``OK`` with its outputs
        equal to the model's, and either outcome is accepted between the
        two. On every build.
-     - passes on the 4, 1, 4, 9 build (60 jobs, 314,553 cycles)
+     - passes (60 jobs, 406,333 cycles), and on the 4, 1, 4, 9 build (60
+       jobs, 314,553 cycles)
    * - ``keygen_cutoff_handover``
      - The checks of ``keygen_cutoff_points`` at every cycle from 40 cycles
        before the hand-over of the reference run to the cycle after it, so
@@ -1268,7 +1269,8 @@ test-full`` do the same, and seeds 1 to 3 and the odd seeds draw no
        of the hand-over itself. A ``KEYGEN`` cut off there has ended its
        flow, and its entry must still find every F store zero. On every
        build.
-     - passes on the 4, 1, 4, 9 build (129 jobs, 907,616 cycles)
+     - passes (129 jobs, 1,092,924 cycles), and on the 4, 1, 4, 9 build
+       (129 jobs, 907,616 cycles)
    * - ``keygen_slave_errors``
      - SLVERR and DECERR on the seed read, the public key write and the
        image write complete ``DMA_ERROR``, leave the region empty and the F
