@@ -121,7 +121,7 @@ compiles from make's job slots instead.
 | `make lint` | Verilator `-Wall` and slang on every unit and on the engine at the default and corner builds, with the waivers of `rtl/lint.vlt`, each with its reason |
 | `make elab` | Yosys (`read_slang`) elaborates every top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make docs` | every page of `doc/` parses as reStructuredText |
-| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on six lane and pipe counts, and the 77 top-level tests of `make test-top` at the default build (Test plan) |
+| `make test` | the model self-test, every unit testbench, the crafted-center test at logn 2 and 3 on six lane and pipe counts, and the 78 top-level tests of `make test-top` at the default build (Test plan) |
 | `make formal` | the SymbiYosys proofs at logn 2 and 3 (also at logn 1 for the NTRU op engine, and at every logn up to 10 for the latency of the GCD unit and of the multiply-subtract sequencer of the NTRU solver) and their cover tasks |
 | `make mutants` | each unit row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its unit test |
 
