@@ -116,6 +116,26 @@ Features and behaviour
        the divider, which requires a held request. Without that rule the
        flush would take about 35 cycles. The abort bounds of Interface,
        section Stopping a job, include it.
+   * - Some results issued before a flush still come out after it
+     - These items are not dropped at a flush, and no consumer takes them.
+       The lane, word and multiply pipes of rf_ntru_core run on for up to 8
+       cycles (Architecture, Stopping and wiping). A row-port read of
+       rf_ntru_core accepted in the flush cycle or the one before still
+       returns its row, while the row-port engine has no job. When rf_keyx
+       stops the image early, only the image unit and rf_ntru are flushed,
+       so up to 3 read answers of the candidate store come out of the
+       sampler with no reader. rf_keccak_sponge takes a command in a flush
+       cycle and drops it, and every issuer is aborted in that cycle. Each
+       case was found by reading the RTL, and no assertion claims the
+       opposite.
+   * - The expansion phase of a ``KEYGEN`` varies by one cycle
+     - The expansion ends on an even cycle of the rf_fft pass toggle, so it
+       took 2,268 cycles in some runs of the same ``KEYGEN`` and 2,269 in
+       others (4, 1, 4, 9 build, logn 2, ``keygen_cutoff_handover``). The
+       variation depends on the cycle in which the phase starts, not on the
+       key. The counts of Interface, section Phase counts, do not
+       state it, and the testbench accepts an ``OK`` outcome where the
+       ``ZEROIZE`` lands in the run's own hand-over cycle.
    * - Descriptor fetch and completion writes are serial
      - rf_hostq fetches one descriptor at a time across the queues and writes
        one completion entry at a time, waiting for its write response.
