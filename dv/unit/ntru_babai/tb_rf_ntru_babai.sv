@@ -943,10 +943,8 @@ module tb_rf_ntru_babai;
     $write("\n");
   endtask
 
-  // a case cut off by a flush after `at` cycles: nothing is issued after the flush cycle and no
-  // completion follows
-  task automatic flush_case(string name, string dir, int unsigned at);
-    int unsigned quiet;
+  // start a case and flush it after `at` cycles
+  task automatic start_and_flush(string name, string dir, int unsigned at);
     read_case({dir, "/", name, ".txt"});
     load_case();
     @(negedge clk);
@@ -963,6 +961,13 @@ module tb_rf_ntru_babai;
     flush = 1'b1;
     @(negedge clk);
     flush = 1'b0;
+  endtask
+
+  // a case cut off by a flush after `at` cycles: nothing is issued after the flush cycle and no
+  // completion follows
+  task automatic flush_case(string name, string dir, int unsigned at);
+    int unsigned quiet;
+    start_and_flush(name, dir, at);
     quiet = 0;
     repeat (200) begin
       #2;
@@ -995,22 +1000,7 @@ module tb_rf_ntru_babai;
   // after the flush, so that a request or completion left over from the flushed run meets the next
   task automatic sweep_case(string name, string dir, int unsigned first, int unsigned last);
     for (int unsigned at = first; at <= last; at++) begin
-      read_case({dir, "/", name, ".txt"});
-      load_case();
-      @(negedge clk);
-      start = start_cmd;
-      start_valid = 1'b1;
-      #2;
-      while (!start_ready) begin
-        @(negedge clk);
-        #2;
-      end
-      @(negedge clk);
-      start_valid = 1'b0;
-      repeat (at) @(negedge clk);
-      flush = 1'b1;
-      @(negedge clk);
-      flush = 1'b0;
+      start_and_flush(name, dir, at);
       forget_case();
       run_case(name, dir, 1'b1);
     end

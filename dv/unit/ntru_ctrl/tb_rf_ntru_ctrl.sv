@@ -364,6 +364,15 @@ module tb_rf_ntru_ctrl #(
     end
   endtask
 
+  // a whole wipe of the controller
+  task automatic wipe_solver();
+    wipe = 1'b1;
+    @(negedge clk);
+    wipe = 1'b0;
+    while (!wipe_done) @(posedge clk);
+    @(negedge clk);
+  endtask
+
   // flush in this cycle, check that everything stops, then wipe
   task automatic flush_and_wipe();
     flush = 1'b1;
@@ -377,11 +386,7 @@ module tb_rf_ntru_ctrl #(
       if (busy || core_cmd_valid || core_row_valid || solve_done_valid)
         fail("controller active after a flush");
     end
-    wipe = 1'b1;
-    @(negedge clk);
-    wipe = 1'b0;
-    while (!wipe_done) @(posedge clk);
-    @(negedge clk);
+    wipe_solver();
   endtask
 
   // a solve cut off by a flush in the cycle of its first scale product issued in step, or
@@ -455,11 +460,7 @@ module tb_rf_ntru_ctrl #(
         if (solve_done_valid) begin
           if (index == 0) fail("no command in the solve");
           @(negedge clk);
-          wipe = 1'b1;
-          @(negedge clk);
-          wipe = 1'b0;
-          while (!wipe_done) @(posedge clk);
-          @(negedge clk);
+          wipe_solver();
           return;
         end
         repeat (offset) @(negedge clk);
@@ -551,11 +552,7 @@ module tb_rf_ntru_ctrl #(
         while (busy) @(negedge clk);
       end
     end
-    wipe = 1'b1;
-    @(negedge clk);
-    wipe = 1'b0;
-    while (!wipe_done) @(posedge clk);
-    @(negedge clk);
+    wipe_solver();
   endtask
 
   initial begin
