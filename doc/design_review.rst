@@ -572,6 +572,6 @@ current tree. A result of a longer run is given with the RTL it was made on.
      - Low
      - ``rf_ntru_mont`` takes six stages, and a lane adds a pre and a post
        stage (Architecture, section Lanes).
-     - ``make synth BLOCK=rf_ntru`` of the current RTL gives a worst setup slack of +323.6 ps (317,976 cells) at
+     - ``make synth BLOCK=rf_ntru`` of the current RTL gives a worst setup slack of +270.7 ps (317,558 cells) at
        the slow corner before placement. ``rf_ntru`` is not laid out (Known
        issues).

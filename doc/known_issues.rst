@@ -273,21 +273,21 @@ Key generation
      - ``make synth BLOCK=<unit>`` runs one unit at 333 MHz (3.0 ns) at the
        slow corner, without recovery and removal checks, with the paths
        from the ``rst_n`` port left out. On the current RTL ``rf_ntru`` has
-       317,976 cells, 54,633 um2 and twelve macros (eight fakeram_256x128 of
+       317,558 cells, 54,624 um2 and twelve macros (eight fakeram_256x128 of
        the solver memory and four fakeram_256x64 of ``rf_ntru_gcd``) and a
-       worst setup slack of +323.6 ps, ``rf_kgen_check`` 1,683 cells and
+       worst setup slack of +270.7 ps, ``rf_kgen_check`` 1,683 cells and
        +1,041.2 ps and ``rf_kgen_image`` 1,989 cells and +1,099.4 ps.
        ``rf_kgen_sample`` has 8,384 cells (four fakeram7_256x32) and
        +864.6 ps. TNS is 0 for each, and each run passes the slack check of
        ``make synth``.
        Of these only the solver's units ``rf_ntru_babai`` and ``rf_ntru_ctrl``
        are laid out. ``rf_ntru_gcd`` (88,738 cells) and ``rf_ntru_core``
-       (214,574 cells) are past the size that routes here in the time
+       (210,622 cells) are past the size that routes here in the time
        available, and ``rf_kgen_sample``, ``rf_kgen_check`` and
        ``rf_kgen_image`` are not in ``make pnr``.
    * - rf_ntru is not laid out at full size
-     - ``make pnr BLOCK=rf_ntru`` reached clock tree synthesis in its
-       75-minute cap. Its best figure is the detailed placement, with the
+     - ``make pnr BLOCK=rf_ntru``, run once on an earlier RTL of the solver,
+       reached clock tree synthesis in its 75-minute cap. Its best figure is the detailed placement, with the
        317,976 cells and 12 macros at 45 % of a 121,351 um2 core and a setup
        slack of +4.4 ps at WC with an ideal clock. Hold repair after the clock
        tree stood at -636.7 ps when the run was stopped. Of its units

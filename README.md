@@ -171,9 +171,9 @@ defines them.
 | Layout of rf_keyx | 20,277 cells, 15.2 % of a 14,249 um2 core sized for its 4,061 ports, no router DRC violation, 170,338 um of wire. Setup +360.2 ps at WC and +616.3 ps at BC, hold +62.8 and +37.5 ps, recovery +1,492.3 and +1,842.2 ps, removal +65.9 and +63.9 ps, TNS 0 | `make pnr-report BLOCK=rf_keyx PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | as above |
 | NTRU solve logn 9 (rf_ntru alone) | 2,078,134 cycles from the last beat of g to the completion, with every traced value equal to the model's, on the RTL before the last two changes of the conversions (the flush of split residue chains and the write row formed by truncation) | `make test-ntru-solve-slow` | at most 2,800,000 (solve budget) |
 | NTRU solve logn 10 (rf_ntru alone) | 6,475,749 cycles, as above | `make test-ntru-solve-slow` | at most 7,000,000 (solve budget) |
-| Synthesis of rf_ntru alone | 317,976 cells, 54,633 um2, 12 macros, worst setup slack +323.6 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru` | no negative slack at 3.0 ns |
-| Layout of rf_ntru at full size | not routed, stopped by a 75-minute cap in clock tree synthesis. 317,976 cells and 12 macros placed at 45 % of a 121,351 um2 core, setup +4.4 ps at WC (TNS 0) after detailed placement, with placement parasitics and an ideal clock. After the clock tree (1,723 buffers, 25,484 register sinks) setup was repaired to +1.5 ps, and hold repair started at -714.6 ps on 10,513 endpoints and had reached -636.7 ps when the cap ended the run. Synthesis took 17 min, floorplan 11 min and placement 43 min, with a peak of 4.1 GB in global placement | `make pnr BLOCK=rf_ntru` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
-| Synthesis of rf_ntru_core alone | 214,574 cells, 38,235.7 um2, 8 fakeram_256x128 macros, worst setup slack +353.4 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru_core` | no negative slack at 3.0 ns |
+| Synthesis of rf_ntru alone | 317,558 cells, 54,624 um2, 12 macros, worst setup slack +270.7 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru` | no negative slack at 3.0 ns |
+| Layout of rf_ntru at full size | not routed, stopped by a 75-minute cap in clock tree synthesis, on an earlier RTL of the solver. 317,976 cells and 12 macros placed at 45 % of a 121,351 um2 core, setup +4.4 ps at WC (TNS 0) after detailed placement, with placement parasitics and an ideal clock. After the clock tree (1,723 buffers, 25,484 register sinks) setup was repaired to +1.5 ps, and hold repair started at -714.6 ps on 10,513 endpoints and had reached -636.7 ps when the cap ended the run. Synthesis took 17 min, floorplan 11 min and placement 43 min, with a peak of 4.1 GB in global placement | `make pnr BLOCK=rf_ntru` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
+| Synthesis of rf_ntru_core alone | 210,622 cells, 37,853.8 um2, 8 fakeram_256x128 macros, worst setup slack +359.5 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru_core` | no negative slack at 3.0 ns |
 | Synthesis of rf_ntru_gcd alone | 88,738 cells, 13,885.8 um2, 4 fakeram_256x64 macros, worst setup slack +1,099.1 ps (TNS 0) at the slow corner before placement, `rst_n` port paths left out | `make synth BLOCK=rf_ntru_gcd` | no negative slack at 3.0 ns |
 | Synthesis of rf_ntru_ctrl alone | 26,114 cells, 3,320.3 um2, no macro, worst setup slack +488.3 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_ctrl` | as above |
 | Synthesis of rf_ntru_babai alone | 4,673 cells, 623.3 um2, no macro, worst setup slack +1,336.8 ps (TNS 0), as above | `make synth BLOCK=rf_ntru_babai` | as above |
@@ -219,7 +219,7 @@ table). The solver is therefore laid out unit by unit, from the same
 `syn/config.mk` and `syn/constraint.sdc`. None of its units is instantiated
 in the engine yet, so there are no boundary delays for them, and every port
 keeps the engine's port budget of 900 ps (100 ps minimum). rf_ntru_babai and
-rf_ntru_ctrl are routed. rf_ntru_gcd (88,738 cells) and rf_ntru_core (214,574 cells) are too large to route
+rf_ntru_ctrl are routed. rf_ntru_gcd (88,738 cells) and rf_ntru_core (210,622 cells) are too large to route
 here in the time that was available and are not laid out.
 `make gls BLOCK=rf_ntru_babai` recorded 625,982 cycles of
 `test-ntru-babai` (stand-ins of the op engine and rf_fft, a quarter of the
