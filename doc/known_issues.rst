@@ -15,7 +15,7 @@ Targets and measurements
    * - Item
      - Reason
    * - The whole engine is laid out only unit by unit
-     - At about 1,394,000 cells the engine is beyond this machine, where about
+     - At about 1,397,000 cells the engine is beyond this machine, where about
        30,000 cells route in an hour and 60,000 take 18 GB of its 24 GB.
        rf_fp_mul, rf_ntt and rf_keyx are laid out and routed alone
        (``make pnr``) under the delays at their boundary in the whole-engine
@@ -35,7 +35,7 @@ Targets and measurements
        of ``make synth SYNTH_BUILD=1-1-1-9`` of the RTL before the key
        generation passes of rf_fft. No netlist with ``rf_kgen`` has run a
        top-level test. The default-build netlist of the current RTL
-       (1,394,116 cells) passed ``make gls-top-reset`` only, because its
+       (1,396,593 cells) passed ``make gls-top-reset`` only, because its
        Verilator run and C++ compile did not fit beside the other runs of the
        machine in the time available.
    * - The gate-level top-level test checks less than the RTL run
@@ -221,15 +221,19 @@ Key generation
        sharing among the units, the write client and the wipe.
    * - The whole-engine setup margin before placement is small
      - ``make synth`` of the default build with ``KEYGEN`` passes with a
-       worst setup slack of +7.8 ps, on a path of 65 cells from the job
+       worst setup slack of +23.9 ps, on a path of 64 cells from the job
        state of ``rf_fctx_job`` to the norm accumulator of the F port of
        ``rf_ntt``. The solver's worst path, from the conversion unit to the
-       bank address of its memory, has +52.1 ps. Both are timed before
-       placement with high-fanout nets unbuffered, and the wires after
-       placement will take part of that margin. The boundary delays of
-       ``syn/constraint.sdc`` come from an earlier synthesis without
-       ``rf_kgen``, and no unit has been laid out under the delays of this
-       one.
+       bank address of its memory, has +93.3 ps. The run before it, of the
+       same RTL but with the bank address loaded only with a request, failed
+       at -29.8 ps (TNS -483.7 ps) on that solver path, where an earlier
+       synthesis of nearly the same solver had +52.1 ps, so these paths move
+       by tens of picoseconds from one synthesis to the next. Both are
+       timed before placement with high-fanout nets unbuffered, and the
+       wires after placement will take part of that margin. The boundary
+       delays of ``syn/constraint.sdc`` come from an earlier synthesis
+       without ``rf_kgen``, and no unit has been laid out under the delays
+       of this one.
    * - The solver top is simulated only at ``MAX_LOGN`` 10
      - The memory map serves ``MAX_LOGN`` 9 and 10 alike (it plans logn 9
        and below within 1,024 rows). Only the controller runs at

@@ -165,7 +165,7 @@ defines them.
 | Wipe of context F after a job | 1,042 cycles at the default build | `make test-top-wipe_after_jobs` | none |
 | Wipe after reset | `STATUS.WIPE_DONE` 2,054 cycles after `rst_n` rises at the default build | `make test-top-reset_wipe` | none |
 | `STATUS.IDLE` after a bus fault | set 1,046 cycles after the timeout count expires at the default build, on every AXI channel, during a job, a descriptor fetch and a completion write | `make test-top-fault_idle_job`, `make test-top-fault_idle_fetch`, `make test-top-fault_idle_completion` | none |
-| Synthesis, default build at full size | 1,394,116 cells, 325,951.5 um2, 108 macros, worst setup slack +7.8 ps (TNS 0) at the slow corner before placement, reset synchronizer paths left out. Synthesis took 2 h 27 min and 4.5 GB | `make synth` | no negative slack at 3.0 ns |
+| Synthesis, default build at full size | 1,396,593 cells, 326,116.2 um2, 108 macros, worst setup slack +23.9 ps (TNS 0) at the slow corner before placement, reset synchronizer paths left out. Synthesis took 1 h 19 min and 7.9 GB | `make synth` | no negative slack at 3.0 ns |
 | Layout of rf_fp_mul | 22,875 cells, 45.4 % of a 6,357 um2 core, no router DRC violation, 79,843 um of wire. Setup +618.5 ps at WC and +891.0 ps at BC, hold +49.8 and +41.2 ps, TNS 0 (no reset, so no recovery or removal check) | `make pnr-report BLOCK=rf_fp_mul PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | routed, no negative setup or hold slack at WC and BC, no DRC violation |
 | Layout of rf_ntt | 42,907 cells and 16 fakeregfile_128x64 macros, 46.9 % of a 20,889 um2 core, no router DRC violation, 214,715 um of wire. Setup +331.9 ps at WC and +1,347.9 ps at BC, hold +51.4 and +10.9 ps, recovery +1,457.8 and +1,803.5 ps, removal +105.2 and +72.0 ps, TNS 0 | `make pnr BLOCK=rf_ntt` | as above |
 | Layout of rf_keyx | 20,277 cells, 15.2 % of a 14,249 um2 core sized for its 4,061 ports, no router DRC violation, 170,338 um of wire. Setup +360.2 ps at WC and +616.3 ps at BC, hold +62.8 and +37.5 ps, recovery +1,492.3 and +1,842.2 ps, removal +65.9 and +63.9 ps, TNS 0 | `make pnr-report BLOCK=rf_keyx PNR_RETIME_SDC=$PWD/syn/constraint.sdc` | as above |
@@ -208,9 +208,9 @@ rf_keyx for 23,000 (`GLS_CYCLES=23000`, 22,996 compared), which take in its
 first busy stretch of the F-context test. `make gls-cells` found no
 difference between the 192 cell models that Yosys builds from the RVT Liberty
 files and the platform's UDP models. `make gls-top-reset` passed on the
-default-build netlist of `make synth` in the Results table (1,394,116 cells): all
+default-build netlist of `make synth` in the Results table (1,396,593 cells): all
 16 control bits were 0 or 1 in each of the 200 cycles after reset, with an
-Icarus build of 140 s and 10.0 GB and a simulation of 110 s and 2.9 GB.
+Icarus build of 91 s and 10.0 GB and a simulation of 70 s and 2.9 GB.
 
 The solver rf_ntru is ten times the size that routes in an hour here.
 `make pnr BLOCK=rf_ntru` was run once at full size, under a 12 GB address
@@ -261,18 +261,18 @@ macro area.
 
 | Unit | Cells | Area um2 | Share of area |
 |---|---|---|---|
-| rf_fctx (F context, all below) | 1,098,773 | 176,659.8 | 54.2 % |
-| rf_fpu (two pipes, divider) | 344,907 | 45,143.3 | 13.8 % |
+| rf_fctx (F context, all below) | 1,099,199 | 176,692.9 | 54.2 % |
+| rf_fpu (two pipes, divider) | 344,964 | 45,141.3 | 13.8 % |
 | rf_sampz (two lanes) | 161,916 | 19,596.4 | 6.0 % |
 | rf_fft (with the work memory) | 112,592 | 36,763.4 | 11.3 % |
-| rf_kgen (with rf_ntru) | 395,437 | 64,782.1 | 19.9 % |
+| rf_kgen (with rf_ntru) | 395,479 | 64,807.8 | 19.9 % |
 | rf_tree | 29,329 | 3,842.6 | 1.2 % |
-| rf_sign | 29,104 | 3,664.4 | 1.1 % |
-| rf_keyx | 16,098 | 1,840.5 | 0.6 % |
+| rf_sign | 29,433 | 3,674.3 | 1.1 % |
+| rf_keyx | 16,096 | 1,840.1 | 0.6 % |
 | rf_key_regions | 17,431 | 91,154.8 | 28.0 % |
-| rf_keccak | 99,308 | 12,290.8 | 3.8 % |
-| rf_const | 56,062 | 24,316.5 | 7.5 % |
+| rf_keccak | 99,618 | 12,331.6 | 3.8 % |
+| rf_const | 56,062 | 24,316.8 | 7.5 % |
 | rf_dma | 43,729 | 6,687.5 | 2.1 % |
-| rf_hostq | 29,991 | 3,876.7 | 1.2 % |
-| rf_ntt (core, two ports, two memories) | 38,714 | 9,407.0 | 2.9 % |
-| rf_seq | 10,041 | 1,551.8 | 0.5 % |
+| rf_hostq | 30,942 | 3,941.1 | 1.2 % |
+| rf_ntt (core, two ports, two memories) | 38,932 | 9,443.4 | 2.9 % |
+| rf_seq | 10,613 | 1,541.6 | 0.5 % |
