@@ -1545,12 +1545,31 @@ dispatched, which may lie up to 6 cycles later and is not seen at the ports,
 so a point near the edge of a failing window can pass in one run and fail in
 another.
 
-A run on the 4, 1, 4, 9 build (``make sweep-cutoff-4-1-4-9``, logn 2 and 4,
-step 50 and the default window) had finished 1,805 of its 2,296 points when
-this was written. Its 47 failing points all lie in the solve and fail
-``a_core_ready`` (``rf_ntru_ctrl``) or ``a_mont_result``
-(``rf_ntru_ctrl_op``) with the documented outcome otherwise met. The sweep has
-not run on the default build.
+``make sweep-cutoff`` (logn 2 and 4, step 50, the default window, three
+processes) passed every point on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Build
+     - Points
+     - Failed
+     - Outcomes
+   * - 2, 2, 2, 10
+     - 2,327
+     - 0
+     - 2,318 ``ABORTED`` (1,855 in the solve), 9 ``OK`` after the hand-over
+   * - 4, 1, 4, 9
+     - 2,296
+     - 0
+     - 2,288 ``ABORTED`` (1,860 in the solve), 8 ``OK`` after the hand-over
+
+The two builds and the sweep took 2 h 29 min of wall-clock time beside other
+runs. On the RTL before the clear of the solver's scale product and the
+corrected ``a_core_ready``, a run of 1,805 of the 2,296 points on the 4, 1, 4,
+9 build failed 47 points of the solve at ``a_mont_result`` or
+``a_core_ready``, with the documented outcome otherwise met.
 
 Builds, degrees and corner cases
 --------------------------------
